@@ -1,0 +1,560 @@
+Colonsay-FEC interface specification
+====================================
+
+Colonsay-FEC is a 5G NR polar codec on one clock. Software posts 32-byte
+descriptors on three request rings in system memory (decode, blind search,
+encode), rings a doorbell register, and reads 16-byte completion records from
+one completion ring. The block fetches descriptors, LLR buffers and payloads
+through its AXI4 master and writes payloads and records through the same port.
+LLRs may also arrive on an AXI4-Stream port. This document gives everything
+that is seen at the ports and registers. Codes follow TS 38.212 (clauses 5.1
+for CRC, 5.3.1 for polar coding, 5.4.1 for rate matching, 6.3.1 for UCI and
+7.3 for DCI).
+
+Parameters and builds
+---------------------
+
+============ ======= ===================================================
+Parameter    Default Meaning
+============ ======= ===================================================
+``L``        8       list size (2 and 4 for bring-up and proofs)
+``ENCODER``  1       0 leaves the encoder out (decoder-only build)
+``TAIL``     1       0 leaves tail control out
+============ ======= ===================================================
+
+A feature that a build leaves out, or that is not yet built, reads as 0 in
+``CAP``, and a descriptor that needs it completes with status
+``UNSUPPORTED``. The features not yet built are listed in the known-issues
+list of ``doc/verification.rst``.
+
+Ports
+-----
+
+All ports belong to ``i_clk``. Every output is driven from a register or from
+logic of the same clock.
+
+AXI4-Lite slave (32-bit, 4 KB window):
+
+================== ===== ====== ===================================
+Port               Dir   Width  Notes
+================== ===== ====== ===================================
+``i_clk``          in    1      320 MHz target
+``i_rst_n``        in    1      synchronous, active low
+``i_axil_awvalid`` in    1
+``o_axil_awready`` out   1
+``i_axil_awaddr``  in    12     byte address, bits [1:0] ignored
+``i_axil_wvalid``  in    1
+``o_axil_wready``  out   1
+``i_axil_wdata``   in    32
+``i_axil_wstrb``   in    4      byte enables
+``o_axil_bvalid``  out   1
+``i_axil_bready``  in    1
+``o_axil_bresp``   out   2      OKAY or SLVERR
+``i_axil_arvalid`` in    1
+``o_axil_arready`` out   1
+``i_axil_araddr``  in    12
+``o_axil_rvalid``  out   1
+``i_axil_rready``  in    1
+``o_axil_rdata``   out   32
+``o_axil_rresp``   out   2      OKAY or SLVERR
+================== ===== ====== ===================================
+
+AXI4 master (128-bit data, 40-bit address, 4-bit ID). Only INCR bursts of
+``AxSIZE`` = 4 (16 bytes) are issued, of at most 16 beats, never crossing a
+4 KB boundary. ``AxCACHE``, ``AxPROT``, ``AxLOCK`` and ``AxQOS`` are not
+ports and should be tied to 0 by the integrator.
+
+================== ===== ====== ===================================
+Port               Dir   Width  Notes
+================== ===== ====== ===================================
+``o_axi_awvalid``  out   1
+``i_axi_awready``  in    1
+``o_axi_awid``     out   4
+``o_axi_awaddr``   out   40     16-byte aligned
+``o_axi_awlen``    out   8      beats minus one, at most 15
+``o_axi_awsize``   out   3      always 4
+``o_axi_awburst``  out   2      always INCR
+``o_axi_wvalid``   out   1
+``i_axi_wready``   in    1
+``o_axi_wdata``    out   128
+``o_axi_wstrb``    out   16
+``o_axi_wlast``    out   1
+``i_axi_bvalid``   in    1
+``o_axi_bready``   out   1
+``i_axi_bid``      in    4
+``i_axi_bresp``    in    2
+``o_axi_arvalid``  out   1
+``i_axi_arready``  in    1
+``o_axi_arid``     out   4
+``o_axi_araddr``   out   40     16-byte aligned
+``o_axi_arlen``    out   8      beats minus one, at most 15
+``o_axi_arsize``   out   3      always 4
+``o_axi_arburst``  out   2      always INCR
+``i_axi_rvalid``   in    1
+``o_axi_rready``   out   1
+``i_axi_rid``      in    4
+``i_axi_rdata``    in    128
+``i_axi_rresp``    in    2
+``i_axi_rlast``    in    1
+================== ===== ====== ===================================
+
+AXI4-Stream LLR input and interrupts:
+
+================== ===== ====== ===================================
+Port               Dir   Width  Notes
+================== ===== ====== ===================================
+``i_llr_tvalid``   in    1
+``o_llr_tready``   out   1
+``i_llr_tdata``    in    128    16 signed 8-bit LLRs, lane j in [8j+7:8j]
+``i_llr_tkeep``    in    16     lanes present, contiguous from lane 0
+``i_llr_tlast``    in    1      last beat of a frame
+``i_llr_tid``      in    8      stream tag of the frame
+``o_irq_cpl``      out   1      completion interrupt, level
+``o_irq_err``      out   1      error interrupt, level
+================== ===== ====== ===================================
+
+AXI IDs
+~~~~~~~
+
+Each client of the master has its own ID, so the read data of one client
+returns in order. Up to 16 reads are in flight in total.
+
+======= ===== ==============================================
+ID      Dir   Client
+======= ===== ==============================================
+0       read  descriptor fetch
+1       read  LLR buffers
+2       read  blind-search candidate tables
+3       read  encoder payloads
+0       write decoder payloads, results and completion records
+1       write encoder output
+======= ===== ==============================================
+
+A read is issued only when its client has room for every beat of it, so
+read data is never held back on the bus. ``o_axi_rready`` and
+``o_axi_bready`` are high whenever the block is out of reset.
+
+Reset
+-----
+
+``i_rst_n`` is synchronous and active low, and the block has one clock
+domain, so a reset always covers the whole block. While ``i_rst_n`` is low and
+in the first cycle after it rises, every ready and valid output is low.
+From the second cycle after reset the AXI4-Lite slave accepts an access, and
+``o_llr_tready`` follows the rules of the stream section. Every register
+returns to its reset value, every ring is disabled with both indices at 0,
+the completion phase returns to 1, and every job in flight is dropped without
+a completion record. AXI transactions outstanding at reset are abandoned, so
+the system must reset the interconnect and the memory controller's view of
+the block together with the block.
+
+Memory formats
+--------------
+
+All multi-byte fields are little-endian. Word *i* of a structure is at byte
+offset 4 *i*. Reserved fields must be written as 0 and read as 0.
+
+A bit vector in memory (payloads, codewords, result payloads) places bit *i*
+at byte ``i / 8``, bit position ``i % 8``. Bit 0 is the first bit of the
+sequence in TS 38.212 order (``a_0`` for a payload, ``f_0`` for a codeword).
+A vector of *n* bits written by the block covers exactly ``ceil(n/8)`` bytes
+(write strobes are off beyond them), and the unused high bits of the last byte
+are written as 0.
+
+An LLR buffer holds one signed 8-bit LLR per byte, LLR *j* at byte *j*.
+Positive values mean that the coded bit is more likely 0.
+
+Decode descriptor (decode ring)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+===== ======= ============== ==========================================
+Word  Bits    Field          Meaning
+===== ======= ============== ==========================================
+0     15:0    TAG            returned in the completion record
+0     23:16   STREAM_TAG     TID of this job's stream frame
+0     24      SRC_STREAM     1: LLRs from the stream port, 0: from memory
+0     25      LINK           0: downlink (DCI), 1: uplink (UCI)
+0     26      TAIL_EN        1: tail mode with entry TAIL_IDX
+0     27      SCALE_OVR      1: use FACTOR and SHIFT of word 2
+0     31:28   TAIL_IDX       tail-table entry
+1     10:0    A              payload bits
+1     29:16   E              rate-matched length
+2     7:0     RNTI_MASK      bit *i* enables RNTI entry *i* (downlink)
+2     15:8    FACTOR         LLR scale factor, used if SCALE_OVR
+2     19:16   SHIFT          LLR scale shift, used if SCALE_OVR
+3     31:0    reserved
+4-5   63:0    LLR_ADDR       LLR buffer, 16-byte aligned (memory source)
+6-7   63:0    OUT_ADDR       payload destination, 16-byte aligned
+===== ======= ============== ==========================================
+
+Blind-search descriptor (blind ring)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Word 0 has the layout of the decode descriptor, but SRC_STREAM, STREAM_TAG
+and LINK are ignored (every candidate is a downlink DCI read from memory).
+Word 1 bits [6:0] give the number of candidates (1 to 64). Word 2 is as for
+decode. Words 4-5 give the candidate table address and words 6-7 the result
+buffer address, both 16-byte aligned.
+
+A candidate table entry is 16 bytes: words 0-1 hold the candidate's LLR
+buffer address, word 2 holds A in [10:0] and E in [29:16], and word 3 is
+reserved. A result entry is 32 bytes, one per candidate in table order:
+
+===== ======= ============== ==========================================
+Word  Bits    Field          Meaning
+===== ======= ============== ==========================================
+0     7:0     STATUS         status of this candidate
+0     10:8    RNTI_IDX       matched RNTI entry
+0     11      RNTI_HIT       RNTI_IDX and RNTI are valid
+0     14:12   PATH           selected path slot
+0     25:16   METRIC         metric of the selected path
+1     15:0    RNTI           matched RNTI value
+2-7           PAYLOAD        payload bits 0 to A-1, rest 0
+===== ======= ============== ==========================================
+
+An error met by one candidate affects only that candidate's result entry,
+and the block goes on with the next candidate. After an error on the table
+read itself, every candidate not yet read gets an entry with status
+``TABLE_ERR``. Every candidate therefore always gets an entry. The
+descriptor's completion status is ``OK`` when every entry holds ``OK`` or
+``CRC_FAIL``, and ``CAND_ERR`` otherwise. CAND_PASS in the completion record
+counts the entries with ``OK``.
+
+Encode descriptor (encode ring)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+===== ======= ============== ==========================================
+Word  Bits    Field          Meaning
+===== ======= ============== ==========================================
+0     15:0    TAG            returned in the completion record
+0     25      LINK           0: downlink (DCI), 1: uplink (UCI)
+1     10:0    A              payload bits
+1     29:16   E              rate-matched length
+2     15:0    RNTI           scrambles the last 16 CRC bits (downlink)
+4-5   63:0    IN_ADDR        payload, 16-byte aligned
+6-7   63:0    OUT_ADDR       codeword destination, E bits
+===== ======= ============== ==========================================
+
+Completion record
+~~~~~~~~~~~~~~~~~
+
+===== ======= ============== ==========================================
+Word  Bits    Field          Meaning
+===== ======= ============== ==========================================
+0     15:0    TAG            from the descriptor
+0     27:16   INDEX          slot of the descriptor in its ring
+0     29:28   RING           0 decode, 1 blind search, 2 encode
+0     31      PHASE          1 on the first lap, toggles on every lap
+1     7:0     STATUS         see below
+1     10:8    RNTI_IDX       matched RNTI entry (downlink decode)
+1     11      RNTI_HIT       RNTI_IDX and RNTI are valid
+1     14:12   PATH           selected path slot
+1     25:16   METRIC         path metric of the selected path
+2     15:0    RNTI           matched RNTI value
+2     31:16   CYCLES         decode cycles, saturating at 65,535
+3     6:0     CAND_PASS      blind search: result entries with status OK
+===== ======= ============== ==========================================
+
+Fields that do not apply to a job read 0. Software should clear the ring
+memory to zero before enabling the completion ring, so that a slot with
+PHASE equal to the current lap's value is always new.
+
+Status codes
+~~~~~~~~~~~~
+
+====== ================= =================================================
+Code   Name              Meaning
+====== ================= =================================================
+0x00   OK                payload written
+0x01   CRC_FAIL          no path passed its CRC, PC and RNTI checks, no payload written
+0x02   DESC_READ_ERR     the descriptor fetch returned SLVERR or DECERR
+0x03   LLR_READ_ERR      a read of the job's LLRs or payload failed
+0x04   WRITE_ERR         a payload or result write failed
+0x05   PARAM_ERR         a descriptor field is out of range
+0x06   LENGTH_ERR        the stream frame was shorter or longer than E
+0x07   TIMEOUT           no stream frame before the stream timeout
+0x08   UNSUPPORTED       the build or this release lacks the feature
+0x09   MISSING_FRAME     a later job's frame arrived first
+0x0A   TABLE_ERR         the candidate-table read failed
+0x0B   CAND_ERR          blind search: an entry holds an error status
+====== ================= =================================================
+
+A descriptor is out of range (``PARAM_ERR``) when A is outside 12 to 140
+(downlink) or 12 to 1,706 (uplink), E is 0 or above 8,192, E (per code
+block) is below K plus the parity-check bits, a reserved field or an
+address bit above bit 39 is set, or an address is not 16-byte aligned.
+
+Ring order
+~~~~~~~~~~
+
+Completion records are written in the order jobs finish. Jobs of one ring
+complete in ring order in every case, including errors: a job that fails
+before decoding travels down the job pipeline as an empty job carrying its
+status. The order between rings is free. A completion record is written only
+after the B responses of all the job's payload and result writes have
+arrived. When the completion ring is full, finished jobs wait and the
+pipeline behind them stalls; nothing is dropped.
+
+Register map
+------------
+
+Registers are 32 bits wide at 4-byte offsets. An access to an unmapped
+offset returns SLVERR and has no effect. Write strobes select bytes. Fields
+not listed read 0 and ignore writes. RW1C bits clear when written with 1.
+
+========= ================== ===== ============ ==============================================
+Offset    Name               Type  Reset        Fields
+========= ================== ===== ============ ==============================================
+0x000     ID                 RO    0xCFEC0100   [31:16] 0xCFEC, [15:8] major, [7:0] minor
+0x004     CAP                RO    build        see below
+0x008     CTRL               RW    0            [0] DEC_EN, [1] BLIND_EN, [2] ENC_EN, [3] CPL_EN
+0x00C     STATUS             RO    0            [0] DEC_BUSY, [1] ENC_BUSY, [2] CPL_HALTED, [3] IDLE
+0x010     LLR_SCALE          RW    0x00000001   [7:0] FACTOR, [11:8] SHIFT
+0x014     STREAM_TIMEOUT     RW    0            [31:0] cycles, 0 turns the timeout off
+0x020     IRQ_STATUS         RW1C  0            [0] CPL, [1] CPL_WRITE_ERR, [2] STREAM_DROP, [3] JOB_ERR
+0x024     IRQ_ENABLE         RW    0            same bits as IRQ_STATUS
+0x028     COAL_COUNT         RW    1            [7:0] completions per interrupt, 0 acts as 1
+0x02C     COAL_TIMER         RW    0            [15:0] cycles from the first pending completion, 0 off
+0x030     ERR_ACK            WO    -            [0] write 1: retry the halted completion write
+0x040     ERR_REC0..3        RO    0            the latched completion record, words 0 to 3
+0x050     ERR_SLOT           RO    0            [11:0] completion ring slot of the latched record
+0x060     STAT_JOBS          RO    0            completion records written
+0x064     STAT_CRC_FAIL      RO    0            jobs completed with CRC_FAIL
+0x068     STAT_STREAM_DROP   RO    0            stream frames drained for a stale tag
+0x06C     STAT_ERRORS        RO    0            jobs completed with any other non-OK status
+0x100     DEC_BASE_LO        RW    0            [31:4] ring base address bits [31:4]
+0x104     DEC_BASE_HI        RW    0            [7:0] ring base address bits [39:32]
+0x108     DEC_SIZE           RW    0            [3:0] log2 of the entries, 0 to 12
+0x10C     DEC_PROD           RW    0            [11:0] producer index (doorbell)
+0x110     DEC_CONS           RO    0            [11:0] consumer index
+0x120     BLIND_*            -     -            as DEC_*, offsets 0x120 to 0x130
+0x140     ENC_*              -     -            as DEC_*, offsets 0x140 to 0x150
+0x160     CPL_BASE_LO/HI     RW    0            as DEC_BASE_LO/HI
+0x168     CPL_SIZE           RW    0            as DEC_SIZE
+0x16C     CPL_PROD           RO    0            [11:0] producer index (hardware)
+0x170     CPL_CONS           RW    0            [11:0] consumer index (software)
+0x200     RNTI0..7           RW    0            [15:0] RNTI, [16] ENABLE; entry *i* at 0x200 + 4 *i*
+0x300     TAIL_T(i)          RW    0            [10:0] T; entry *i* at 0x300 + 16 *i*, *i* from 0 to 15
+0x304     TAIL_S01(i)        RW    0            [9:0] S0, [15] S0_VALID, [25:16] S1, [31] S1_VALID
+0x308     TAIL_S23(i)        RW    0            [9:0] S2, [15] S2_VALID, [25:16] S3, [31] S3_VALID
+========= ================== ===== ============ ==============================================
+
+Offset 0x30C + 16 *i* is unmapped. ``SIZE`` values above 12 read back as 12.
+``CAP`` holds [0] DECODER, [1] BLIND, [2] ENCODER, [3] TAIL,
+[4] SEGMENTATION, [5] FAST_NODES, [11:8] L, [15:12] log2 of the largest
+mother code (10), [19:16] log2 of the largest ring (12).
+
+Rings
+~~~~~
+
+A ring of ``2^SIZE`` entries holds at most ``2^SIZE - 1`` entries, because
+equal indices mean empty. A request ring is empty when PROD equals CONS.
+Software writes descriptors, then advances PROD (modulo the ring size). The
+block fetches the descriptor at CONS, advances CONS once the descriptor is
+read, and never reads beyond PROD. The completion ring is full when
+``(CPL_PROD + 1) mod 2^SIZE`` equals CPL_CONS.
+
+BASE and SIZE of a ring take effect only while the ring is disabled. A write
+to either while the ring's enable bit (or CPL_EN) is set is ignored. A write
+to BASE or SIZE of a disabled ring also sets both of its indices to 0 and, for
+the completion ring, PHASE to 1. Clearing a request ring's enable stops new
+fetches; descriptors already fetched still complete. Clearing CPL_EN holds
+finished jobs in the write-back stage until it is set again.
+
+Where requests meet
+~~~~~~~~~~~~~~~~~~~
+
+================================================ ================================================
+Case                                             Outcome
+================================================ ================================================
+doorbell write while the ring is being fetched   order free: the fetcher sees the old or the new PROD, and no entry is lost or read twice
+CPL_CONS write while a record is being written   order free: the new value counts from the next cycle
+IRQ_STATUS clear in the cycle a bit is set       the set wins; the bit stays 1
+COAL_COUNT or COAL_TIMER write with completions  the new value applies to the next comparison
+pending
+RNTI entry rewrite while jobs are queued         a job uses the RNTI table as it stands when its decision starts
+tail-table rewrite while jobs are queued         a job uses the entry as it stands when its code construction starts
+LLR_SCALE rewrite while jobs are queued          a job uses the value as it stands when it is dispatched
+STREAM_TIMEOUT rewrite while a job waits         the new value applies from the next cycle, counted from the job's start of waiting
+ERR_ACK while the completion ring is not halted  ignored
+AXI4-Lite read and write in the same cycle       both complete; the read returns the value before the write
+================================================ ================================================
+
+Interrupts
+~~~~~~~~~~
+
+``o_irq_err`` is high while any of IRQ_STATUS [3:1] is set together with its
+enable. It rises in the cycle after the event: a completion-record write
+error (CPL_WRITE_ERR), a stream frame drained for a stale tag
+(STREAM_DROP), or a completion record written with a status other than OK
+and CRC_FAIL (JOB_ERR).
+
+``o_irq_cpl`` is high while IRQ_STATUS [0] is set with its enable. The block
+counts completion records written since CPL was last set. CPL is set when
+the count reaches COAL_COUNT, or when COAL_TIMER is not 0 and that many
+cycles have passed since the first record of the count was written. Setting
+CPL clears the count.
+
+Completion-record write errors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An error response on a completion record write halts the completion ring.
+The record and its slot are latched in ERR_REC0..3 and ERR_SLOT, CPL_PROD does
+not advance, STATUS.CPL_HALTED is set, and CPL_WRITE_ERR is raised. Finished
+jobs wait behind the halted record. Writing 1 to ERR_ACK retries the same
+record in the same slot with the same PHASE; on success the ring resumes and
+nothing after it is lost.
+
+Stream input
+------------
+
+Stream LLRs are consumed only by decode jobs whose descriptor sets
+SRC_STREAM, in decode-ring order. One frame, ended by TLAST, carries the E
+LLRs of one job, all code blocks included, in transmission order, 16 per
+beat from lane 0. TKEEP may be partial only on the last beat. Every beat of a
+frame carries the job's STREAM_TAG on TID.
+
+Software numbers the stream tags of successive stream jobs in ring order,
+modulo 256. ``o_llr_tready`` is low while no stream job waits for its frame.
+With a job waiting, the first beat of a frame is compared with the job's
+tag, using the difference ``d = (TID - STREAM_TAG) mod 256``:
+
+======== =======================================================================
+d        Action
+======== =======================================================================
+0        the frame belongs to the job and is loaded
+1-127    the frame belongs to a later job: the waiting job completes with MISSING_FRAME and the beat is held for the next stream job
+128-255  a stale frame: drained to TLAST, counted in STAT_STREAM_DROP, STREAM_DROP raised, the job keeps waiting
+======== =======================================================================
+
+A frame with more than E LLRs is drained to TLAST and the job completes with
+LENGTH_ERR. A frame that ends before E LLRs, or whose TID changes before
+TLAST, completes the job with LENGTH_ERR; a beat with the changed TID starts a
+new frame and is compared again. A job with a parameter error still consumes
+its frame up to TLAST. When STREAM_TIMEOUT is not 0 and that many cycles pass
+from the moment a stream job starts waiting without the first beat of its
+frame, the job completes with TIMEOUT. ``o_llr_tready`` may also be low while
+no channel buffer half is free.
+
+LLR scaling
+-----------
+
+Every incoming LLR ``x`` (signed 8-bit) is scaled by FACTOR ``f`` (unsigned
+8-bit) and SHIFT ``s``, rounded half up and saturated to the 6-bit channel
+range::
+
+    y = clamp(floor((x * f + r) / 2^s), -31, 31),   r = 2^(s-1) if s > 0 else 0
+
+FACTOR and SHIFT come from the descriptor when SCALE_OVR is set and from
+LLR_SCALE otherwise.
+
+Rate recovery
+-------------
+
+The block derives, for each code block, the mother length N, the number of
+information bits K (payload plus CRC), the parity-check bits and the
+rate-matching mode by TS 38.212 clauses 5.3.1, 5.4.1 and 6.3.1 (uplink) or
+7.3 (downlink). Downlink uses CRC24C, N at most 512 and input interleaving.
+Uplink uses CRC6 with three parity-check bits for A from 12 to 19, CRC11
+for larger A, N at most 1,024 and channel interleaving. Uplink jobs with A at
+least 1,013, or A at least 360 with E at least 1,088, are split into two code
+blocks of ``ceil(A/2)`` payload bits and ``floor(E/2)`` LLRs each; an odd A
+puts one filler zero at the head of block 1, and a trailing odd LLR is
+discarded.
+
+The LLR with rate-matched index *k* (after channel deinterleaving on the
+uplink) goes to codeword position ``J(y)``, where ``J`` is the sub-block
+interleaver pattern and ``y = k + N - E`` for puncturing and ``y = k mod N``
+for shortening and repetition. Positions that receive no LLR read 0 when
+punctured and +31 when shortened. A position that receives several LLRs
+(repetition) holds their sum, saturated at each addition to -31..31.
+
+Decoding rules
+--------------
+
+The decoder is a CRC-aided successive-cancellation list decoder over the
+N-bit codeword in natural order. These rules fix every bit of its result, so
+a reference model can reproduce the payload, the selected path and the
+metric exactly.
+
+Arithmetic
+~~~~~~~~~~
+
+Channel LLRs are 6-bit, internal LLRs 8-bit and saturate to -127..127::
+
+    f(a, b)    = sgn(a) sgn(b) min(|a|, |b|),  sgn(v) = -1 if v < 0 else +1
+    g(a, b, u) = clamp(b + (1 - 2u) a, -127, 127)
+
+The hard decision of an LLR ``v`` is 1 if ``v < 0`` and 0 otherwise. Deciding
+bit value ``b`` against an LLR ``v`` costs the penalty ``|v|`` when ``b``
+differs from the hard decision and 0 otherwise (equation 4 of the tailored
+CA-SCL paper). Path metrics are 10-bit unsigned and saturate at 1,023.
+
+List decoding
+~~~~~~~~~~~~~
+
+Decoding starts with one live path in slot 0 with metric 0. Leaves are
+visited in the order of the successive-cancellation tree. In this release
+every leaf is one bit:
+
+* a frozen bit is decided 0 on every live path, whose metric grows by the
+  penalty;
+* a parity-check bit is decided as bit ``y[0]`` of the path's parity-check
+  register, with the same metric update;
+* an information bit makes two candidates per live path, for bit 0 and bit 1,
+  with candidate index ``c = 2 p + b`` for the path in slot ``p``.
+
+The L survivors are the L smallest candidates in the order (metric, c), so
+a tie goes to the lower candidate index. Survivor *j* in that order takes
+slot *j*, inherits the decisions of its parent path, and appends its bit.
+When fewer than L candidates exist, the slots beyond them are dead. After
+every leaf the smallest metric over live paths is subtracted from every live
+path.
+
+Each path carries a 5-bit cyclic parity-check register ``y[0..4]``, cleared
+at the start. Before the decision of every bit index (frozen or not) it
+rotates, ``y <- (y[1], y[2], y[3], y[4], y[0])``; after an information or
+parity-check bit ``u`` is decided, ``y[0] <- y[0] xor u`` (TS 38.212 clause
+5.3.1.2).
+
+Decision
+~~~~~~~~
+
+After the last leaf, the information bits of each live path (the
+non-frozen, non-parity-check positions in ascending index order) form the
+sequence ``c'`` of K bits. On the downlink ``c[Pi(k)] = c'[k]`` undoes the
+input interleaver of TS 38.212 clause 5.3.1.1; on the uplink ``c = c'``.
+
+* Downlink: the first A bits are the payload. The CRC24C is computed over
+  24 ones followed by the payload. The path passes when the first 8 CRC bits
+  equal bits A to A+7 of ``c``, and the 16-bit value
+  ``rnti = crc[8:23] xor c[A+8:A+23]`` (first bit most significant) equals the
+  RNTI of an entry that is enabled and selected by RNTI_MASK. RNTI_IDX is the
+  lowest such entry.
+* Uplink: the CRC6 or CRC11 of the payload must equal the last bits of
+  ``c``, and every parity-check bit must equal the value of the path's
+  parity-check register, run again over the path's decisions.
+
+The passing live path with the smallest metric is selected, ties to the
+lower slot. Its payload is written to OUT_ADDR and the completion carries its
+slot and metric. If no path passes, the job completes with CRC_FAIL, no
+payload is written, and PATH and METRIC read 0.
+
+Tail mode
+~~~~~~~~~
+
+Tail mode is not built in this release (``CAP.TAIL`` reads 0). Its rule is
+fixed here for the model: with T and S from the tail entry, every leaf whose
+first index is at least ``N - T`` and which holds no index of S is decided in
+tail mode, in which every live path decides its leaf alone by hard decision
+(frozen bits 0, parity-check bits from the register), with no metric update
+and no sort.
+
+Measurement
+-----------
+
+Latency runs from the handshake of the last LLR beat of a job to the last
+W beat of its completion record, for a job that finds the decoder idle when
+its last LLR arrives, with the memory model at its fixed nominal latency.
+Decode cycles, as reported in CYCLES, run from the first step of a code
+block to the decision of its last leaf, summed over the job's code blocks.
