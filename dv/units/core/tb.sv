@@ -1,0 +1,333 @@
+// Decoder-core testbench against the model's leaf lists, channel LLRs and decided paths.
+module tb;
+  import cfec_pkg::*;
+
+  localparam int unsigned L = 2;
+  localparam int unsigned LEAVES_MAX = N_MAX;
+  localparam int unsigned LANES = PE_PER_PATH;
+  localparam int unsigned CASES_MAX = 64;
+
+  // ---------------------------------------------------------------------------
+  // CLOCK AND RESET
+  // ---------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic                         start_valid;
+  logic                         start_ready;
+  dec_start_t                   start;
+  logic                         done_valid;
+  logic       [           15:0] done_cycles;
+  logic       [      CTX_W-1:0] leaf_slot;
+  logic       [LEAF_ADDR_W-1:0] leaf_addr;
+  leaf_t                        leaf;
+  logic       [        IDX_W:0] leaf_count  [DEC_CTX];
+  logic                         sched_done  [DEC_CTX];
+  logic       [     HALF_W-1:0] ch_rd_half;
+  logic       [            4:0] ch_rd_grp   [      2];
+  ch_llr_t                      ch_rd_llr   [      2] [LANES];
+  logic                         end_valid;
+  logic       [  DM_SLOT_W-1:0] end_dm_slot;
+  metric_t                      end_metric  [      L];
+  logic                         end_live    [      L];
+  logic       [           15:0] end_cycles;
+  logic       [  DM_SLOT_W-1:0] dm_rd_slot;
+  logic       [     SLOT_W-1:0] dm_rd_path;
+  logic       [            3:0] dm_rd_row;
+  logic       [   DM_ROW_W-1:0] dm_rd_data;
+
+  cfec_dec_core #(
+      .L(L)
+  ) u_dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_start_valid(start_valid),
+      .o_start_ready(start_ready),
+      .i_start      (start),
+      .o_done_valid (done_valid),
+      .o_done_cycles(done_cycles),
+      .o_leaf_slot  (leaf_slot),
+      .o_leaf_addr  (leaf_addr),
+      .i_leaf       (leaf),
+      .i_leaf_count (leaf_count),
+      .i_sched_done (sched_done),
+      .o_ch_rd_half (ch_rd_half),
+      .o_ch_rd_grp  (ch_rd_grp),
+      .i_ch_rd_llr  (ch_rd_llr),
+      .o_end_valid  (end_valid),
+      .o_end_dm_slot(end_dm_slot),
+      .o_end_metric (end_metric),
+      .o_end_live   (end_live),
+      .o_end_cycles (end_cycles),
+      .i_dm_rd_slot (dm_rd_slot),
+      .i_dm_rd_path (dm_rd_path),
+      .i_dm_rd_row  (dm_rd_row),
+      .o_dm_rd_data (dm_rd_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // CASES
+  // ---------------------------------------------------------------------------
+  int                  case_count;
+  int                  case_log2n [CASES_MAX];
+  int                  case_leaves[CASES_MAX];
+  leaf_t               case_leaf  [CASES_MAX] [LEAVES_MAX];
+  ch_llr_t             case_ch    [CASES_MAX] [     N_MAX];
+  logic                exp_live   [CASES_MAX] [         L];
+  int                  exp_metric [CASES_MAX] [         L];
+  logic    [N_MAX-1:0] exp_u      [CASES_MAX] [         L];
+  string               case_title [CASES_MAX];
+
+  task automatic load_cases(input string file_name);
+    int    fd;
+    string line;
+    string word;
+    int    index;
+    case_count = 0;
+    fd = $fopen(file_name, "r");
+    if (fd == 0) begin
+      $fatal(1, "cannot open %s", file_name);
+    end
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      void'($sscanf(line, "%s", word));
+      if (word == "#") begin
+        case_title[case_count] = line.substr(2, line.len() - 2);
+      end else if (word == "param") begin
+        int value;
+        void'($sscanf(line, "param L %d", value));
+        if (value != L) $fatal(1, "cases were written for L = %0d", value);
+      end else if (word == "case") begin
+        void'($sscanf(line, "case %d %d", case_log2n[case_count], case_leaves[case_count]));
+        index = 0;
+      end else if (word == "leaf") begin
+        int kind;
+        int log2size;
+        int first;
+        void'($sscanf(line, "leaf %d %d %d", kind, log2size, first));
+        case_leaf[case_count][index] = '{
+            kind: leaf_type_e'(kind),
+            log2size: LOG2_W'(log2size),
+            first: IDX_W'(first),
+            tail: 1'b0
+        };
+        index++;
+      end else if (word == "ch") begin
+        logic [N_MAX*8-1:0] bytes;
+        int                 size;
+        size = 1 << case_log2n[case_count];
+        void'($sscanf(line, "ch %h", bytes));
+        for (int position = 0; position < size; position++) begin
+          case_ch[case_count][position] = ch_llr_t'(bytes[(size-1-position)*8+:8]);
+        end
+      end else if (word == "expect") begin
+        int path;
+        int live;
+        int metric;
+        logic [N_MAX-1:0] bits;
+        void'($sscanf(line, "expect %d %d %d %h", path, live, metric, bits));
+        exp_live[case_count][path]   = live[0];
+        exp_metric[case_count][path] = metric;
+        exp_u[case_count][path]      = bits;
+      end else if (word == "end") begin
+        if (index != case_leaves[case_count]) $fatal(1, "case %0d: leaf count", case_count);
+        case_count++;
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // CODE CONTEXTS AND CHANNEL BUFFER
+  // ---------------------------------------------------------------------------
+  leaf_t   ctx_leaf [  DEC_CTX]                                                     [LEAVES_MAX];
+  int      ctx_total[  DEC_CTX];
+  int      ctx_rate [  DEC_CTX];  // leaves released per cycle step, 0 = all at once
+  ch_llr_t ch_buf   [CH_HALVES]                                                     [     N_MAX];
+
+  always_ff @(posedge clk) begin
+    leaf <= ctx_leaf[leaf_slot][leaf_addr];
+    for (int group = 0; group < 2; group++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        ch_rd_llr[group][lane] <= ch_buf[ch_rd_half][ch_rd_grp[group]*LANES+lane];
+      end
+    end
+  end
+
+  // Construction emits the schedule at a random pace while the decode runs.
+  always @(posedge clk) begin
+    for (int ctx = 0; ctx < DEC_CTX; ctx++) begin
+      if (int'(leaf_count[ctx]) < ctx_total[ctx] && ($urandom_range(3, 0) < 3)) begin
+        leaf_count[ctx] <= leaf_count[ctx] + 1'b1;
+      end
+      sched_done[ctx] <= (int'(leaf_count[ctx]) == ctx_total[ctx]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // CHECKS
+  // ---------------------------------------------------------------------------
+  int errors;
+  int checks;
+  int end_case[DM_JOBS];
+  int end_seen;
+  int done_seen;
+  int cycles_seen[CASES_MAX];
+  int pending_case[$];
+
+  always @(posedge clk) begin
+    if (rst_n && end_valid) begin
+      int index;
+      index = pending_case.pop_front();
+      end_case[end_dm_slot] = index;
+      cycles_seen[index] = end_cycles;
+      for (int path = 0; path < L; path++) begin
+        checks++;
+        if (end_live[path] !== exp_live[index][path]) begin
+          $error("case %0d path %0d: live %0b, model %0b", index, path, end_live[path],
+                 exp_live[index][path]);
+          errors++;
+        end else if (exp_live[index][path] && (int'(end_metric[path]) != exp_metric[index][path])) begin
+          $error("case %0d path %0d: metric %0d, model %0d", index, path, end_metric[path],
+                 exp_metric[index][path]);
+          errors++;
+        end
+      end
+      end_seen++;
+    end
+    if (rst_n && done_valid) begin
+      done_seen++;
+      if (done_cycles != end_cycles) begin
+        $error("done cycles %0d differ from end cycles %0d", done_cycles, end_cycles);
+        errors++;
+      end
+    end
+  end
+
+  // Reads every row of every live path of one finished decode.
+  task automatic check_rows(input int slot);
+    int index;
+    int rows;
+    index = end_case[slot];
+    rows  = ((1 << case_log2n[index]) + DM_ROW_W - 1) / DM_ROW_W;
+    for (int path = 0; path < L; path++) begin
+      if (exp_live[index][path]) begin
+        for (int row = 0; row < rows; row++) begin
+          logic [DM_ROW_W-1:0] expect_row;
+          int                  width;
+          @(negedge clk);
+          dm_rd_slot = DM_SLOT_W'(slot);
+          dm_rd_path = SLOT_W'(path);
+          dm_rd_row  = 4'(row);
+          @(negedge clk);
+          dm_rd_path = SLOT_W'($urandom_range(L - 1, 0));
+          dm_rd_row  = 4'($urandom_range(15, 0));
+          @(negedge clk);
+          width      = (1 << case_log2n[index]) < DM_ROW_W ? (1 << case_log2n[index]) : DM_ROW_W;
+          expect_row = exp_u[index][path][row*DM_ROW_W+:DM_ROW_W];
+          checks++;
+          for (int offset = 0; offset < width; offset++) begin
+            if (dm_rd_data[offset] !== expect_row[offset]) begin
+              $error("case %0d path %0d row %0d: u bits %h, model %h", index, path, row,
+                     dm_rd_data, expect_row);
+              errors++;
+              break;
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // STIMULUS
+  // ---------------------------------------------------------------------------
+  task automatic run_case(input int index, input int ctx, input int half, input int slot);
+    for (int position = 0; position < (1 << case_log2n[index]); position++) begin
+      ch_buf[half][position] = case_ch[index][position];
+    end
+    for (int entry = 0; entry < case_leaves[index]; entry++) begin
+      ctx_leaf[ctx][entry] = case_leaf[index][entry];
+    end
+    ctx_total[ctx]  = case_leaves[index];
+    leaf_count[ctx] = ($urandom_range(1, 0) == 0) ? (IDX_W + 1)'(case_leaves[index]) : '0;
+    pending_case.push_back(index);
+
+    @(negedge clk);
+    start_valid   = 1'b1;
+    start.ctx     = CTX_W'(ctx);
+    start.half    = HALF_W'(half);
+    start.dm_slot = DM_SLOT_W'(slot);
+    start.log2n   = LOG2_W'(case_log2n[index]);
+    do @(posedge clk); while (!start_ready);
+    @(negedge clk);
+    start_valid = 1'b0;
+  endtask
+
+  initial begin
+    string file_name;
+    int    seed;
+    rst_n       = 1'b0;
+    start_valid = 1'b0;
+    start       = '0;
+    dm_rd_slot  = '0;
+    dm_rd_path  = '0;
+    dm_rd_row   = '0;
+    errors      = 0;
+    checks      = 0;
+    end_seen    = 0;
+    done_seen   = 0;
+    for (int ctx = 0; ctx < DEC_CTX; ctx++) begin
+      leaf_count[ctx] = '0;
+      sched_done[ctx] = 1'b0;
+      ctx_total[ctx]  = 0;
+    end
+    if (!$value$plusargs("cases=%s", file_name)) begin
+      file_name = "build/core/cases.txt";
+    end
+    load_cases(file_name);
+    if (case_count == 0) $fatal(1, "no cases in %s", file_name);
+
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // Back to back: the rows of case i are read while case i + 1 decodes.
+    for (int index = 0; index < case_count; index++) begin
+      run_case(index, index % DEC_CTX, index % CH_HALVES, index % DM_JOBS);
+      wait (end_seen == index + 1);
+      wait (done_seen == index + 1);
+      if (index > 0) begin
+        fork
+          check_rows((index - 1) % DM_JOBS);
+        join_none
+      end
+      $display("case %0d (%s): %0d decode cycles", index, case_title[index], cycles_seen[index]);
+    end
+    wait fork;
+    check_rows((case_count - 1) % DM_JOBS);
+
+    repeat (10) @(posedge clk);
+    if (errors != 0 || checks == 0) begin
+      $error("%0d of %0d checks failed", errors, checks);
+      $fatal(1, "FAIL");
+    end
+    $display("TEST PASSED: %0d cases, %0d checks", case_count, checks);
+    $finish;
+  end
+
+  initial begin
+    #50ms;
+    $fatal(1, "timeout");
+  end
+
+endmodule

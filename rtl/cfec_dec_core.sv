@@ -1,0 +1,347 @@
+// List decoder core with the sequencer, processing array, path memories, metric unit and sorter.
+module cfec_dec_core
+  import cfec_pkg::*;
+#(
+    parameter int unsigned L = L_MAX
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // START AND DONE
+    input  logic              i_start_valid,
+    output logic              o_start_ready,
+    input  dec_start_t        i_start,
+    output logic              o_done_valid,
+    output logic       [15:0] o_done_cycles,
+
+    // CODE CONTEXT
+    output logic  [      CTX_W-1:0] o_leaf_slot,
+    output logic  [LEAF_ADDR_W-1:0] o_leaf_addr,
+    input  leaf_t                   i_leaf,
+    input  logic  [        IDX_W:0] i_leaf_count[DEC_CTX],
+    input  logic                    i_sched_done[DEC_CTX],
+
+    // CHANNEL BUFFER
+    output logic    [HALF_W-1:0] o_ch_rd_half,
+    output logic    [       4:0] o_ch_rd_grp [2],
+    input  ch_llr_t              i_ch_rd_llr [2][PE_PER_PATH],
+
+    // END CAPTURE
+    output logic                    o_end_valid,
+    output logic    [DM_SLOT_W-1:0] o_end_dm_slot,
+    output metric_t                 o_end_metric [L],
+    output logic                    o_end_live   [L],
+    output logic    [         15:0] o_end_cycles,
+
+    // DECISION-MEMORY READ
+    input  logic [DM_SLOT_W-1:0] i_dm_rd_slot,
+    input  logic [   SLOT_W-1:0] i_dm_rd_path,
+    input  logic [          3:0] i_dm_rd_row,
+    output logic [ DM_ROW_W-1:0] o_dm_rd_data
+);
+
+  localparam int unsigned LANES = PE_PER_PATH;
+  localparam int unsigned PATH_W = $clog2(L);
+  localparam int unsigned CAND_W = $clog2(2 * L);
+
+  // ---------------------------------------------------------------------------
+  // SEQUENCER
+  // ---------------------------------------------------------------------------
+  logic                       init;
+  logic       [   LOG2_W-1:0] log2n;
+  logic       [DM_SLOT_W-1:0] dm_slot;
+  logic                       issue_valid;
+  logic       [   LOG2_W-1:0] issue_stage;
+  logic       [          3:0] issue_row;
+  logic                       issue_src_macro;
+  logic                       exec_step;
+  logic                       exec_g;
+  logic                       exec_combine;
+  logic                       exec_leaf;
+  logic       [   LOG2_W-1:0] exec_stage;
+  logic       [          3:0] exec_row;
+  logic                       exec_src_ch;
+  logic                       exec_narrow;
+  logic                       exec_dst_macro;
+  logic                       exec_final;
+  leaf_type_e                 exec_leaf_kind;
+  logic       [    IDX_W-1:0] exec_leaf_first;
+  logic       [   LOG2_W-1:0] exec_leaf_log2size;
+  logic                       exec_leaf_to_slot;
+  logic                       exec_leaf_last;
+
+  logic                       upd_valid;
+  logic       [   PATH_W-1:0] upd_parent         [L];
+  logic       [        L-1:0] upd_bit;
+  logic       [        L-1:0] upd_live;
+  logic       [    IDX_W-1:0] upd_first;
+  logic       [   LOG2_W-1:0] upd_log2size;
+  logic                       upd_to_slot;
+  logic                       upd_last;
+  leaf_type_e                 upd_kind;
+
+  cfec_seq u_seq (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_start_valid       (i_start_valid),
+      .o_start_ready       (o_start_ready),
+      .i_start             (i_start),
+      .o_done_valid        (o_done_valid),
+      .o_done_cycles       (o_done_cycles),
+      .o_leaf_slot         (o_leaf_slot),
+      .o_leaf_addr         (o_leaf_addr),
+      .i_leaf              (i_leaf),
+      .i_leaf_count        (i_leaf_count),
+      .i_sched_done        (i_sched_done),
+      .o_ch_rd_half        (o_ch_rd_half),
+      .o_ch_rd_grp         (o_ch_rd_grp),
+      .o_init              (init),
+      .o_log2n             (log2n),
+      .o_dm_slot           (dm_slot),
+      .o_issue_valid       (issue_valid),
+      .o_issue_stage       (issue_stage),
+      .o_issue_row         (issue_row),
+      .o_issue_src_macro   (issue_src_macro),
+      .o_exec_step         (exec_step),
+      .o_exec_g            (exec_g),
+      .o_exec_combine      (exec_combine),
+      .o_exec_leaf         (exec_leaf),
+      .o_exec_stage        (exec_stage),
+      .o_exec_row          (exec_row),
+      .o_exec_src_ch       (exec_src_ch),
+      .o_exec_narrow       (exec_narrow),
+      .o_exec_dst_macro    (exec_dst_macro),
+      .o_exec_final        (exec_final),
+      .o_exec_leaf_kind    (exec_leaf_kind),
+      .o_exec_leaf_first   (exec_leaf_first),
+      .o_exec_leaf_log2size(exec_leaf_log2size),
+      .o_exec_leaf_to_slot (exec_leaf_to_slot),
+      .o_exec_leaf_last    (exec_leaf_last),
+      .i_upd_valid         (upd_valid),
+      .i_upd_last          (upd_last),
+      .o_end_valid         (o_end_valid),
+      .o_end_dm_slot       (o_end_dm_slot),
+      .o_end_cycles        (o_end_cycles)
+  );
+
+  // ---------------------------------------------------------------------------
+  // ARRAY AND LLR MEMORY
+  // ---------------------------------------------------------------------------
+  llr_t              rd_a     [L] [LANES];
+  llr_t              rd_b     [L] [LANES];
+  logic [ LANES-1:0] beta     [L];
+  logic [     L-1:0] live;
+  logic              wr_valid;
+  logic [LOG2_W-1:0] wr_stage;
+  logic [       3:0] wr_row;
+  logic              wr_macro;
+  llr_t              wr_llr   [L] [LANES];
+  logic [     L-1:0] wr_mask;
+
+  cfec_llr_mem #(
+      .L(L)
+  ) u_llr_mem (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_init           (init),
+      .i_issue_valid    (issue_valid),
+      .i_issue_stage    (issue_stage),
+      .i_issue_row      (issue_row),
+      .i_issue_src_macro(issue_src_macro),
+      .i_exec_stage     (exec_stage),
+      .o_rd_a           (rd_a),
+      .o_rd_b           (rd_b),
+      .i_wr_valid       (wr_valid),
+      .i_wr_stage       (wr_stage),
+      .i_wr_row         (wr_row),
+      .i_wr_macro       (wr_macro),
+      .i_wr_llr         (wr_llr),
+      .i_wr_mask        (wr_mask),
+      .i_upd_valid      (upd_valid),
+      .i_upd_parent     (upd_parent),
+      .i_upd_live       (upd_live)
+  );
+
+  cfec_array #(
+      .L(L)
+  ) u_array (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_exec_step     (exec_step),
+      .i_exec_g        (exec_g),
+      .i_exec_src_ch   (exec_src_ch),
+      .i_exec_narrow   (exec_narrow),
+      .i_exec_stage    (exec_stage),
+      .i_exec_row      (exec_row),
+      .i_exec_dst_macro(exec_dst_macro),
+      .i_rd_a          (rd_a),
+      .i_rd_b          (rd_b),
+      .i_ch_llr        (i_ch_rd_llr),
+      .i_beta          (beta),
+      .i_live          (live),
+      .o_wr_valid      (wr_valid),
+      .o_wr_stage      (wr_stage),
+      .o_wr_row        (wr_row),
+      .o_wr_macro      (wr_macro),
+      .o_wr_llr        (wr_llr),
+      .o_wr_mask       (wr_mask)
+  );
+
+  // ---------------------------------------------------------------------------
+  // PARTIAL SUMS
+  // ---------------------------------------------------------------------------
+  cfec_psum #(
+      .L(L)
+  ) u_psum (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_init        (init),
+      .i_log2n       (log2n),
+      .i_exec_step   (exec_step),
+      .i_exec_combine(exec_combine),
+      .i_exec_stage  (exec_stage),
+      .i_exec_row    (exec_row),
+      .i_exec_final  (exec_final),
+      .o_beta        (beta),
+      .i_upd_valid   (upd_valid),
+      .i_upd_parent  (upd_parent),
+      .i_upd_bit     (upd_bit),
+      .i_upd_live    (upd_live),
+      .i_upd_first   (upd_first),
+      .i_upd_log2size(upd_log2size),
+      .i_upd_to_slot (upd_to_slot),
+      .i_upd_last    (upd_last),
+      .i_check       (o_end_valid)
+  );
+
+  // ---------------------------------------------------------------------------
+  // METRIC AND SORTER
+  // ---------------------------------------------------------------------------
+  llr_t                 leaf_llr       [  L];
+  logic    [     L-1:0] pc_bit;
+  metric_t              metric         [  L];
+  logic                 sort_valid;
+  metric_t              sort_metric    [2*L];
+  logic                 sort_cand_valid[2*L];
+  logic                 surv_valid_out;
+  logic                 surv_valid     [  L];
+  logic    [CAND_W-1:0] surv_cand      [  L];
+  metric_t              surv_metric    [  L];
+
+  always_comb begin
+    for (int path = 0; path < L; path++) begin
+      leaf_llr[path] = wr_llr[path][0];
+    end
+  end
+
+  cfec_metric #(
+      .L(L)
+  ) u_metric (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_init           (init),
+      .i_leaf_valid     (exec_leaf),
+      .i_leaf_kind      (exec_leaf_kind),
+      .i_leaf_first     (exec_leaf_first),
+      .i_leaf_log2size  (exec_leaf_log2size),
+      .i_leaf_to_slot   (exec_leaf_to_slot),
+      .i_leaf_last      (exec_leaf_last),
+      .i_llr            (leaf_llr),
+      .i_pc_bit         (pc_bit),
+      .o_sort_valid     (sort_valid),
+      .o_sort_metric    (sort_metric),
+      .o_sort_cand_valid(sort_cand_valid),
+      .i_sort_valid     (surv_valid_out),
+      .i_surv_valid     (surv_valid),
+      .i_surv_cand      (surv_cand),
+      .i_surv_metric    (surv_metric),
+      .o_upd_valid      (upd_valid),
+      .o_upd_parent     (upd_parent),
+      .o_upd_bit        (upd_bit),
+      .o_upd_live       (upd_live),
+      .o_upd_first      (upd_first),
+      .o_upd_log2size   (upd_log2size),
+      .o_upd_to_slot    (upd_to_slot),
+      .o_upd_last       (upd_last),
+      .o_upd_kind       (upd_kind),
+      .o_metric         (metric),
+      .o_live           (live)
+  );
+
+  cfec_sorter #(
+      .L(L)
+  ) u_sorter (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (sort_valid),
+      .i_metric     (sort_metric),
+      .i_cand_valid (sort_cand_valid),
+      .o_valid      (surv_valid_out),
+      .o_surv_valid (surv_valid),
+      .o_surv_cand  (surv_cand),
+      .o_surv_metric(surv_metric)
+  );
+
+  // ---------------------------------------------------------------------------
+  // DECISION MEMORY
+  // ---------------------------------------------------------------------------
+  cfec_decmem #(
+      .L(L)
+  ) u_decmem (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_init        (init),
+      .i_dm_slot     (dm_slot),
+      .i_upd_valid   (upd_valid),
+      .i_upd_parent  (upd_parent),
+      .i_upd_bit     (upd_bit),
+      .i_upd_live    (upd_live),
+      .i_upd_first   (upd_first),
+      .i_upd_log2size(upd_log2size),
+      .i_upd_last    (upd_last),
+      .i_upd_kind    (upd_kind),
+      .o_pc_bit      (pc_bit),
+      .i_capture     (o_end_valid),
+      .i_rd_slot     (i_dm_rd_slot),
+      .i_rd_path     (i_dm_rd_path),
+      .i_rd_row      (i_dm_rd_row),
+      .o_rd_data     (o_dm_rd_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // END CAPTURE
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int path = 0; path < L; path++) begin
+      o_end_metric[path] = metric[path];
+      o_end_live[path]   = live[path];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  for (genvar path = 0; path < L; path++) begin : g_end_check
+    end_metric_range_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_end_valid |-> !$isunknown(
+        o_end_metric[path]
+    ));
+  end
+
+  logic [L-1:0] end_best;
+
+  always_comb begin
+    for (int path = 0; path < L; path++) begin
+      end_best[path] = o_end_live[path] && (o_end_metric[path] == '0);
+    end
+  end
+
+  end_best_zero_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_end_valid |-> (end_best != '0));
+
+  leaf_llr_known_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) exec_leaf |-> !$isunknown(leaf_llr[0]));
+`endif
+
+endmodule

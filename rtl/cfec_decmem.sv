@@ -1,0 +1,211 @@
+// Decision memory of decided u bits per path, with parity-check registers.
+module cfec_decmem
+  import cfec_pkg::*;
+#(
+    parameter int unsigned L = 2
+) (
+    input logic                 i_clk,
+    input logic                 i_rst_n,
+    input logic                 i_init,
+    input logic [DM_SLOT_W-1:0] i_dm_slot,
+
+    // SURVIVOR UPDATE
+    input  logic                       i_upd_valid,
+    input  logic       [$clog2(L)-1:0] i_upd_parent  [L],
+    input  logic       [        L-1:0] i_upd_bit,
+    input  logic       [        L-1:0] i_upd_live,
+    input  logic       [    IDX_W-1:0] i_upd_first,
+    input  logic       [   LOG2_W-1:0] i_upd_log2size,
+    input  logic                       i_upd_last,
+    input  leaf_type_e                 i_upd_kind,
+    output logic       [        L-1:0] o_pc_bit,
+
+    // END OF DECODE
+    input logic i_capture,
+
+    // DECISION READ PORT
+    input  logic [DM_SLOT_W-1:0] i_rd_slot,
+    input  logic [   SLOT_W-1:0] i_rd_path,
+    input  logic [          3:0] i_rd_row,
+    output logic [ DM_ROW_W-1:0] o_rd_data
+);
+
+  localparam int unsigned PATH_W = $clog2(L);
+  localparam int unsigned ROWS = DM_ROWS_PER_CB;
+  localparam int unsigned ROW_INDEX_W = $clog2(ROWS);
+  localparam int unsigned OFFSET_W = $clog2(DM_ROW_W);
+  localparam int unsigned RAM_DEPTH = 128;
+  localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
+
+  typedef logic [PATH_W-1:0] path_t;
+  typedef logic [DM_ROW_W-1:0] row_t;
+
+  // ---------------------------------------------------------------------------
+  // OPEN ROWS AND ROW POINTERS
+  // ---------------------------------------------------------------------------
+  row_t                    open_r      [L];
+  row_t                    open_nxt    [L];
+  path_t                   rowptr_r    [L] [ROWS];
+  path_t                   rowptr_nxt  [L] [ROWS];
+  logic  [          L-1:0] live_r;
+  logic                    row_done;
+  logic  [ROW_INDEX_W-1:0] upd_row;
+  logic  [   OFFSET_W-1:0] upd_offset;
+  logic                    write_r;
+  logic  [ROW_INDEX_W-1:0] write_row_r;
+
+  assign upd_row    = i_upd_first[IDX_W-1-:ROW_INDEX_W];
+  assign upd_offset = i_upd_first[OFFSET_W-1:0];
+  assign row_done   = i_upd_last || (upd_offset == '1);
+
+  always_comb begin
+    open_nxt   = open_r;
+    rowptr_nxt = rowptr_r;
+    if (i_upd_valid) begin
+      for (int path = 0; path < L; path++) begin
+        open_nxt[path] = open_r[i_upd_parent[path]];
+        open_nxt[path][upd_offset] = i_upd_bit[path];
+        rowptr_nxt[path] = rowptr_r[i_upd_parent[path]];
+        if (row_done) begin
+          rowptr_nxt[path][upd_row] = path_t'(path);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_init) begin
+      live_r  <= L'(1);
+      write_r <= 1'b0;
+      for (int path = 0; path < L; path++) begin
+        open_r[path] <= '0;
+        for (int row = 0; row < ROWS; row++) begin
+          rowptr_r[path][row] <= path_t'(path);
+        end
+      end
+    end else begin
+      write_r  <= i_upd_valid && row_done;
+      open_r   <= open_nxt;
+      rowptr_r <= rowptr_nxt;
+      if (i_upd_valid) begin
+        live_r <= i_upd_live;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_upd_valid) begin
+      write_row_r <= upd_row;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // PARITY-CHECK REGISTERS
+  // ---------------------------------------------------------------------------
+  // The register rotates before every index; only information bits are fed back.
+  logic [PC_REG_W-1:0] pc_r[L];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_init) begin
+      for (int path = 0; path < L; path++) begin
+        pc_r[path] <= '0;
+      end
+    end else if (i_upd_valid) begin
+      for (int path = 0; path < L; path++) begin
+        logic [PC_REG_W-1:0] rotated;
+        rotated = {pc_r[i_upd_parent[path]][0], pc_r[i_upd_parent[path]][PC_REG_W-1:1]};
+        if (i_upd_kind == LEAF_INFO) begin
+          rotated[0] = rotated[0] ^ i_upd_bit[path];
+        end
+        pc_r[path] <= rotated;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int path = 0; path < L; path++) begin
+      o_pc_bit[path] = pc_r[path][1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ROW POINTERS AT DECODE END
+  // ---------------------------------------------------------------------------
+  path_t end_ptr_r[DM_JOBS][L][ROWS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int slot = 0; slot < DM_JOBS; slot++) begin
+        for (int path = 0; path < L; path++) begin
+          for (int row = 0; row < ROWS; row++) begin
+            end_ptr_r[slot][path][row] <= path_t'(path);
+          end
+        end
+      end
+    end else if (i_capture) begin
+      end_ptr_r[i_dm_slot] <= rowptr_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ROW STORAGE
+  // ---------------------------------------------------------------------------
+  logic  [RAM_ADDR_W-1:0] wr_addr;
+  logic  [RAM_ADDR_W-1:0] rd_addr;
+  path_t                  rd_bank;
+  path_t                  rd_bank_r;
+  row_t                   bank_data [L];
+  row_t                   rd_data_r;
+
+  assign wr_addr = RAM_ADDR_W'({i_dm_slot, write_row_r});
+  assign rd_addr = RAM_ADDR_W'({i_rd_slot, i_rd_row});
+  assign rd_bank = end_ptr_r[i_rd_slot][i_rd_path[PATH_W-1:0]][i_rd_row];
+
+  for (genvar bank = 0; bank < L; bank++) begin : g_bank
+    cfec_ram_1r1w #(
+        .DEPTH(RAM_DEPTH),
+        .WIDTH(DM_ROW_W)
+    ) u_ram (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_wr_en  (write_r && live_r[bank]),
+        .i_wr_addr(wr_addr),
+        .i_wr_data(open_r[bank]),
+        .i_wr_mask('1),
+        .i_rd_en  (!(write_r && (wr_addr == rd_addr))),
+        .i_rd_addr(rd_addr),
+        .o_rd_data(bank_data[bank])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    rd_bank_r <= rd_bank;
+    rd_data_r <= bank_data[rd_bank_r];
+  end
+
+  assign o_rd_data = rd_data_r;
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  if (L < (1 << SLOT_W)) begin : g_path_check
+    read_path_range_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+        i_rd_path
+    ) |-> (i_rd_path < SLOT_W'(L)));
+  end
+
+  // a completed row is written once by the bank of every live path
+  row_write_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_upd_valid && row_done) |=> write_r ##1 !write_r);
+
+  capture_after_write_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_capture |-> !write_r && !i_upd_valid);
+
+  single_bit_leaf_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd_valid |-> (i_upd_log2size == '0));
+`endif
+
+endmodule
