@@ -1,0 +1,1317 @@
+// Unit testbench of the job queues and the decoder job pipeline.
+module tb;
+  import cfec_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // SETTINGS
+  // ---------------------------------------------------------------------------
+  localparam int DEC_JOBS = 90;
+  localparam int BLIND_JOBS = 14;
+  localparam int ENC_JOBS = 14;
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam logic [39:0] DEC_BASE = 40'h01_0000_1000;
+  localparam logic [39:0] BLIND_BASE = 40'h01_0000_2000;
+  localparam logic [39:0] ENC_BASE = 40'h01_0000_2FC0;  // ring spans a 4 KB boundary
+  localparam logic [39:0] CPL_BASE = 40'h02_0000_0000;
+  localparam logic [39:0] OUT_BASE = 40'h03_0000_0000;
+  localparam logic [39:0] LLR_BASE = 40'h04_0000_0000;
+  localparam int OUT_STRIDE = 'h200;
+  localparam int CPL_LOG2 = 3;
+  localparam int CPL_SIZE = 1 << CPL_LOG2;
+  localparam int TAG_BLIND = 'h1000;
+  localparam int TAG_ENC = 'h2000;
+  localparam logic [7:0] GUARD = 8'hA5;
+
+  int unsigned ring_log2[REQ_RINGS] = '{3, 2, 2};
+  logic [39:0] ring_base[REQ_RINGS] = '{DEC_BASE, BLIND_BASE, ENC_BASE};
+  int unsigned ring_jobs[REQ_RINGS] = '{DEC_JOBS, BLIND_JOBS, ENC_JOBS};
+
+  // ---------------------------------------------------------------------------
+  // CLOCK, RESET AND ERRORS
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cycle = 0;
+  int errors = 0;
+
+  always #5 clk = !clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  initial begin
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+  end
+
+  task automatic fail(input string message);
+    errors++;
+    $error("cycle %0d: %s", cycle, message);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // JOB PLANS
+  // ---------------------------------------------------------------------------
+  class job_plan;
+    int unsigned ring;
+    int unsigned tag;
+    int unsigned index;
+    logic [31:0] word[8];
+    bit desc_fault;
+    int unsigned fault_beat;
+    status_e load_status;
+    bit crc_fail;
+    bit pay_fault;
+    bit full;  // reaches the decoder
+    bit drain;
+    bit decoded;
+    bit load_failed;  // its load error has been reported
+    status_e exp_status;
+    int unsigned a;
+    int unsigned e;
+    bit link;
+    bit src_stream;
+    logic [7:0] factor;
+    logic [3:0] shift;
+    logic [39:0] out_addr;
+    logic [39:0] in_addr;
+    logic [7:0] payload[];
+    logic [127:0] garbage;
+    int unsigned path;
+    int unsigned metric;
+    int unsigned rnti;
+    int unsigned rnti_idx;
+    int unsigned cycles;
+  endclass
+
+  job_plan plans[int];
+  job_plan cpl_expect[REQ_RINGS][$];
+  int unsigned load_expect[$];
+  int unsigned build_expect[$];
+  int unsigned decode_expect[$];
+  int unsigned dcs_expect[$];
+  logic [7:0] cfg_factor;
+  logic [3:0] cfg_shift;
+  logic [TAIL_ENTRIES-1:0][$bits(tail_entry_t)-1:0] tail_table;
+  int unsigned stream_tag_next = 0;
+
+  // Independent statement of the descriptor range rules
+  function automatic status_e model_param(job_plan p, bit tail_en, bit reserved, bit addr_bad);
+    int unsigned crc_len;
+    int unsigned n_pc;
+    bit segmented;
+    int unsigned e_block;
+    int unsigned k_block;
+    crc_len = (p.link == 0) ? 24 : ((p.a < 20) ? 6 : 11);
+    n_pc = ((p.link == 1) && (p.a < 20)) ? 3 : 0;
+    segmented = (p.link == 1) && ((p.a >= 1013) || ((p.a >= 360) && (p.e >= 1088)));
+    e_block = segmented ? p.e / 2 : p.e;
+    k_block = (segmented ? (p.a + 1) / 2 : p.a) + crc_len;
+    if ((p.a < 12) || ((p.link == 0) && (p.a > 140)) || ((p.link == 1) && (p.a > 1706)) ||
+        (p.e == 0) || (p.e > 8192) || (e_block < k_block + n_pc) || reserved || addr_bad) begin
+      return ST_PARAM_ERR;
+    end
+    if (segmented || tail_en) return ST_UNSUPPORTED;
+    return ST_OK;
+  endfunction
+
+  function automatic job_plan make_decode(int unsigned number);
+    job_plan p;
+    int unsigned pick;
+    int unsigned k;
+    int unsigned n_pc;
+    bit tail_en;
+    bit scale_ovr;
+    bit reserved;
+    bit addr_bad;
+    logic [3:0] tail_idx;
+    logic [7:0] rnti_mask;
+    logic [7:0] stream_tag;
+    logic [63:0] in_word;
+    logic [63:0] out_word;
+    logic [31:0] w1_extra;
+    logic [31:0] w2_extra;
+    logic [31:0] w3;
+
+    p = new();
+    p.ring = RING_DEC;
+    p.tag = number + 1;  // tag 0 stands for a failed descriptor read
+    p.link = 1'($urandom_range(0, 1));
+    p.src_stream = 1'($urandom_range(0, 1));
+    if (p.link == 0) begin
+      p.a = $urandom_range(12, 140);
+      k = p.a + 24;
+      n_pc = 0;
+    end else begin
+      p.a = $urandom_range(12, 350);
+      k = p.a + ((p.a < 20) ? 6 : 11);
+      n_pc = (p.a < 20) ? 3 : 0;
+    end
+    p.e = ($urandom_range(0, 9) == 0) ? k + n_pc : k + n_pc + $urandom_range(0, 700);
+    tail_en = 1'b0;
+    tail_idx = 4'($urandom_range(0, 15));
+    scale_ovr = 1'($urandom_range(0, 1));
+    rnti_mask = 8'($urandom);
+    p.factor = 8'($urandom);
+    p.shift = 4'($urandom);
+    p.out_addr = OUT_BASE + 40'(p.tag * OUT_STRIDE);
+    p.in_addr = LLR_BASE + 40'(p.tag * 'h800);
+    in_word = 64'(p.in_addr);
+    out_word = 64'(p.out_addr);
+    w1_extra = '0;
+    w2_extra = '0;
+    w3 = '0;
+
+    // Fixed cases on the first lap and after wraps, the rest at random
+    pick = $urandom_range(0, 99);
+    if (number == 3 || number == 40) pick = 0;
+    if (number == 4 || number == 50 || number == 10) pick = 99;
+    if (number == 10) p.src_stream = 1'b1;
+    if (pick < 6) begin
+      p.desc_fault = 1'b1;
+      p.fault_beat = $urandom_range(0, 1);
+    end else if (pick < 8) begin
+      p.a = $urandom_range(0, 11);
+    end else if (pick < 10) begin
+      p.link = 1'b0;
+      p.a = $urandom_range(141, 400);
+      p.e = p.a + 24 + $urandom_range(0, 300);
+    end else if (pick < 11) begin
+      p.e = 0;
+    end else if (pick < 12) begin
+      p.e = $urandom_range(8193, 16383);
+    end else if (pick < 14) begin
+      p.e = k + n_pc - 1 - $urandom_range(0, 3);
+    end else if (pick < 15) begin
+      w3 = 32'h1 << $urandom_range(0, 31);
+    end else if (pick < 16) begin
+      w1_extra = ($urandom_range(0, 1) == 0) ?
+          (32'h1 << $urandom_range(11, 15)) : (32'h1 << $urandom_range(30, 31));
+    end else if (pick < 17) begin
+      w2_extra = 32'h1 << $urandom_range(20, 31);
+    end else if (pick < 18) begin
+      out_word[$urandom_range(40, 63)] = 1'b1;
+    end else if (pick < 19) begin
+      out_word[3:0] = 4'h8;
+    end else if (pick < 20) begin
+      p.src_stream = 1'b0;
+      in_word[$urandom_range(0, 1)?2 : 45] = 1'b1;
+    end else if (pick < 22) begin
+      // Stream jobs ignore the LLR address
+      p.src_stream = 1'b1;
+      in_word[3]   = 1'b1;
+      in_word[50]  = 1'b1;
+    end else if (pick < 25) begin
+      tail_en = 1'b1;
+    end else if (pick < 27) begin
+      p.link = 1'b1;
+      if ($urandom_range(0, 1) == 0) begin
+        p.a = $urandom_range(360, 600);
+        p.e = $urandom_range(1088, 1600);
+      end else begin
+        p.a = $urandom_range(1013, 1200);
+        p.e = $urandom_range(2500, 3200);
+      end
+    end
+
+    reserved = (w1_extra != 0) || (w2_extra != 0) || (w3 != 0);
+    addr_bad = (out_word[63:40] != 0) || (out_word[3:0] != 0) ||
+        (!p.src_stream && ((in_word[63:40] != 0) || (in_word[3:0] != 0)));
+    stream_tag = 8'(stream_tag_next);
+    if (p.src_stream) stream_tag_next++;
+
+    p.word[0] = {tail_idx, scale_ovr, tail_en, p.link, p.src_stream, stream_tag, 16'(p.tag)};
+    p.word[1] = {2'b00, 14'(p.e), 5'b0, 11'(p.a)} | w1_extra;
+    p.word[2] = {12'b0, p.shift, p.factor, rnti_mask} | w2_extra;
+    p.word[3] = w3;
+    p.word[4] = in_word[31:0];
+    p.word[5] = in_word[63:32];
+    p.word[6] = out_word[31:0];
+    p.word[7] = out_word[63:32];
+    if (!scale_ovr) begin
+      p.factor = cfg_factor;
+      p.shift  = cfg_shift;
+    end
+
+    // Outcome
+    if (p.desc_fault) begin
+      p.exp_status = ST_DESC_READ_ERR;
+    end else begin
+      p.exp_status = model_param(p, tail_en, reserved, addr_bad);
+      p.drain = p.src_stream && (p.exp_status != ST_OK);
+      p.full = (p.exp_status == ST_OK);
+    end
+    p.load_status = ST_OK;
+    if (p.full && ($urandom_range(0, 99) < 10)) begin
+      if (!p.src_stream) begin
+        p.load_status = ST_LLR_READ_ERR;
+      end else begin
+        case ($urandom_range(
+            0, 2
+        ))
+          0: p.load_status = ST_LENGTH_ERR;
+          1: p.load_status = ST_TIMEOUT;
+          default: p.load_status = ST_MISSING_FRAME;
+        endcase
+      end
+      p.exp_status = p.load_status;
+    end
+    if (number == 10) begin
+      p.load_status = ST_MISSING_FRAME;
+      p.exp_status  = ST_MISSING_FRAME;
+    end
+    p.decoded = p.full && (p.load_status == ST_OK);
+    if (p.decoded) begin
+      p.crc_fail  = ($urandom_range(0, 99) < 15);
+      p.pay_fault = !p.crc_fail && ($urandom_range(0, 99) < 8);
+      if (number == 4 || number == 50) begin
+        p.crc_fail  = 1'b0;
+        p.pay_fault = 1'b1;
+      end
+      p.exp_status = p.crc_fail ? ST_CRC_FAIL : (p.pay_fault ? ST_WRITE_ERR : ST_OK);
+    end
+    p.path = $urandom_range(0, 7);
+    p.metric = $urandom_range(0, 1023);
+    p.rnti = $urandom_range(0, 65535);
+    p.rnti_idx = $urandom_range(0, 7);
+    p.cycles = $urandom_range(1, 65535);
+    p.payload = new[(p.a + 7) / 8];
+    foreach (p.payload[i]) p.payload[i] = 8'($urandom);
+    p.garbage = {$urandom, $urandom, $urandom, $urandom};
+    return p;
+  endfunction
+
+  function automatic job_plan make_side(int unsigned ring, int unsigned number);
+    job_plan p;
+    p = new();
+    p.ring = ring;
+    p.tag = ((ring == RING_BLIND) ? TAG_BLIND : TAG_ENC) + number;
+    for (int i = 0; i < 8; i++) p.word[i] = $urandom;
+    p.word[0][15:0] = 16'(p.tag);
+    p.desc_fault = ($urandom_range(0, 99) < 8);
+    p.fault_beat = $urandom_range(0, 1);
+    p.exp_status = p.desc_fault ? ST_DESC_READ_ERR : ST_UNSUPPORTED;
+    p.out_addr = '0;
+    p.payload = new[0];
+    return p;
+  endfunction
+
+  function automatic cpl_t expected_record(job_plan p);
+    cpl_t record;
+    record = '0;
+    record.tag = p.desc_fault ? 16'h0 : 16'(p.tag);
+    record.index = RING_IDX_W'(p.index);
+    record.ring = ring_e'(p.ring);
+    record.status = p.exp_status;
+    if (p.exp_status == ST_OK) begin
+      record.rnti_idx = 3'(p.rnti_idx);
+      record.rnti_hit = 1'b1;
+      record.rnti = 16'(p.rnti);
+      record.path = 3'(p.path);
+      record.metric = 10'(p.metric);
+    end
+    if (p.decoded) record.cycles = 16'(p.cycles);
+    return record;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // MEMORY MODEL
+  // ---------------------------------------------------------------------------
+  logic [7:0] mem[logic [39:0]];
+
+  function automatic logic [7:0] mem_read(logic [39:0] addr);
+    if (mem.exists(addr)) return mem[addr];
+    return 8'h00;
+  endfunction
+
+  function automatic logic [127:0] mem_read16(logic [39:0] addr);
+    logic [127:0] value;
+    for (int i = 0; i < 16; i++) value[8*i+:8] = mem_read(addr + 40'(i));
+    return value;
+  endfunction
+
+  function automatic job_plan plan_at_descriptor(logic [39:0] addr);
+    int tag;
+    tag = {mem_read(addr + 1), mem_read(addr)};
+    if (!plans.exists(tag)) return null;
+    return plans[tag];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  regs_cfg_t cfg;
+  logic [REQ_RINGS-1:0] req_en;
+  logic [REQ_RINGS-1:0][RING_IDX_W-1:0] req_prod;
+  logic cpl_en;
+  logic [RING_IDX_W-1:0] cpl_cons;
+  logic err_ack;
+
+  logic [REQ_RINGS-1:0][RING_IDX_W-1:0] req_cons;
+  logic [RING_IDX_W-1:0] cpl_prod;
+  logic cpl_halted;
+  cpl_t err_rec;
+  logic [RING_IDX_W-1:0] err_slot;
+  logic stat_job;
+  logic stat_crc_fail;
+  logic stat_error;
+  logic cpl_written;
+  logic job_err_event;
+  logic cpl_write_err_event;
+  logic jobq_idle;
+
+  logic rd_req_valid;
+  logic rd_req_ready;
+  logic [AXI_ADDR_W-1:0] rd_req_addr;
+  logic [DMA_LEN_W-1:0] rd_req_bytes;
+  logic rd_data_valid;
+  logic rd_data_ready;
+  logic [AXI_DATA_W-1:0] rd_data;
+  logic rd_data_last;
+  logic rd_data_err;
+  logic wr_req_valid;
+  logic wr_req_ready;
+  logic [AXI_ADDR_W-1:0] wr_req_addr;
+  logic [DMA_LEN_W-1:0] wr_req_bytes;
+  logic wr_data_valid;
+  logic wr_data_ready;
+  logic [AXI_DATA_W-1:0] wr_data;
+  logic wr_done_valid;
+  logic wr_done_err;
+
+  logic dec_job_valid;
+  logic dec_job_ready;
+  job_t dec_job;
+  logic dec_res_valid;
+  logic dec_res_ready;
+  dec_result_t dec_res;
+  logic pay_valid;
+  logic pay_ready;
+  logic [AXI_DATA_W-1:0] pay_data;
+
+  logic load_valid;
+  logic load_ready;
+  load_cmd_t load;
+  logic load_done_valid;
+  load_done_t load_done;
+  logic half_release_valid;
+  logic [HALF_W-1:0] half_release;
+  logic build_valid;
+  logic build_ready;
+  build_cmd_t build;
+  logic dec_start_valid;
+  logic dec_start_ready;
+  dec_start_t dec_start;
+  logic dec_done_valid;
+  logic [15:0] dec_done_cycles;
+  logic dcs_start_valid;
+  logic dcs_start_ready;
+  dcs_start_t dcs_start;
+  logic ctx_release_valid;
+  logic [CTX_W-1:0] ctx_release;
+  logic dm_release_valid;
+  logic [DM_SLOT_W-1:0] dm_release;
+  logic dec_busy;
+
+  always_comb begin
+    cfg = '0;
+    for (int ring = 0; ring < REQ_RINGS; ring++) begin
+      cfg.ring_en[ring]   = req_en[ring];
+      cfg.ring_base[ring] = ring_base[ring];
+      cfg.ring_log2[ring] = 4'(ring_log2[ring]);
+      cfg.req_prod[ring]  = req_prod[ring];
+    end
+    cfg.ring_en[RING_CPL] = cpl_en;
+    cfg.ring_base[RING_CPL] = CPL_BASE;
+    cfg.ring_log2[RING_CPL] = 4'(CPL_LOG2);
+    cfg.cpl_cons = cpl_cons;
+    cfg.scale_factor = cfg_factor;
+    cfg.scale_shift = cfg_shift;
+    cfg.tail = tail_table;
+    cfg.err_ack = err_ack;
+  end
+
+  cfec_jobq u_jobq (
+      .i_clk                (clk),
+      .i_rst_n              (rst_n),
+      .i_cfg                (cfg),
+      .o_req_cons           (req_cons),
+      .o_cpl_prod           (cpl_prod),
+      .o_cpl_halted         (cpl_halted),
+      .o_err_rec            (err_rec),
+      .o_err_slot           (err_slot),
+      .o_stat_job           (stat_job),
+      .o_stat_crc_fail      (stat_crc_fail),
+      .o_stat_error         (stat_error),
+      .o_cpl_written        (cpl_written),
+      .o_job_err_event      (job_err_event),
+      .o_cpl_write_err_event(cpl_write_err_event),
+      .o_idle               (jobq_idle),
+      .o_rd_req_valid       (rd_req_valid),
+      .i_rd_req_ready       (rd_req_ready),
+      .o_rd_req_addr        (rd_req_addr),
+      .o_rd_req_bytes       (rd_req_bytes),
+      .i_rd_data_valid      (rd_data_valid),
+      .o_rd_data_ready      (rd_data_ready),
+      .i_rd_data            (rd_data),
+      .i_rd_data_last       (rd_data_last),
+      .i_rd_data_err        (rd_data_err),
+      .o_wr_req_valid       (wr_req_valid),
+      .i_wr_req_ready       (wr_req_ready),
+      .o_wr_req_addr        (wr_req_addr),
+      .o_wr_req_bytes       (wr_req_bytes),
+      .o_wr_data_valid      (wr_data_valid),
+      .i_wr_data_ready      (wr_data_ready),
+      .o_wr_data            (wr_data),
+      .i_wr_done_valid      (wr_done_valid),
+      .i_wr_done_err        (wr_done_err),
+      .o_dec_job_valid      (dec_job_valid),
+      .i_dec_job_ready      (dec_job_ready),
+      .o_dec_job            (dec_job),
+      .i_dec_res_valid      (dec_res_valid),
+      .o_dec_res_ready      (dec_res_ready),
+      .i_dec_res            (dec_res),
+      .i_pay_valid          (pay_valid),
+      .o_pay_ready          (pay_ready),
+      .i_pay_data           (pay_data)
+  );
+
+  cfec_dec_ctl u_dec_ctl (
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_job_valid         (dec_job_valid),
+      .o_job_ready         (dec_job_ready),
+      .i_job               (dec_job),
+      .i_tail              (tail_table),
+      .o_load_valid        (load_valid),
+      .i_load_ready        (load_ready),
+      .o_load              (load),
+      .i_load_done_valid   (load_done_valid),
+      .i_load_done         (load_done),
+      .o_half_release_valid(half_release_valid),
+      .o_half_release      (half_release),
+      .o_build_valid       (build_valid),
+      .i_build_ready       (build_ready),
+      .o_build             (build),
+      .o_dec_start_valid   (dec_start_valid),
+      .i_dec_start_ready   (dec_start_ready),
+      .o_dec_start         (dec_start),
+      .i_dec_done_valid    (dec_done_valid),
+      .i_dec_done_cycles   (dec_done_cycles),
+      .o_dcs_start_valid   (dcs_start_valid),
+      .i_dcs_start_ready   (dcs_start_ready),
+      .o_dcs_start         (dcs_start),
+      .i_ctx_release_valid (ctx_release_valid),
+      .i_ctx_release       (ctx_release),
+      .i_dm_release_valid  (dm_release_valid),
+      .i_dm_release        (dm_release),
+      .o_busy              (dec_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // SOFTWARE: REQUEST RINGS
+  // ---------------------------------------------------------------------------
+  int unsigned posted [REQ_RINGS];
+  int unsigned sw_prod[REQ_RINGS];
+
+  task automatic post_job(int ring);
+    job_plan p;
+    logic [39:0] addr;
+    if (ring == RING_DEC) begin
+      p = make_decode(posted[ring]);
+    end else begin
+      p = make_side(ring, posted[ring]);
+    end
+    p.index = sw_prod[ring];
+    plans[p.tag] = p;
+    addr = ring_base[ring] + 40'(p.index * DESC_BYTES);
+    for (int i = 0; i < DESC_BYTES; i++) mem[addr+40'(i)] = p.word[i/4][8*(i%4)+:8];
+    cpl_expect[ring].push_back(p);
+    if (ring == RING_DEC) begin
+      for (int i = 0; i <= p.payload.size(); i++) mem[p.out_addr+40'(i)] = GUARD;
+      dcs_expect.push_back(p.desc_fault ? 0 : p.tag);
+      if (p.full || p.drain) load_expect.push_back(p.tag);
+      if (p.full) build_expect.push_back(p.tag);
+      if (p.decoded) decode_expect.push_back(p.tag);
+    end
+    posted[ring]++;
+    sw_prod[ring] = (sw_prod[ring] + 1) % (1 << ring_log2[ring]);
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_prod <= '0;
+      for (int ring = 0; ring < REQ_RINGS; ring++) begin
+        posted[ring]  = 0;
+        sw_prod[ring] = 0;
+      end
+    end else begin
+      for (int ring = 0; ring < REQ_RINGS; ring++) begin
+        int unsigned size;
+        size = 1 << ring_log2[ring];
+        if ((posted[ring] < ring_jobs[ring]) && (((sw_prod[ring] + 1) % size) != req_cons[ring]) &&
+            ($urandom_range(
+                0, 3
+            ) == 0)) begin
+          post_job(ring);
+        end
+        // Doorbells come late and in batches
+        if ($urandom_range(0, 5) == 0) req_prod[ring] <= RING_IDX_W'(sw_prod[ring]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // SOFTWARE: COMPLETION RING
+  // ---------------------------------------------------------------------------
+  int unsigned sw_cons = 0;
+  bit sw_phase = 1'b1;
+  int unsigned consumed = 0;
+  int unsigned consume_wait = 0;
+  int unsigned count_crc_fail = 0;
+  int unsigned count_error = 0;
+  int unsigned status_seen[16];
+
+  task automatic check_record(cpl_t record);
+    job_plan p;
+    cpl_t expect_record;
+    int unsigned nbytes;
+    if (record.phase != sw_phase) begin
+      fail($sformatf("slot %0d phase %0d, expected %0d", sw_cons, record.phase, sw_phase));
+    end
+    if (record.ring > RING_ENC || cpl_expect[record.ring].size() == 0) begin
+      fail($sformatf("record for ring %0d with nothing expected: %h", record.ring, record));
+      return;
+    end
+    p = cpl_expect[record.ring].pop_front();
+    expect_record = expected_record(p);
+    expect_record.phase = record.phase;
+    if (record != expect_record) begin
+      fail($sformatf("ring %0d record %h, expected %h", record.ring, record, expect_record));
+    end
+    status_seen[p.exp_status[3:0]]++;
+    if (p.exp_status == ST_CRC_FAIL) count_crc_fail++;
+    else if (p.exp_status != ST_OK) count_error++;
+    nbytes = p.payload.size();
+    for (int i = 0; i < nbytes; i++) begin
+      logic [7:0] want;
+      want = (p.exp_status == ST_OK) ? p.payload[i] : GUARD;
+      if ((p.exp_status == ST_OK) && (i == nbytes - 1) && (p.a % 8 != 0)) begin
+        want = want & 8'((1 << (p.a % 8)) - 1);
+      end
+      if (mem_read(p.out_addr + 40'(i)) != want) begin
+        fail($sformatf(
+             "tag %0h payload byte %0d is %h, expected %h",
+             p.tag,
+             i,
+             mem_read(
+                 p.out_addr + 40'(i)
+             ),
+             want
+             ));
+      end
+    end
+    if (p.ring == RING_DEC && mem_read(p.out_addr + 40'(nbytes)) != GUARD) begin
+      fail($sformatf("tag %0h wrote past its payload", p.tag));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cpl_cons <= '0;
+      consume_wait = 1500;
+    end else if (consume_wait != 0) begin
+      consume_wait--;
+    end else if (32'(cpl_prod) != sw_cons) begin
+      check_record(cpl_t'(mem_read16(CPL_BASE + 40'(sw_cons * CPL_BYTES))));
+      consumed++;
+      sw_cons = (sw_cons + 1) % CPL_SIZE;
+      if (sw_cons == 0) sw_phase = !sw_phase;
+      cpl_cons <= RING_IDX_W'(sw_cons);
+      // Long pauses let the completion ring fill up
+      consume_wait = ($urandom_range(0, 15) == 0) ? $urandom_range(100, 600) : $urandom_range(0, 4);
+      if (consumed == 60) consume_wait = 1500;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // SOFTWARE: ENABLES AND ERROR ACKNOWLEDGE
+  // ---------------------------------------------------------------------------
+  int unsigned halts_seen = 0;
+  int unsigned ack_wait = 0;
+  bit halted_seen = 1'b0;
+  logic halted_before = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_en  <= '0;
+      cpl_en  <= 1'b0;
+      err_ack <= 1'b0;
+    end else begin
+      req_en  <= '1;
+      err_ack <= 1'b0;
+      if (cycle < 20) begin
+        cpl_en <= 1'b1;
+      end else if ($urandom_range(0, 2999) == 0) begin
+        cpl_en <= 1'b0;
+      end else if (!cpl_en && ($urandom_range(0, 99) == 0)) begin
+        cpl_en <= 1'b1;
+      end
+
+      halted_before <= cpl_halted;
+      if (cpl_halted && !halted_before && !halted_seen) begin
+        halted_seen = 1'b1;
+        halts_seen++;
+        ack_wait = $urandom_range(5, 80);
+      end else if (halted_seen && ack_wait != 0) begin
+        ack_wait--;
+      end else if (halted_seen) begin
+        err_ack <= 1'b1;
+        halted_seen = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DMA: DESCRIPTOR READS
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    logic [39:0] addr;
+    int unsigned beats;
+    int unsigned fault_beat;  // beats past the request when no fault
+  } read_t;
+
+  read_t read_q[$];
+  read_t read_cur;
+  bit read_active = 0;
+  int unsigned read_beat = 0;
+  int unsigned read_wait = 0;
+  bit read_err = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_req_ready <= 1'b0;
+    end else begin
+      if (rd_req_valid && rd_req_ready) begin
+        read_t   request;
+        job_plan p;
+        request.addr = rd_req_addr;
+        request.beats = (32'(rd_req_bytes) + 15) / 16;
+        request.fault_beat = request.beats;
+        if (rd_req_bytes != DESC_BYTES || rd_req_addr[3:0] != 0) begin
+          fail($sformatf("descriptor read %h of %0d bytes", rd_req_addr, rd_req_bytes));
+        end
+        p = plan_at_descriptor(rd_req_addr);
+        if (p == null) fail($sformatf("descriptor read %h of an unposted slot", rd_req_addr));
+        else if (p.desc_fault) request.fault_beat = p.fault_beat;
+        read_q.push_back(request);
+      end
+      rd_req_ready <= ($urandom_range(0, 3) != 0);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_data_valid <= 1'b0;
+      rd_data <= '0;
+      rd_data_last <= 1'b0;
+      rd_data_err <= 1'b0;
+    end else begin
+      if (rd_data_valid && rd_data_ready) begin
+        read_beat++;
+        if (read_beat == read_cur.beats) read_active = 0;
+      end
+      if (!read_active && read_q.size() != 0) begin
+        read_cur = read_q.pop_front();
+        read_active = 1;
+        read_beat = 0;
+        read_err = 0;
+        read_wait = $urandom_range(0, 12);
+      end
+      if (!rd_data_valid || rd_data_ready) begin
+        rd_data_valid <= 1'b0;
+        if (read_active && read_wait != 0) begin
+          read_wait--;
+        end else if (read_active && ($urandom_range(0, 3) != 0)) begin
+          if (read_beat == read_cur.fault_beat) read_err = 1;
+          rd_data_valid <= 1'b1;
+          rd_data <= mem_read16(read_cur.addr + 40'(16 * read_beat));
+          rd_data_last <= (read_beat + 1 == read_cur.beats);
+          rd_data_err <= read_err;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DMA: JOB WRITES
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    logic [39:0] addr;
+    int unsigned bytes;
+    int unsigned beats;
+    int unsigned beat;
+    bit record;
+    bit fault;
+  } write_t;
+
+  typedef struct {
+    longint due;
+    bit err;
+  } done_t;
+
+  write_t write_q[$];
+  done_t done_q[$];
+  longint last_due = 0;
+  int unsigned slot_writes[CPL_SIZE];
+  bit first_lap_fault = 0;
+  int unsigned wrap_faults = 0;
+  int unsigned record_faults = 0;
+  int unsigned fault_slot = 0;
+  cpl_t fault_record;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_req_ready  <= 1'b0;
+      wr_data_ready <= 1'b0;
+      foreach (slot_writes[i]) slot_writes[i] = 0;
+    end else begin
+      if (wr_req_valid && wr_req_ready) begin
+        write_t request;
+        request.addr = wr_req_addr;
+        request.bytes = wr_req_bytes;
+        request.beats = (request.bytes + 15) / 16;
+        request.beat = 0;
+        request.record = (wr_req_addr >= CPL_BASE) && (wr_req_addr < CPL_BASE + CPL_SIZE * CPL_BYTES);
+        request.fault = 0;
+        if (wr_req_addr[3:0] != 0 || request.bytes == 0) begin
+          fail($sformatf("write %h of %0d bytes", wr_req_addr, request.bytes));
+        end
+        if (request.record) begin
+          int unsigned slot;
+          slot = (wr_req_addr - CPL_BASE) / CPL_BYTES;
+          if (request.bytes != CPL_BYTES) fail("record write is not 16 bytes");
+          if (slot != 32'(cpl_prod))
+            fail($sformatf("record write to slot %0d, CPL_PROD %0d", slot, cpl_prod));
+          if (((slot + 1) % CPL_SIZE) == sw_cons)
+            fail($sformatf("record write to full ring slot %0d", slot));
+          // One fault on the first lap, two in a row after wraps
+          if (slot == 2 && slot_writes[2] == 0 && !first_lap_fault) begin
+            request.fault   = 1;
+            first_lap_fault = 1;
+          end else if (slot == 5 && slot_writes[5] == 2 && wrap_faults < 2) begin
+            request.fault = 1;
+            wrap_faults++;
+          end
+          if (!request.fault) slot_writes[slot]++;
+        end else begin
+          int tag;
+          tag = (wr_req_addr - OUT_BASE) / OUT_STRIDE;
+          if (!plans.exists(tag) || plans[tag].out_addr != wr_req_addr) begin
+            fail($sformatf("payload write to unknown address %h", wr_req_addr));
+          end else begin
+            request.fault = plans[tag].pay_fault;
+            if (plans[tag].exp_status != ST_OK && !plans[tag].pay_fault) begin
+              fail($sformatf("payload write for tag %0h with status %0h", tag, plans[tag].exp_status
+                   ));
+            end
+            if (request.bytes != (plans[tag].a + 7) / 8) fail("payload write length");
+          end
+        end
+        write_q.push_back(request);
+      end
+
+      if (wr_data_valid && wr_data_ready) begin
+        if (write_q.size() == 0) begin
+          fail("write data without a request");
+        end else begin
+          for (int lane = 0; lane < 16; lane++) begin
+            int unsigned offset;
+            offset = write_q[0].beat * 16 + lane;
+            if (offset < write_q[0].bytes && !write_q[0].fault) begin
+              mem[write_q[0].addr+40'(offset)] = wr_data[8*lane+:8];
+            end
+          end
+          if (write_q[0].record && write_q[0].fault) begin
+            record_faults++;
+            fault_slot   = (write_q[0].addr - CPL_BASE) / CPL_BYTES;
+            fault_record = cpl_t'(wr_data);
+          end
+          write_q[0].beat++;
+          if (write_q[0].beat == write_q[0].beats) begin
+            done_t done;
+            done.due = ((cycle > last_due) ? cycle : last_due) + $urandom_range(1, 20);
+            done.err = write_q[0].fault;
+            last_due = done.due;
+            done_q.push_back(done);
+            void'(write_q.pop_front());
+          end
+        end
+      end
+
+      wr_req_ready  <= ($urandom_range(0, 3) != 0);
+      wr_data_ready <= (write_q.size() != 0) && ($urandom_range(0, 3) != 0);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_done_valid <= 1'b0;
+      wr_done_err   <= 1'b0;
+    end else begin
+      wr_done_valid <= 1'b0;
+      wr_done_err   <= 1'b0;
+      if (done_q.size() != 0 && done_q[0].due <= cycle) begin
+        wr_done_valid <= 1'b1;
+        wr_done_err   <= done_q[0].err;
+        void'(done_q.pop_front());
+      end
+    end
+  end
+
+  // Halt registers against the failed write
+  always @(posedge clk) begin
+    if (rst_n && cpl_write_err_event) begin
+      if (!cpl_halted) fail("record write error without CPL_HALTED");
+    end
+    if (rst_n && cpl_halted && !$past(cpl_halted)) begin
+      if (32'(err_slot) != fault_slot)
+        fail($sformatf("ERR_SLOT %0d, expected %0d", err_slot, fault_slot));
+      if (err_rec != fault_record)
+        fail($sformatf("ERR_REC %h, expected %h", err_rec, fault_record));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // INGRESS
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int unsigned tag;
+    logic [HALF_W-1:0] half;
+    bit drain;
+    longint due;
+  } ingress_t;
+
+  ingress_t ingress_q[$];
+  bit [CH_HALVES-1:0] half_busy;
+  bit [CH_HALVES-1:0] half_done;  // decoded or failed, may be released
+  int unsigned half_tag[CH_HALVES];
+  bit [DEC_CTX-1:0] ctx_busy;
+  int unsigned ctx_tag[DEC_CTX];
+  bit [DM_JOBS-1:0] dm_busy;
+  int unsigned dm_tag[DM_JOBS];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_ready <= 1'b0;
+      load_done_valid <= 1'b0;
+      load_done <= '0;
+      half_busy = '0;
+      half_done = '0;
+    end else begin
+      load_done_valid <= 1'b0;
+      if (load_valid && load_ready) begin
+        ingress_t entry;
+        job_plan  p;
+        entry.tag   = load.job.tag;
+        entry.half  = load.half;
+        entry.drain = load.drain_only;
+        entry.due   = cycle + $urandom_range(2, 60);
+        if (load_expect.size() == 0 || load_expect[0] != load.job.tag) begin
+          fail($sformatf("load for tag %0h out of order", load.job.tag));
+        end else begin
+          void'(load_expect.pop_front());
+          p = plans[entry.tag];
+          if (load.drain_only != p.drain)
+            fail($sformatf("tag %0h drain_only %0d", p.tag, load.drain_only));
+          if (load.job.factor != p.factor || load.job.shift != p.shift) begin
+            fail($sformatf(
+                 "tag %0h scale %h/%h, expected %h/%h",
+                 p.tag,
+                 load.job.factor,
+                 load.job.shift,
+                 p.factor,
+                 p.shift
+                 ));
+          end
+          if (32'(load.job.a) != p.a || 32'(load.job.e) != p.e || load.job.link != p.link ||
+              load.job.src_stream != p.src_stream || load.job.index != RING_IDX_W'(p.index) ||
+              (load.job.src_stream == 0 && load.job.in_addr != p.in_addr)) begin
+            fail($sformatf("tag %0h load fields %p", p.tag, load.job));
+          end
+          if (!load.drain_only) begin
+            if (half_busy[load.half]) fail($sformatf("load into busy half %0d", load.half));
+            half_busy[load.half] = 1'b1;
+            half_done[load.half] = 1'b0;
+            half_tag[load.half]  = entry.tag;
+            if (load.code.valid != 1'b1 || 32'(load.code.a) != p.a) fail("load code fields");
+          end
+        end
+        ingress_q.push_back(entry);
+      end
+      load_ready <= (ingress_q.size() < 3) && ($urandom_range(0, 2) != 0);
+
+      if (ingress_q.size() != 0 && ingress_q[0].due <= cycle) begin
+        ingress_t entry;
+        job_plan  p;
+        entry = ingress_q.pop_front();
+        p = plans[entry.tag];
+        load_done_valid  <= 1'b1;
+        load_done.half   <= entry.half;
+        load_done.status <= entry.drain ? ST_OK : p.load_status;
+        if (!entry.drain && p.load_status != ST_OK) begin
+          // The ingress frees the half of a failed load itself
+          p.load_failed = 1'b1;
+          half_busy[entry.half] = 1'b0;
+          for (int ctx = 0; ctx < DEC_CTX; ctx++) begin
+            if (ctx_busy[ctx] && ctx_tag[ctx] == entry.tag) ctx_busy[ctx] = 1'b0;
+          end
+        end
+        if (ingress_q.size() != 0 && ingress_q[0].due <= cycle) ingress_q[0].due = cycle + 1;
+      end
+
+      if (half_release_valid) begin
+        if (!half_busy[half_release] || !half_done[half_release]) begin
+          fail($sformatf(
+               "release of half %0d busy %0d done %0d",
+               half_release,
+               half_busy[half_release],
+               half_done[half_release]
+               ));
+        end
+        half_busy[half_release] = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // CODE CONSTRUCTION
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      build_ready <= 1'b0;
+      ctx_busy = '0;
+    end else begin
+      if (build_valid && build_ready) begin
+        job_plan p;
+        if (build_expect.size() == 0) begin
+          fail("build without a job");
+        end else begin
+          p = plans[build_expect.pop_front()];
+          if (ctx_busy[build.slot]) fail($sformatf("build into busy context %0d", build.slot));
+          // A build that arrives after its job's load failed leaves the context free.
+          ctx_busy[build.slot] = !p.load_failed;
+          ctx_tag[build.slot]  = p.tag;
+          if (32'(build.code.a) != p.a || 32'(build.code.e) != p.e || build.code.link != link_e'(p.link) ||
+              !build.code.valid || build.code.segmented) begin
+            fail($sformatf("tag %0h build code %p", p.tag, build.code));
+          end
+          if (build.tail != tail_entry_t'(tail_table[p.word[0][31:28]])) fail("build tail entry");
+        end
+      end
+      build_ready <= ($urandom_range(0, 2) == 0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DECODER CORE
+  // ---------------------------------------------------------------------------
+  bit core_busy = 0;
+  int unsigned core_wait = 0;
+  logic [HALF_W-1:0] core_half;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dec_start_ready <= 1'b0;
+      dec_done_valid  <= 1'b0;
+      dec_done_cycles <= '0;
+      dm_busy   = '0;
+      core_busy = 0;
+    end else begin
+      dec_done_valid <= 1'b0;
+      if (dec_start_valid && dec_start_ready) begin
+        int unsigned tag;
+        tag = half_tag[dec_start.half];
+        if (decode_expect.size() == 0 || decode_expect[0] != tag) begin
+          fail($sformatf("decode of tag %0h out of order", tag));
+        end else begin
+          void'(decode_expect.pop_front());
+        end
+        if (!half_busy[dec_start.half] || half_done[dec_start.half])
+          fail("decode of an unloaded half");
+        foreach (ingress_q[i]) begin
+          if (!ingress_q[i].drain && ingress_q[i].half == dec_start.half)
+            fail("decode before load done");
+        end
+        if (!ctx_busy[dec_start.ctx] || ctx_tag[dec_start.ctx] != tag)
+          fail("decode with a wrong context");
+        if (dm_busy[dec_start.dm_slot])
+          fail($sformatf("decode into busy dm slot %0d", dec_start.dm_slot));
+        dm_busy[dec_start.dm_slot] = 1'b1;
+        dm_tag[dec_start.dm_slot] = tag;
+        core_busy = 1;
+        core_half = dec_start.half;
+        core_wait = $urandom_range(10, 250);
+      end else if (core_busy && core_wait != 0) begin
+        core_wait--;
+      end else if (core_busy) begin
+        core_busy = 0;
+        dec_done_valid  <= 1'b1;
+        dec_done_cycles <= 16'($urandom);
+        half_done[core_half] = 1'b1;
+      end
+      dec_start_ready <= !core_busy && ($urandom_range(0, 1) == 0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DECISION
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    DCS_IDLE,
+    DCS_WORK,
+    DCS_RESULT,
+    DCS_PAY
+  } dcs_state_e;
+
+  dcs_state_e dcs_state = DCS_IDLE;
+  dcs_start_t dcs_cur;
+  job_plan dcs_plan;
+  int unsigned dcs_wait = 0;
+  int unsigned pay_beat = 0;
+  bit ctx_released;
+  bit dm_released;
+
+  function automatic logic [127:0] payload_beat(job_plan p, int unsigned beat);
+    logic [127:0] value;
+    int unsigned bits_left;
+    value = '0;
+    for (int i = 0; i < 16; i++) begin
+      if (beat * 16 + i < p.payload.size()) value[8*i+:8] = p.payload[beat*16+i];
+    end
+    // Stray bits past A, which must never reach memory
+    bits_left = p.a - beat * 128;
+    if (bits_left < 128) value = value | (p.garbage << bits_left);
+    return value;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dcs_start_ready <= 1'b0;
+      dec_res_valid <= 1'b0;
+      dec_res <= '0;
+      pay_valid <= 1'b0;
+      pay_data <= '0;
+      ctx_release_valid <= 1'b0;
+      ctx_release <= '0;
+      dm_release_valid <= 1'b0;
+      dm_release <= '0;
+      dcs_state = DCS_IDLE;
+    end else begin
+      ctx_release_valid <= 1'b0;
+      dm_release_valid  <= 1'b0;
+      case (dcs_state)
+        DCS_IDLE: begin
+          if (dcs_start_valid && dcs_start_ready) begin
+            int unsigned tag;
+            dcs_cur = dcs_start;
+            dcs_start_ready <= 1'b0;
+            tag = dcs_start.job.tag;
+            if (dcs_expect.size() == 0 || dcs_expect[0] != tag) begin
+              fail($sformatf("decision of tag %0h out of order", tag));
+            end else begin
+              void'(dcs_expect.pop_front());
+            end
+            dcs_plan = (plans.exists(tag) && tag != 0) ? plans[tag] : null;
+            if (dcs_start.status != dcs_start.job.status) fail("decision status fields differ");
+            if (dcs_start.status == ST_OK) begin
+              if (dcs_plan == null || !dcs_plan.decoded)
+                fail($sformatf("decision of tag %0h", tag));
+              if (!ctx_busy[dcs_start.ctx] || ctx_tag[dcs_start.ctx] != tag)
+                fail("decision context");
+              if (!dm_busy[dcs_start.dm_slot] || dm_tag[dcs_start.dm_slot] != tag)
+                fail("decision dm slot");
+              ctx_released = 0;
+              dm_released = 0;
+              dcs_wait = $urandom_range(3, 70);
+            end else begin
+              if (dcs_plan != null && dcs_start.status != dcs_plan.exp_status) begin
+                fail($sformatf(
+                     "empty job %0h status %0h, expected %0h",
+                     tag,
+                     dcs_start.status,
+                     dcs_plan.exp_status
+                     ));
+              end
+              if (dcs_plan == null && dcs_start.status != ST_DESC_READ_ERR)
+                fail("tag 0 without read error");
+              // Empty jobs release the slots named in their start as well
+              ctx_released = 0;
+              dm_released = 0;
+              dcs_wait = $urandom_range(0, 4);
+            end
+            dcs_state = DCS_WORK;
+          end else begin
+            dcs_start_ready <= ($urandom_range(0, 1) == 0);
+          end
+        end
+        DCS_WORK: begin
+          if (!ctx_released && $urandom_range(0, 3) == 0) begin
+            ctx_released = 1;
+            ctx_release_valid <= 1'b1;
+            ctx_release <= dcs_cur.ctx;
+            if (dcs_cur.status == ST_OK) ctx_busy[dcs_cur.ctx] = 1'b0;
+          end else if (!dm_released && $urandom_range(0, 3) == 0) begin
+            dm_released = 1;
+            dm_release_valid <= 1'b1;
+            dm_release <= dcs_cur.dm_slot;
+            if (dcs_cur.status == ST_OK) dm_busy[dcs_cur.dm_slot] = 1'b0;
+          end
+          if (dcs_wait != 0) begin
+            dcs_wait--;
+          end else if (ctx_released && dm_released) begin
+            dec_res_valid <= 1'b1;
+            dec_res.job <= dcs_cur.job;
+            dec_res.status <= dcs_cur.status;
+            dec_res.rnti_hit <= 1'b0;
+            dec_res.rnti_idx <= '0;
+            dec_res.rnti <= '0;
+            dec_res.path <= '0;
+            dec_res.metric <= '0;
+            dec_res.cycles <= '0;
+            if (dcs_cur.status == ST_OK) begin
+              dec_res.status <= dcs_plan.crc_fail ? ST_CRC_FAIL : ST_OK;
+              dec_res.cycles <= 16'(dcs_plan.cycles);
+              // The record must not carry these for a failed CRC
+              dec_res.rnti_hit <= 1'b1;
+              dec_res.rnti_idx <= 3'(dcs_plan.rnti_idx);
+              dec_res.rnti <= 16'(dcs_plan.rnti);
+              dec_res.path <= 3'(dcs_plan.path);
+              dec_res.metric <= 10'(dcs_plan.metric);
+            end
+            dcs_state = DCS_RESULT;
+          end
+        end
+        DCS_RESULT: begin
+          if (dec_res_valid && dec_res_ready) begin
+            dec_res_valid <= 1'b0;
+            pay_beat = 0;
+            if (dec_res.status == ST_OK) begin
+              dcs_state = DCS_PAY;
+            end else begin
+              dcs_state = DCS_IDLE;
+            end
+          end
+        end
+        default: begin
+          if (pay_valid && pay_ready) begin
+            pay_beat++;
+          end
+          if (!pay_valid || pay_ready) begin
+            pay_valid <= 1'b0;
+            if (pay_beat * 128 >= dcs_plan.a) begin
+              dcs_state = DCS_IDLE;
+            end else if ($urandom_range(0, 2) != 0) begin
+              pay_valid <= 1'b1;
+              pay_data  <= payload_beat(dcs_plan, pay_beat);
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // EVENT COUNTS
+  // ---------------------------------------------------------------------------
+  int unsigned count_stat_job = 0;
+  int unsigned count_stat_crc = 0;
+  int unsigned count_stat_error = 0;
+  int unsigned count_written = 0;
+  int unsigned count_job_err = 0;
+  int unsigned count_write_err = 0;
+
+  int unsigned ring_full_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (((32'(cpl_prod) + 1) % CPL_SIZE) == 32'(cpl_cons)) ring_full_cycles++;
+      count_stat_job += 32'(stat_job);
+      count_stat_crc += 32'(stat_crc_fail);
+      count_stat_error += 32'(stat_error);
+      count_written += 32'(cpl_written);
+      count_job_err += 32'(job_err_event);
+      count_write_err += 32'(cpl_write_err_event);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // END OF TEST
+  // ---------------------------------------------------------------------------
+  initial begin
+    int unsigned total;
+    cfg_factor = 8'($urandom);
+    cfg_shift  = 4'($urandom);
+    for (int i = 0; i < TAIL_ENTRIES; i++) begin
+      tail_table[i] = {$urandom, $urandom, $urandom};
+    end
+    total = DEC_JOBS + BLIND_JOBS + ENC_JOBS;
+    wait (rst_n);
+    while (consumed < total && cycle < WATCHDOG_CYCLES) @(posedge clk);
+    if (consumed < total) begin
+      fail($sformatf("watchdog: %0d of %0d records after %0d cycles", consumed, total, cycle));
+    end
+    repeat (50) @(posedge clk);
+
+    for (int ring = 0; ring < REQ_RINGS; ring++) begin
+      if (cpl_expect[ring].size() != 0)
+        fail($sformatf("ring %0d: %0d records missing", ring, cpl_expect[ring].size()));
+      if (32'(req_cons[ring]) != sw_prod[ring])
+        fail($sformatf("ring %0d CONS %0d, PROD %0d", ring, req_cons[ring], sw_prod[ring]));
+    end
+    if (load_expect.size() != 0 || build_expect.size() != 0 || decode_expect.size() != 0 ||
+        dcs_expect.size() != 0) begin
+      fail("decoder pipeline left jobs behind");
+    end
+    if (!jobq_idle || dec_busy)
+      fail($sformatf("not idle at the end: jobq %0d dec %0d", jobq_idle, dec_busy));
+    if (count_stat_job != total || count_written != total)
+      fail($sformatf("STAT_JOBS %0d of %0d", count_stat_job, total));
+    if (count_stat_crc != count_crc_fail)
+      fail($sformatf("STAT_CRC_FAIL %0d, expected %0d", count_stat_crc, count_crc_fail));
+    if (count_stat_error != count_error || count_job_err != count_error) begin
+      fail(
+          $sformatf(
+          "STAT_ERRORS %0d, JOB_ERR %0d, expected %0d", count_stat_error, count_job_err, count_error
+          ));
+    end
+    if (count_write_err != 3 || record_faults != 3 || halts_seen != 3) begin
+      fail($sformatf(
+           "record write errors %0d, injected %0d, halts %0d, expected 3",
+           count_write_err,
+           record_faults,
+           halts_seen
+           ));
+    end
+    if (half_busy != 0 || ctx_busy != 0 || dm_busy != 0) fail("resources left allocated");
+
+    // The run must have reached the cases it claims to cover
+    if (ring_full_cycles == 0) fail("completion ring never full");
+    foreach (status_seen[i]) begin
+      if ((i <= ST_UNSUPPORTED || i == ST_MISSING_FRAME) && i != ST_TIMEOUT && i != ST_LENGTH_ERR &&
+          i != ST_LLR_READ_ERR && status_seen[i] == 0) begin
+        fail($sformatf("no record with status %0h", i));
+      end
+    end
+
+    $display("jobq: %0d records, %0d CRC_FAIL, %0d other errors, %0d cycles, ring full %0d cycles",
+             consumed, count_crc_fail, count_error, cycle, ring_full_cycles);
+    $display(
+        "jobq: status counts OK %0d CRC %0d DESC %0d LLR %0d WRITE %0d PARAM %0d LEN %0d TIMEOUT %0d UNSUP %0d MISSING %0d",
+        status_seen[0], status_seen[1], status_seen[2], status_seen[3], status_seen[4],
+        status_seen[5], status_seen[6], status_seen[7], status_seen[8], status_seen[9]);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

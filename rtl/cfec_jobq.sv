@@ -1,0 +1,176 @@
+// Job queues: request ring fetch, dispatch and completion write-back.
+module cfec_jobq
+  import cfec_pkg::*;
+(
+    input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
+    input  regs_cfg_t                                    i_cfg,
+    // register file view
+    output logic        [ REQ_RINGS-1:0][RING_IDX_W-1:0] o_req_cons,
+    output logic        [RING_IDX_W-1:0]                 o_cpl_prod,
+    output logic                                         o_cpl_halted,
+    output cpl_t                                         o_err_rec,
+    output logic        [RING_IDX_W-1:0]                 o_err_slot,
+    output logic                                         o_stat_job,
+    output logic                                         o_stat_crc_fail,
+    output logic                                         o_stat_error,
+    output logic                                         o_cpl_written,
+    output logic                                         o_job_err_event,
+    output logic                                         o_cpl_write_err_event,
+    output logic                                         o_idle,
+    // descriptor read client
+    output logic                                         o_rd_req_valid,
+    input  logic                                         i_rd_req_ready,
+    output logic        [AXI_ADDR_W-1:0]                 o_rd_req_addr,
+    output logic        [ DMA_LEN_W-1:0]                 o_rd_req_bytes,
+    input  logic                                         i_rd_data_valid,
+    output logic                                         o_rd_data_ready,
+    input  logic        [AXI_DATA_W-1:0]                 i_rd_data,
+    input  logic                                         i_rd_data_last,
+    input  logic                                         i_rd_data_err,
+    // job write client
+    output logic                                         o_wr_req_valid,
+    input  logic                                         i_wr_req_ready,
+    output logic        [AXI_ADDR_W-1:0]                 o_wr_req_addr,
+    output logic        [ DMA_LEN_W-1:0]                 o_wr_req_bytes,
+    output logic                                         o_wr_data_valid,
+    input  logic                                         i_wr_data_ready,
+    output logic        [AXI_DATA_W-1:0]                 o_wr_data,
+    input  logic                                         i_wr_done_valid,
+    input  logic                                         i_wr_done_err,
+    // decoder
+    output logic                                         o_dec_job_valid,
+    input  logic                                         i_dec_job_ready,
+    output job_t                                         o_dec_job,
+    input  logic                                         i_dec_res_valid,
+    output logic                                         o_dec_res_ready,
+    input  dec_result_t                                  i_dec_res,
+    input  logic                                         i_pay_valid,
+    output logic                                         o_pay_ready,
+    input  logic        [AXI_DATA_W-1:0]                 i_pay_data
+);
+
+  // ---------------------------------------------------------------------------
+  // FETCH
+  // ---------------------------------------------------------------------------
+  logic blind_cpl_valid;
+  logic blind_cpl_ready;
+  cpl_t blind_cpl;
+  logic enc_cpl_valid;
+  logic enc_cpl_ready;
+  cpl_t enc_cpl;
+  logic fetch_idle;
+  logic cpl_idle;
+
+  cfec_jobq_fetch u_fetch (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_cfg            (i_cfg),
+      .o_rd_req_valid   (o_rd_req_valid),
+      .i_rd_req_ready   (i_rd_req_ready),
+      .o_rd_req_addr    (o_rd_req_addr),
+      .o_rd_req_bytes   (o_rd_req_bytes),
+      .i_rd_data_valid  (i_rd_data_valid),
+      .o_rd_data_ready  (o_rd_data_ready),
+      .i_rd_data        (i_rd_data),
+      .i_rd_data_last   (i_rd_data_last),
+      .i_rd_data_err    (i_rd_data_err),
+      .o_req_cons       (o_req_cons),
+      .o_dec_job_valid  (o_dec_job_valid),
+      .i_dec_job_ready  (i_dec_job_ready),
+      .o_dec_job        (o_dec_job),
+      .o_blind_cpl_valid(blind_cpl_valid),
+      .i_blind_cpl_ready(blind_cpl_ready),
+      .o_blind_cpl      (blind_cpl),
+      .o_enc_cpl_valid  (enc_cpl_valid),
+      .i_enc_cpl_ready  (enc_cpl_ready),
+      .o_enc_cpl        (enc_cpl),
+      .o_idle           (fetch_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // WRITE-BACK
+  // ---------------------------------------------------------------------------
+  cfec_jobq_cpl u_cpl (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_cfg                (i_cfg),
+      .i_dec_res_valid      (i_dec_res_valid),
+      .o_dec_res_ready      (o_dec_res_ready),
+      .i_dec_res            (i_dec_res),
+      .i_pay_valid          (i_pay_valid),
+      .o_pay_ready          (o_pay_ready),
+      .i_pay_data           (i_pay_data),
+      .i_blind_cpl_valid    (blind_cpl_valid),
+      .o_blind_cpl_ready    (blind_cpl_ready),
+      .i_blind_cpl          (blind_cpl),
+      .i_enc_cpl_valid      (enc_cpl_valid),
+      .o_enc_cpl_ready      (enc_cpl_ready),
+      .i_enc_cpl            (enc_cpl),
+      .o_wr_req_valid       (o_wr_req_valid),
+      .i_wr_req_ready       (i_wr_req_ready),
+      .o_wr_req_addr        (o_wr_req_addr),
+      .o_wr_req_bytes       (o_wr_req_bytes),
+      .o_wr_data_valid      (o_wr_data_valid),
+      .i_wr_data_ready      (i_wr_data_ready),
+      .o_wr_data            (o_wr_data),
+      .i_wr_done_valid      (i_wr_done_valid),
+      .i_wr_done_err        (i_wr_done_err),
+      .o_cpl_prod           (o_cpl_prod),
+      .o_cpl_halted         (o_cpl_halted),
+      .o_err_rec            (o_err_rec),
+      .o_err_slot           (o_err_slot),
+      .o_stat_job           (o_stat_job),
+      .o_stat_crc_fail      (o_stat_crc_fail),
+      .o_stat_error         (o_stat_error),
+      .o_cpl_written        (o_cpl_written),
+      .o_job_err_event      (o_job_err_event),
+      .o_cpl_write_err_event(o_cpl_write_err_event),
+      .o_idle               (cpl_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // DECODE JOBS OUT
+  // ---------------------------------------------------------------------------
+  localparam int unsigned OUT_W = 4;
+
+  logic [OUT_W-1:0] dec_out_r;
+  logic             dec_job_fire;
+  logic             dec_res_fire;
+
+  assign dec_job_fire = o_dec_job_valid && i_dec_job_ready;
+  assign dec_res_fire = i_dec_res_valid && o_dec_res_ready;
+
+  // Jobs between dispatch and result, so that idle covers the decoder
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dec_out_r <= '0;
+    end else begin
+      dec_out_r <= dec_out_r + OUT_W'(dec_job_fire) - OUT_W'(dec_res_fire);
+    end
+  end
+
+  assign o_idle = fetch_idle && cpl_idle && (dec_out_r == '0);
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_dec_job_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_dec_job_valid |-> (o_dec_job.ring == RING_DEC));
+
+  a_result_after_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_res_fire |-> (dec_out_r != '0) || dec_job_fire);
+
+  a_out_count_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_job_fire && !dec_res_fire |-> (dec_out_r != '1));
+
+  a_no_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_rd_req_valid && !o_wr_req_valid &&
+      !o_wr_data_valid && !o_dec_job_valid && !o_pay_ready);
+`endif
+
+endmodule

@@ -1,0 +1,471 @@
+// Request ring descriptor prefetch and descriptor checks.
+module cfec_jobq_fetch
+  import cfec_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input regs_cfg_t i_cfg,  // request ring fields only
+    /* verilator lint_on UNUSEDSIGNAL */
+    // descriptor read client
+    output logic o_rd_req_valid,
+    input logic i_rd_req_ready,
+    output logic [AXI_ADDR_W-1:0] o_rd_req_addr,
+    output logic [DMA_LEN_W-1:0] o_rd_req_bytes,
+    input logic i_rd_data_valid,
+    output logic o_rd_data_ready,
+    input logic [AXI_DATA_W-1:0] i_rd_data,
+    input logic i_rd_data_last,
+    input logic i_rd_data_err,
+    // consumer indices
+    output logic [REQ_RINGS-1:0][RING_IDX_W-1:0] o_req_cons,
+    // decode jobs
+    output logic o_dec_job_valid,
+    input logic i_dec_job_ready,
+    output job_t o_dec_job,
+    // blind-search and encode completions
+    output logic o_blind_cpl_valid,
+    input logic i_blind_cpl_ready,
+    output cpl_t o_blind_cpl,
+    output logic o_enc_cpl_valid,
+    input logic i_enc_cpl_ready,
+    output cpl_t o_enc_cpl,
+    output logic o_idle
+);
+
+  // ---------------------------------------------------------------------------
+  // CONSTANTS AND TYPES
+  // ---------------------------------------------------------------------------
+  localparam int unsigned HELD_W = $clog2(PREFETCH_DEPTH + 1);
+  localparam int unsigned OUTSTANDING = 8;  // power of two above REQ_RINGS * PREFETCH_DEPTH
+  localparam int unsigned DESC_SHIFT = $clog2(DESC_BYTES);
+  localparam int unsigned RING_SEL_W = 2;
+
+  typedef struct packed {
+    ring_e                 ring;
+    logic [RING_IDX_W-1:0] index;
+    logic                  epoch;
+  } fetch_tag_t;
+
+  typedef struct packed {
+    job_t job;
+    logic scale_ovr;
+  } dec_entry_t;
+
+  function automatic logic [RING_IDX_W-1:0] ring_mask(input logic [3:0] log2_size);
+    logic [3:0] log2_clamped;
+    log2_clamped = (log2_size > 4'(RING_LOG2_MAX)) ? 4'(RING_LOG2_MAX) : log2_size;
+    return RING_IDX_W'(({1'b0, {RING_IDX_W{1'b1}}} >> (RING_IDX_W - 32'(log2_clamped))));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // RING STATE
+  // ---------------------------------------------------------------------------
+  logic [REQ_RINGS-1:0][RING_IDX_W-1:0] mask;
+  logic [REQ_RINGS-1:0][RING_IDX_W-1:0] fetch_r;
+  logic [REQ_RINGS-1:0][RING_IDX_W-1:0] fetch_nxt;
+  logic [REQ_RINGS-1:0][RING_IDX_W-1:0] cons_r;
+  logic [REQ_RINGS-1:0][RING_IDX_W-1:0] cons_nxt;
+  logic [REQ_RINGS-1:0]                 epoch_r;
+  logic [REQ_RINGS-1:0][    HELD_W-1:0] held_r;
+  logic [REQ_RINGS-1:0][    HELD_W-1:0] held_nxt;
+  logic [REQ_RINGS-1:0]                 eligible;
+  logic [REQ_RINGS-1:0]                 posted;
+  logic [REQ_RINGS-1:0]                 job_pop;
+
+  always_comb begin
+    for (int ring = 0; ring < REQ_RINGS; ring++) begin
+      mask[ring] = ring_mask(i_cfg.ring_log2[ring]);
+      posted[ring] = i_cfg.ring_en[ring] && ((i_cfg.req_prod[ring] & mask[ring]) != fetch_r[ring]);
+      eligible[ring] = posted[ring] && !i_cfg.ring_clear[ring] &&
+          (held_r[ring] < HELD_W'(PREFETCH_DEPTH));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // REQUEST ARBITER
+  // ---------------------------------------------------------------------------
+  logic                        req_valid_r;
+  logic       [AXI_ADDR_W-1:0] req_addr_r;
+  logic       [RING_SEL_W-1:0] rr_r;
+  logic                        pick_valid;
+  logic       [RING_SEL_W-1:0] pick;
+  logic                        req_load;
+  logic                        tag_full;
+  logic                        tag_empty;
+  fetch_tag_t                  tag_push;
+  fetch_tag_t                  tag_head;
+  logic                        tag_pop;
+
+  always_comb begin
+    pick_valid = 1'b0;
+    pick = rr_r;
+    for (int step = REQ_RINGS - 1; step >= 0; step--) begin
+      logic [RING_SEL_W-1:0] candidate;
+      candidate = RING_SEL_W'((32'(rr_r) + 32'(step)) % REQ_RINGS);
+      if (eligible[candidate]) begin
+        pick_valid = 1'b1;
+        pick = candidate;
+      end
+    end
+  end
+
+  assign req_load = pick_valid && !tag_full && (!req_valid_r || i_rd_req_ready);
+
+  always_comb begin
+    tag_push.ring  = ring_e'(pick);
+    tag_push.index = '0;
+    tag_push.epoch = 1'b0;
+    for (int ring = 0; ring < REQ_RINGS; ring++) begin
+      if (pick == RING_SEL_W'(ring)) begin
+        tag_push.index = fetch_r[ring];
+        tag_push.epoch = epoch_r[ring];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r <= 1'b0;
+      rr_r <= '0;
+    end else begin
+      if (req_load) begin
+        req_valid_r <= 1'b1;
+        rr_r <= (pick == RING_SEL_W'(REQ_RINGS - 1)) ? '0 : pick + 1'b1;
+      end else if (i_rd_req_ready) begin
+        req_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (req_load) begin
+      req_addr_r <= i_cfg.ring_base[pick] + (AXI_ADDR_W'(tag_push.index) << DESC_SHIFT);
+    end
+  end
+
+  assign o_rd_req_valid = req_valid_r;
+  assign o_rd_req_addr  = req_addr_r;
+  assign o_rd_req_bytes = DMA_LEN_W'(DESC_BYTES);
+
+  // Reads in flight, in request order
+  cfec_fifo #(
+      .WIDTH($bits(fetch_tag_t)),
+      .DEPTH(OUTSTANDING)
+  ) u_tag_fifo (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (req_load),
+      .i_push_data(tag_push),
+      .o_full     (tag_full),
+      .i_pop      (tag_pop),
+      .o_pop_data (tag_head),
+      .o_empty    (tag_empty),
+      .o_count    ()
+  );
+
+  // ---------------------------------------------------------------------------
+  // READ DATA
+  // ---------------------------------------------------------------------------
+  logic                   beat_r;
+  logic  [AXI_DATA_W-1:0] low_r;
+  logic                   low_err_r;
+  logic                   desc_valid_r;
+  desc_t                  desc_r;
+  logic                   desc_err_r;
+  ring_e                  desc_ring_r;
+  logic  [RING_IDX_W-1:0] desc_index_r;
+
+  assign o_rd_data_ready = 1'b1;
+  assign tag_pop = i_rd_data_valid && beat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_r <= 1'b0;
+      desc_valid_r <= 1'b0;
+    end else begin
+      if (i_rd_data_valid) begin
+        beat_r <= !beat_r;
+      end
+      desc_valid_r <= tag_pop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_data_valid && !beat_r) begin
+      low_r <= i_rd_data;
+      low_err_r <= i_rd_data_err;
+    end
+    if (tag_pop) begin
+      desc_r <= desc_t'({i_rd_data, low_r});
+      desc_err_r <= low_err_r || i_rd_data_err;
+      desc_ring_r <= tag_head.ring;
+      desc_index_r <= tag_head.index;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DESCRIPTOR CHECKS
+  // ---------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */
+  code_t      code;  // only the range and segmentation flags are used here
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       reserved_set;
+  logic       address_bad;
+  dec_entry_t job_fields;
+  cpl_t       side_fields;
+  logic       chk_valid_r;
+  ring_e      chk_ring_r;
+  dec_entry_t chk_job_r;
+  cpl_t       chk_side_r;
+  logic       chk_read_err_r;
+  logic       chk_param_err_r;
+  logic       chk_unsupported_r;
+
+  always_comb begin
+    code = code_params(desc_r.w0.link, desc_r.w1.a, desc_r.w1.e);
+    reserved_set = (desc_r.w1.rsvd0 != '0) || (desc_r.w1.rsvd1 != '0) ||
+        (desc_r.w2.rsvd != '0) || (desc_r.w3 != '0);
+    address_bad = (desc_r.out_addr[63:AXI_ADDR_W] != '0) || (desc_r.out_addr[3:0] != '0);
+    if (!desc_r.w0.src_stream) begin
+      address_bad = address_bad || (desc_r.in_addr[63:AXI_ADDR_W] != '0) ||
+          (desc_r.in_addr[3:0] != '0);
+    end
+  end
+
+  // A failed read leaves only the ring and the index, as the descriptor bytes mean nothing.
+  always_comb begin
+    job_fields = '0;
+    job_fields.job.ring = RING_DEC;
+    job_fields.job.index = desc_index_r;
+    if (!desc_err_r) begin
+      job_fields.job.tag = desc_r.w0.tag;
+      job_fields.job.link = desc_r.w0.link;
+      job_fields.job.src_stream = desc_r.w0.src_stream;
+      job_fields.job.stream_tag = desc_r.w0.stream_tag;
+      job_fields.job.tail_en = desc_r.w0.tail_en;
+      job_fields.job.tail_idx = desc_r.w0.tail_idx;
+      job_fields.job.rnti_mask = desc_r.w2.rnti_mask;
+      job_fields.job.factor = desc_r.w2.factor;
+      job_fields.job.shift = desc_r.w2.shift;
+      job_fields.job.a = desc_r.w1.a;
+      job_fields.job.e = desc_r.w1.e;
+      job_fields.job.in_addr = desc_r.in_addr[AXI_ADDR_W-1:0];
+      job_fields.job.out_addr = desc_r.out_addr[AXI_ADDR_W-1:0];
+      job_fields.scale_ovr = desc_r.w0.scale_ovr;
+    end
+
+    side_fields = '0;
+    side_fields.ring = desc_ring_r;
+    side_fields.index = desc_index_r;
+    if (!desc_err_r) begin
+      side_fields.tag = desc_r.w0.tag;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chk_valid_r <= 1'b0;
+    end else begin
+      chk_valid_r <= desc_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (desc_valid_r) begin
+      chk_ring_r <= desc_ring_r;
+      chk_job_r <= job_fields;
+      chk_side_r <= side_fields;
+      chk_read_err_r <= desc_err_r;
+      chk_param_err_r <= reserved_set || address_bad || !code.valid;
+      chk_unsupported_r <= code.segmented || desc_r.w0.tail_en;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // JOB STATUS
+  // ---------------------------------------------------------------------------
+  dec_entry_t dec_push_data;
+  cpl_t       side_push_data;
+
+  always_comb begin
+    dec_push_data = chk_job_r;
+    if (chk_read_err_r) begin
+      dec_push_data.job.status = ST_DESC_READ_ERR;
+    end else if (chk_param_err_r) begin
+      dec_push_data.job.status = ST_PARAM_ERR;
+    end else if (chk_unsupported_r) begin
+      dec_push_data.job.status = ST_UNSUPPORTED;
+    end else begin
+      dec_push_data.job.status = ST_OK;
+    end
+
+    // Blind search and encode are not built, so their descriptors are not checked.
+    side_push_data = chk_side_r;
+    side_push_data.status = chk_read_err_r ? ST_DESC_READ_ERR : ST_UNSUPPORTED;
+  end
+
+  // ---------------------------------------------------------------------------
+  // PREFETCH QUEUES
+  // ---------------------------------------------------------------------------
+  logic       [REQ_RINGS-1:0] queue_push;
+  logic       [REQ_RINGS-1:0] queue_full;
+  logic       [REQ_RINGS-1:0] queue_empty;
+  dec_entry_t                 dec_head;
+
+  always_comb begin
+    for (int ring = 0; ring < REQ_RINGS; ring++) begin
+      queue_push[ring] = chk_valid_r && (chk_ring_r == ring_e'(ring));
+    end
+  end
+
+  cfec_fifo #(
+      .WIDTH($bits(dec_entry_t)),
+      .DEPTH(PREFETCH_DEPTH)
+  ) u_dec_fifo (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (queue_push[RING_DEC]),
+      .i_push_data(dec_push_data),
+      .o_full     (queue_full[RING_DEC]),
+      .i_pop      (job_pop[RING_DEC]),
+      .o_pop_data (dec_head),
+      .o_empty    (queue_empty[RING_DEC]),
+      .o_count    ()
+  );
+
+  cfec_fifo #(
+      .WIDTH($bits(cpl_t)),
+      .DEPTH(PREFETCH_DEPTH)
+  ) u_blind_fifo (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (queue_push[RING_BLIND]),
+      .i_push_data(side_push_data),
+      .o_full     (queue_full[RING_BLIND]),
+      .i_pop      (job_pop[RING_BLIND]),
+      .o_pop_data (o_blind_cpl),
+      .o_empty    (queue_empty[RING_BLIND]),
+      .o_count    ()
+  );
+
+  cfec_fifo #(
+      .WIDTH($bits(cpl_t)),
+      .DEPTH(PREFETCH_DEPTH)
+  ) u_enc_fifo (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (queue_push[RING_ENC]),
+      .i_push_data(side_push_data),
+      .o_full     (queue_full[RING_ENC]),
+      .i_pop      (job_pop[RING_ENC]),
+      .o_pop_data (o_enc_cpl),
+      .o_empty    (queue_empty[RING_ENC]),
+      .o_count    ()
+  );
+
+  // LLR_SCALE is applied as the job leaves, so a rewrite reaches every job not yet dispatched.
+  always_comb begin
+    o_dec_job = dec_head.job;
+    if (!dec_head.scale_ovr) begin
+      o_dec_job.factor = i_cfg.scale_factor;
+      o_dec_job.shift  = i_cfg.scale_shift;
+    end
+  end
+
+  assign o_dec_job_valid = !queue_empty[RING_DEC];
+  assign o_blind_cpl_valid = !queue_empty[RING_BLIND];
+  assign o_enc_cpl_valid = !queue_empty[RING_ENC];
+
+  assign job_pop[RING_DEC] = o_dec_job_valid && i_dec_job_ready;
+  assign job_pop[RING_BLIND] = o_blind_cpl_valid && i_blind_cpl_ready;
+  assign job_pop[RING_ENC] = o_enc_cpl_valid && i_enc_cpl_ready;
+
+  // ---------------------------------------------------------------------------
+  // INDICES AND CREDITS
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int ring = 0; ring < REQ_RINGS; ring++) begin
+      fetch_nxt[ring] = fetch_r[ring];
+      cons_nxt[ring]  = cons_r[ring];
+      held_nxt[ring]  = held_r[ring];
+
+      if (req_load && (pick == RING_SEL_W'(ring))) begin
+        fetch_nxt[ring] = (fetch_r[ring] + 1'b1) & mask[ring];
+        held_nxt[ring]  = held_nxt[ring] + 1'b1;
+      end
+
+      if (job_pop[ring]) begin
+        held_nxt[ring] = held_nxt[ring] - 1'b1;
+      end
+
+      // A read issued before a ring clear returns without moving the new indices.
+      if (tag_pop && (tag_head.ring == ring_e'(ring)) && (tag_head.epoch == epoch_r[ring])) begin
+        cons_nxt[ring] = (tag_head.index + 1'b1) & mask[ring];
+      end
+
+      if (i_cfg.ring_clear[ring]) begin
+        fetch_nxt[ring] = '0;
+        cons_nxt[ring]  = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_r <= '0;
+      cons_r  <= '0;
+      held_r  <= '0;
+      epoch_r <= '0;
+    end else begin
+      fetch_r <= fetch_nxt;
+      cons_r  <= cons_nxt;
+      held_r  <= held_nxt;
+      epoch_r <= epoch_r ^ i_cfg.ring_clear[REQ_RINGS-1:0];
+    end
+  end
+
+  assign o_req_cons = cons_r;
+
+  assign o_idle = !req_valid_r && tag_empty && !desc_valid_r && !chk_valid_r &&
+      (&queue_empty) && !(|posted);
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_req_valid && !i_rd_req_ready |=> o_rd_req_valid && $stable(
+      o_rd_req_addr
+  ));
+
+  a_dec_job_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_dec_job_valid && !i_dec_job_ready |=> o_dec_job_valid && $stable(
+      dec_head
+  ));
+
+  a_data_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_data_valid |-> !tag_empty);
+
+  a_last_on_second_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rd_data_valid |-> (i_rd_data_last == beat_r));
+
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (queue_push & queue_full) == '0);
+
+  for (genvar ring = 0; ring < REQ_RINGS; ring++) begin : g_ring_assert
+    a_held_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        held_r[ring] <= HELD_W'(PREFETCH_DEPTH));
+
+    a_fetch_below_prod :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        req_load && (pick == RING_SEL_W'(ring)) |->
+        i_cfg.ring_en[ring] && ((i_cfg.req_prod[ring] & mask[ring]) != fetch_r[ring]));
+  end
+`endif
+
+endmodule
