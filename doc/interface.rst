@@ -255,7 +255,10 @@ Word  Bits    Field          Meaning
 3     6:0     CAND_PASS      blind search: result entries with status OK
 ===== ======= ============== ==========================================
 
-Fields that do not apply to a job read 0. Software should clear the ring
+Fields that do not apply to a job read 0. A record whose status is not OK has
+RNTI_IDX, RNTI_HIT, RNTI, PATH and METRIC at 0. CYCLES is kept for every job
+that was decoded (CRC_FAIL and WRITE_ERR included). The record of a failed
+descriptor fetch has TAG 0, because the descriptor never arrived. Software should clear the ring
 memory to zero before enabling the completion ring, so that a slot with
 PHASE equal to the current lap's value is always new.
 
@@ -279,10 +282,13 @@ Code   Name              Meaning
 0x0B   CAND_ERR          blind search: an entry holds an error status
 ====== ================= =================================================
 
-A descriptor is out of range (``PARAM_ERR``) when A is outside 12 to 140
+When several errors apply to one descriptor, the status is the first of
+DESC_READ_ERR, PARAM_ERR and UNSUPPORTED. A descriptor is out of range
+(``PARAM_ERR``) when A is outside 12 to 140
 (downlink) or 12 to 1,706 (uplink), E is 0 or above 8,192, E (per code
 block) is below K plus the parity-check bits, a reserved field or an
 address bit above bit 39 is set, or an address is not 16-byte aligned.
+LLR_ADDR is checked only for jobs that read their LLRs from memory.
 
 Ring order
 ~~~~~~~~~~
@@ -359,7 +365,8 @@ to either while the ring's enable bit (or CPL_EN) is set is ignored. A write
 to BASE or SIZE of a disabled ring also sets both of its indices to 0 and, for
 the completion ring, PHASE to 1. Clearing a request ring's enable stops new
 fetches; descriptors already fetched still complete. Clearing CPL_EN holds
-finished jobs in the write-back stage until it is set again.
+finished jobs in the write-back stage, payload writes included, until it is
+set again.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
@@ -428,12 +435,15 @@ d        Action
 ======== =======================================================================
 
 A frame with more than E LLRs is drained to TLAST and the job completes with
-LENGTH_ERR. A frame that ends before E LLRs, or whose TID changes before
-TLAST, completes the job with LENGTH_ERR; a beat with the changed TID starts a
-new frame and is compared again. A job with a parameter error still consumes
-its frame up to TLAST. When STREAM_TIMEOUT is not 0 and that many cycles pass
-from the moment a stream job starts waiting without the first beat of its
-frame, the job completes with TIMEOUT. ``o_llr_tready`` may also be low while
+LENGTH_ERR. A frame that ends before E LLRs, whose TID changes before TLAST,
+or that has a partial TKEEP on a beat other than its last, completes the job
+with LENGTH_ERR, and the rest of the frame is drained. A beat whose TID differs
+from the frame's also ends a frame that is being drained, and it starts a new
+frame that is compared again. A job with a parameter error still consumes its
+frame up to TLAST. A stream job starts waiting when it owns the stream input
+and a channel-buffer half. When STREAM_TIMEOUT is not 0 and that many cycles
+pass from then without the first beat of its frame, the job completes with
+TIMEOUT. ``o_llr_tready`` may also be low while
 no channel buffer half is free.
 
 LLR scaling
@@ -467,7 +477,8 @@ uplink) goes to codeword position ``J(y)``, where ``J`` is the sub-block
 interleaver pattern and ``y = k + N - E`` for puncturing and ``y = k mod N``
 for shortening and repetition. Positions that receive no LLR read 0 when
 punctured and +31 when shortened. A position that receives several LLRs
-(repetition) holds their sum, saturated at each addition to -31..31.
+(repetition) holds their sum, saturated to -31..31 at each addition, in the
+order of arrival (rate-matched index k ascending).
 
 Decoding rules
 --------------
@@ -513,9 +524,9 @@ path.
 
 Each path carries a 5-bit cyclic parity-check register ``y[0..4]``, cleared
 at the start. Before the decision of every bit index (frozen or not) it
-rotates, ``y <- (y[1], y[2], y[3], y[4], y[0])``; after an information or
-parity-check bit ``u`` is decided, ``y[0] <- y[0] xor u`` (TS 38.212 clause
-5.3.1.2).
+rotates, ``y <- (y[1], y[2], y[3], y[4], y[0])``; after an information bit
+``u`` is decided, ``y[0] <- y[0] xor u``. A parity-check bit leaves the
+register as it is (TS 38.212 clause 5.3.1.2).
 
 Decision
 ~~~~~~~~
