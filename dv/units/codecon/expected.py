@@ -1,0 +1,110 @@
+#!/usr/bin/env python3
+import argparse
+import importlib
+import os
+import random
+import sys
+
+import numpy as np
+from py3gpp import helper
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+
+from cfec_model.code import LINK_DL, LINK_UL, MODE_REPEAT, code_params, construct  # noqa: E402
+
+K_IL_MAX = 164
+E_MAX = 8192
+
+FIXED = [
+    (LINK_DL, 40, 432),    # DCI target
+    (LINK_UL, 200, 1024),  # UCI target
+    (LINK_UL, 38, 112),    # K = 49, K/E = 7/16, puncturing
+    (LINK_UL, 38, 111),    # one LLR less, shortening
+    (LINK_DL, 40, 384),    # E = 3N/4
+    (LINK_DL, 40, 513),    # E = N + 1, repetition
+    (LINK_UL, 12, 21),     # N = 32
+    (LINK_UL, 16, 216),    # weight-matched parity-check bit
+    (LINK_UL, 16, 210),    # parity-check bits without it
+    (LINK_UL, 361, 1089),  # segmented, odd A and E
+    (LINK_UL, 1706, 8192),
+    (LINK_DL, 140, 164),
+]
+
+
+def random_code(rng):
+    while True:
+        kind = rng.randrange(6)
+        if kind == 0:
+            link, a = LINK_DL, rng.randint(12, 140)
+            e = rng.randint(a + 24, 2 * (a + 24) + 64)
+        elif kind == 1:
+            link, a = LINK_DL, rng.randint(12, 140)
+            e = rng.randint(a + 24, 1200)
+        elif kind == 2:
+            link, a = LINK_UL, rng.randint(12, 19)
+            e = rng.randint(a + 9, a + 195)
+        elif kind == 3:
+            link, a = LINK_UL, rng.randint(12, 19)
+            e = rng.randint(a + 196, 2500)
+        elif kind == 4:
+            link, a = LINK_UL, rng.randint(20, 400)
+            e = rng.randint(a + 11, 3000)
+        else:
+            link, a = LINK_UL, rng.randint(20, 1706)
+            e = rng.randint(a + 11, E_MAX)
+        if code_params(link, a, e).valid:
+            return link, a, e
+
+
+def write_list(handle, name, values):
+    if values is None:
+        handle.write(f"{name} -1\n")
+    else:
+        values = [int(value) for value in values]
+        handle.write(f"{name} {len(values)} {' '.join(map(str, values))}\n")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--cases", type=int, default=300)
+    parser.add_argument("--out", default="build/codecon")
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    rng = random.Random(args.seed)
+
+    # Tables for the bench's own reference, straight from py3gpp.
+    rate_match = importlib.import_module("py3gpp.nrRateMatchPolar")
+    tables = (
+        ("reliability", helper.frozen_pos_table),
+        ("interleaver", helper.polar_precode_interleave(K_IL_MAX)),
+        ("subblock", rate_match.subblock_interleaving(np.arange(32))),
+    )
+    with open(os.path.join(args.out, "tables.txt"), "w", encoding="ascii") as handle:
+        for name, values in tables:
+            write_list(handle, name, values)
+
+    # The model gives every map. py3gpp ranks without rate-matching exclusions,
+    # so its set is written only for E >= N; its pattern for every downlink code.
+    codes = FIXED + [random_code(rng) for _ in range(args.cases)]
+    with open(os.path.join(args.out, "cases.txt"), "w", encoding="ascii") as handle:
+        for link, a, e in codes:
+            params = code_params(link, a, e)
+            built = construct(params)
+            handle.write(f"case {link} {a} {e} {params.log2n} {params.k} {params.n_pc} "
+                         f"{params.n_wm}\n")
+            write_list(handle, "info", built.info_positions)
+            write_list(handle, "pc", built.pc_positions)
+            selected = None
+            if params.mode == MODE_REPEAT:
+                _, selected = helper.generate_5g_ranking(params.k + params.n_pc, params.n)
+            write_list(handle, "sel", selected)
+            pattern = None
+            if link == LINK_DL:
+                pattern = helper.polar_precode_interleave(params.k)
+            write_list(handle, "il", pattern)
+        handle.write("end\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,811 @@
+module tb;
+  import cfec_pkg::*;
+
+  localparam int unsigned ROWS = N_MAX / DM_ROW_W;
+  localparam int unsigned ROW_ADDR_W = $clog2(ROWS);
+  localparam int unsigned BLOCKS = 32;
+  localparam int unsigned RANDOM_CASES = 240;
+  localparam int unsigned BUILD_TIMEOUT = 400;
+
+  // ---------------------------------------------------------------------------
+  // CLOCK AND RESET
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic build_valid = 1'b0;
+  logic build_ready;
+  build_cmd_t build = '0;
+  logic build_done_valid;
+  logic [CTX_W-1:0] build_done_slot;
+  code_t ctx_code[DEC_CTX];
+  logic [IDX_W:0] leaf_count[DEC_CTX];
+  logic sched_done[DEC_CTX];
+  logic [CTX_W-1:0] leaf_slot = '0;
+  logic [LEAF_ADDR_W-1:0] leaf_addr = '0;
+  leaf_t leaf;
+  logic [CTX_W-1:0] map_slot = '0;
+  logic [ROW_ADDR_W-1:0] map_row = '0;
+  logic [DM_ROW_W-1:0] info_row;
+  logic [DM_ROW_W-1:0] pc_row;
+  logic [CTX_W-1:0] il_slot = '0;
+  logic [IL_W-1:0] il_addr = '0;
+  logic [IL_W-1:0] il;
+
+  cfec_codecon u_dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_build_valid     (build_valid),
+      .o_build_ready     (build_ready),
+      .i_build           (build),
+      .o_build_done_valid(build_done_valid),
+      .o_build_done_slot (build_done_slot),
+      .o_ctx_code        (ctx_code),
+      .o_leaf_count      (leaf_count),
+      .o_sched_done      (sched_done),
+      .i_leaf_slot       (leaf_slot),
+      .i_leaf_addr       (leaf_addr),
+      .o_leaf            (leaf),
+      .i_map_slot        (map_slot),
+      .i_map_row         (map_row),
+      .o_info_row        (info_row),
+      .o_pc_row          (pc_row),
+      .i_il_slot         (il_slot),
+      .i_il_addr         (il_addr),
+      .o_il              (il)
+  );
+
+  // ---------------------------------------------------------------------------
+  // SCOREBOARD
+  // ---------------------------------------------------------------------------
+  int errors = 0;
+  int checks = 0;
+  int cases_passed = 0;
+  int cases_failed = 0;
+
+  function automatic void check(input bit condition, input string what);
+    checks++;
+    if (!condition) begin
+      errors++;
+      if (errors <= 20) begin
+        $error("%s", what);
+      end
+    end
+  endfunction
+
+  // Handshake outputs stay low through reset.
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      check(!build_ready && !build_done_valid, "handshake output high in reset");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // TABLES FROM THE INDEPENDENT IMPLEMENTATION
+  // ---------------------------------------------------------------------------
+  string expected_dir = "build/codecon";
+  int reliability[N_MAX];
+  int interleaver[K_MAX_DL];
+  int subblock[BLOCKS];
+
+  task automatic read_table(input int file, input string name, input int length,
+                            output int values[]);
+    string word;
+    int count;
+    int status;
+    values = new[length];
+    status = $fscanf(file, "%s %d", word, count);
+    if ((status != 2) || (word != name) || (count != length)) begin
+      $fatal(1, "table %s missing or malformed in %s", name, expected_dir);
+    end
+    for (int entry = 0; entry < length; entry++) begin
+      status = $fscanf(file, "%d", values[entry]);
+      if (status != 1) begin
+        $fatal(1, "table %s truncated", name);
+      end
+    end
+  endtask
+
+  task automatic load_tables();
+    int file;
+    int values[];
+    file = $fopen({expected_dir, "/tables.txt"}, "r");
+    if (file == 0) begin
+      $fatal(1, "cannot open %s/tables.txt", expected_dir);
+    end
+    read_table(file, "reliability", N_MAX, values);
+    foreach (reliability[entry]) reliability[entry] = values[entry];
+    read_table(file, "interleaver", K_MAX_DL, values);
+    foreach (interleaver[entry]) interleaver[entry] = values[entry];
+    read_table(file, "subblock", BLOCKS, values);
+    foreach (subblock[entry]) subblock[entry] = values[entry];
+    $fclose(file);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // REFERENCE CONSTRUCTION
+  // ---------------------------------------------------------------------------
+  // Written from TS 38.212 clauses 5.3.1.1, 5.3.1.2, 5.4.1.1 and 6.3.1.3.1.
+  function automatic int subblock_output(input int n, input int length);
+    int block_size;
+    block_size = length / BLOCKS;
+    return subblock[(BLOCKS*n)/length] * block_size + (n % block_size);
+  endfunction
+
+  function automatic int weight(input int index);
+    int ones;
+    ones = 0;
+    for (int bit_index = 0; bit_index < IDX_W; bit_index++) begin
+      ones += (index >> bit_index) & 1;
+    end
+    return ones;
+  endfunction
+
+  function automatic void reference(input code_t code, output bit info[N_MAX], output bit pc[N_MAX],
+                                    output int pattern[K_MAX_DL]);
+    int length;
+    int k;
+    int e;
+    int low_count;
+    int best;
+    int chosen[$];
+    bit frozen_tmp[N_MAX];
+    real bound;
+
+    length = 1 << code.log2n;
+    k = int'(code.k);
+    e = int'(code.e);
+    foreach (info[index]) begin
+      info[index] = 1'b0;
+      pc[index] = 1'b0;
+      frozen_tmp[index] = 1'b0;
+    end
+    foreach (pattern[entry]) pattern[entry] = 0;
+
+    // Rate-matching exclusions
+    if (e < length) begin
+      if (16 * k <= 7 * e) begin
+        for (int n = 0; n < length - e; n++) begin
+          frozen_tmp[subblock_output(n, length)] = 1'b1;
+        end
+        if (4 * e >= 3 * length) begin
+          bound = 3.0 * length / 4.0 - e / 2.0;
+        end else begin
+          bound = 9.0 * length / 16.0 - e / 4.0;
+        end
+        low_count = int'($ceil(bound));
+        for (int index = 0; index < low_count; index++) begin
+          frozen_tmp[index] = 1'b1;
+        end
+      end else begin
+        for (int n = e; n < length; n++) begin
+          frozen_tmp[subblock_output(n, length)] = 1'b1;
+        end
+      end
+    end
+
+    // Most reliable K + n_PC
+    for (int position = N_MAX - 1; position >= 0; position--) begin
+      if ((reliability[position] < length) && !frozen_tmp[reliability[position]] &&
+          (chosen.size() < k + int'(code.n_pc))) begin
+        chosen.push_back(reliability[position]);
+      end
+    end
+    foreach (chosen[rank]) info[chosen[rank]] = 1'b1;
+
+    // Parity-check bits
+    for (int rank = k + int'(code.n_wm); rank < k + int'(code.n_pc); rank++) begin
+      pc[chosen[rank]] = 1'b1;
+    end
+    if (code.n_wm) begin
+      best = 0;
+      for (int rank = 1; rank < k; rank++) begin
+        if (weight(chosen[rank]) < weight(chosen[best])) begin
+          best = rank;
+        end
+      end
+      pc[chosen[best]] = 1'b1;
+    end
+    foreach (pc[index]) begin
+      if (pc[index]) info[index] = 1'b0;
+    end
+
+    // Input interleaver
+    if (code.link == LINK_DL) begin
+      low_count = 0;
+      for (int entry = 0; entry < K_MAX_DL; entry++) begin
+        if (interleaver[entry] >= K_MAX_DL - k) begin
+          pattern[low_count] = interleaver[entry] - (K_MAX_DL - k);
+          low_count++;
+        end
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // EXPECTED CONTEXTS
+  // ---------------------------------------------------------------------------
+  bit slot_ready[DEC_CTX];
+  code_t slot_code[DEC_CTX];
+  bit slot_info[DEC_CTX][N_MAX];
+  bit slot_pc[DEC_CTX][N_MAX];
+  int slot_pattern[DEC_CTX][K_MAX_DL];
+
+  function automatic int row_count(input code_t code);
+    return (code.log2n > 6) ? (1 << (code.log2n - 6)) : 1;
+  endfunction
+
+  function automatic leaf_t expected_leaf(input int slot, input int index);
+    leaf_t value;
+    value = '0;
+    value.first = IDX_W'(index);
+    if (slot_pc[slot][index]) begin
+      value.kind = LEAF_PC;
+    end else if (slot_info[slot][index]) begin
+      value.kind = LEAF_INFO;
+    end else begin
+      value.kind = LEAF_RATE0;
+    end
+    return value;
+  endfunction
+
+  function automatic logic [DM_ROW_W-1:0] expected_row(input int slot, input int row,
+                                                       input bit want_pc);
+    logic [DM_ROW_W-1:0] bits;
+    for (int column = 0; column < DM_ROW_W; column++) begin
+      bits[column] = want_pc ? slot_pc[slot][row*DM_ROW_W+column] :
+          slot_info[slot][row*DM_ROW_W+column];
+    end
+    return bits;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // TIMING FIGURES
+  // ---------------------------------------------------------------------------
+  int first_leaf_min[LOG2_N_MAX+1];
+  int first_leaf_max[LOG2_N_MAX+1];
+  int last_leaf_min[LOG2_N_MAX+1];
+  int last_leaf_max[LOG2_N_MAX+1];
+  int done_max[LOG2_N_MAX+1];
+  int builds_per_length[LOG2_N_MAX+1];
+
+  // ---------------------------------------------------------------------------
+  // COVERAGE COUNTS
+  // ---------------------------------------------------------------------------
+  int count_downlink = 0;
+  int count_uplink = 0;
+  int count_puncture = 0;
+  int count_shorten = 0;
+  int count_repeat = 0;
+  int count_pc = 0;
+  int count_pc_weight = 0;
+  int count_segmented = 0;
+  int count_model = 0;
+  int count_file_set = 0;
+  int count_file_pattern = 0;
+  int count_overlap_reads = 0;
+  bit after_reset = 1'b0;
+
+  // ---------------------------------------------------------------------------
+  // BUILD AND CHECK
+  // ---------------------------------------------------------------------------
+  task automatic tick();
+    @(posedge clk);
+    #1;
+  endtask
+
+  // One build into one slot, checking leaves as they appear and the other
+  // ready slots through the map and interleaver ports meanwhile.
+  task automatic run_build(input int slot, input code_t code, input string name,
+                           input bit has_model, input bit model_info[N_MAX],
+                           input bit model_pc[N_MAX], input bit has_set, input bit file_set[N_MAX],
+                           input bit has_pattern, input int file_pattern[K_MAX_DL]);
+    bit info[N_MAX];
+    bit pc[N_MAX];
+    int pattern[K_MAX_DL];
+    int length;
+    int errors_before;
+    int accept_cycle;
+    int first_leaf_cycle;
+    int last_leaf_cycle;
+    int done_cycle;
+    int next_leaf;
+    int pending_leaf;
+    int other;
+    int pending_map_slot;
+    int pending_map_row;
+    int pending_il_slot;
+    int pending_il_addr;
+    bit ready_seen;
+    logic [IDX_W:0] count_seen;
+    logic [IDX_W:0] count_read;
+
+    errors_before = errors;
+    length = 1 << code.log2n;
+    reference(code, info, pc, pattern);
+
+    // Own reference against the model and py3gpp
+    if (has_model) begin
+      for (int index = 0; index < N_MAX; index++) begin
+        check((info[index] == model_info[index]) && (pc[index] == model_pc[index]), $sformatf(
+              "%s: reference differs from the model at %0d", name, index));
+      end
+      count_model++;
+    end
+    if (has_set) begin
+      for (int index = 0; index < N_MAX; index++) begin
+        check((info[index] || pc[index]) == file_set[index], $sformatf(
+              "%s: reference set differs from py3gpp at %0d", name, index));
+      end
+      count_file_set++;
+    end
+    if (has_pattern) begin
+      for (int entry = 0; entry < int'(code.k); entry++) begin
+        check(pattern[entry] == file_pattern[entry], $sformatf(
+              "%s: reference pattern differs from py3gpp at %0d", name, entry));
+      end
+      count_file_pattern++;
+    end
+
+    slot_ready[slot] = 1'b0;
+    slot_code[slot] = code;
+    slot_info[slot] = info;
+    slot_pc[slot] = pc;
+    slot_pattern[slot] = pattern;
+
+    // Command
+    if (!after_reset) begin
+      repeat ($urandom_range(0, 2)) tick();
+    end
+    after_reset = 1'b0;
+    build_valid = 1'b1;
+    build = '0;
+    build.slot = CTX_W'(slot);
+    build.code = code;
+    do begin
+      ready_seen = build_ready;
+      tick();
+    end while (!ready_seen);
+    accept_cycle = cycle;
+    build_valid = 1'b0;
+    build = '0;
+
+    first_leaf_cycle = -1;
+    last_leaf_cycle = -1;
+    done_cycle = -1;
+    next_leaf = 0;
+    pending_leaf = -1;
+    pending_map_slot = -1;
+    pending_il_slot = -1;
+    count_seen = '0;
+    count_read = '0;
+
+    while ((done_cycle < 0) || (next_leaf < length) || (pending_leaf >= 0)) begin
+      // Results of the previous cycle's reads
+      if (pending_leaf >= 0) begin
+        check(leaf == expected_leaf(slot, pending_leaf), $sformatf(
+              "%s: leaf %0d read %p", name, pending_leaf, leaf));
+      end
+      if (pending_map_slot >= 0) begin
+        check(info_row == expected_row(pending_map_slot, pending_map_row, 1'b0), $sformatf(
+              "%s: slot %0d info row %0d changed", name, pending_map_slot, pending_map_row));
+        check(pc_row == expected_row(pending_map_slot, pending_map_row, 1'b1), $sformatf(
+              "%s: slot %0d pc row %0d changed", name, pending_map_slot, pending_map_row));
+        count_overlap_reads++;
+      end
+      if (pending_il_slot >= 0) begin
+        check(int'(il) == slot_pattern[pending_il_slot][pending_il_addr], $sformatf(
+              "%s: slot %0d pattern %0d changed", name, pending_il_slot, pending_il_addr));
+      end
+
+      // Progress of the slot being built
+      check(leaf_count[slot] >= count_seen, $sformatf("%s: leaf count fell", name));
+      count_seen = leaf_count[slot];
+      if ((first_leaf_cycle < 0) && (leaf_count[slot] != '0)) begin
+        first_leaf_cycle = cycle - accept_cycle;
+      end
+      if ((last_leaf_cycle < 0) && sched_done[slot]) begin
+        last_leaf_cycle = cycle - accept_cycle;
+        check(int'(leaf_count[slot]) == length, $sformatf("%s: final leaf count", name));
+      end
+      if (build_done_valid) begin
+        check(done_cycle < 0, $sformatf("%s: second done pulse", name));
+        check(int'(build_done_slot) == slot, $sformatf("%s: done slot", name));
+        check(sched_done[slot], $sformatf("%s: done before the schedule", name));
+        done_cycle = cycle - accept_cycle;
+      end
+      if ((cycle - accept_cycle) > BUILD_TIMEOUT + N_MAX) begin
+        $fatal(1, "%s: build did not finish", name);
+      end
+
+      // Next reads, the newest leaf first whenever the count moves
+      pending_leaf = -1;
+      if (leaf_count[slot] != count_read) begin
+        count_read = leaf_count[slot];
+        leaf_slot = CTX_W'(slot);
+        leaf_addr = LEAF_ADDR_W'(int'(count_read) - 1);
+        pending_leaf = int'(count_read) - 1;
+      end else if (int'(leaf_count[slot]) > next_leaf) begin
+        leaf_slot = CTX_W'(slot);
+        leaf_addr = LEAF_ADDR_W'(next_leaf);
+        pending_leaf = next_leaf;
+        next_leaf++;
+      end else begin
+        leaf_slot = CTX_W'($urandom_range(0, 3));
+        leaf_addr = LEAF_ADDR_W'($urandom);
+      end
+
+      pending_map_slot = -1;
+      pending_il_slot = -1;
+      other = $urandom_range(0, DEC_CTX - 1);
+      if ((other != slot) && slot_ready[other]) begin
+        pending_map_slot = other;
+        pending_map_row = $urandom_range(0, row_count(slot_code[other]) - 1);
+        map_slot = CTX_W'(other);
+        map_row = ROW_ADDR_W'(pending_map_row);
+        if (slot_code[other].link == LINK_DL) begin
+          pending_il_slot = other;
+          pending_il_addr = $urandom_range(0, int'(slot_code[other].k) - 1);
+          il_slot = CTX_W'(other);
+          il_addr = IL_W'(pending_il_addr);
+        end
+      end
+      tick();
+    end
+
+    check(first_leaf_cycle > 0, $sformatf("%s: no leaf seen", name));
+    check(ctx_code[slot] == code, $sformatf("%s: context code", name));
+
+    // Full maps and pattern after the build
+    for (int row = 0; row < row_count(code); row++) begin
+      map_slot = CTX_W'(slot);
+      map_row  = ROW_ADDR_W'(row);
+      tick();
+      check(info_row == expected_row(slot, row, 1'b0), $sformatf(
+            "%s: info row %0d %h, expected %h", name, row, info_row, expected_row(slot, row, 1'b0)
+            ));
+      check(pc_row == expected_row(slot, row, 1'b1), $sformatf(
+            "%s: pc row %0d %h, expected %h", name, row, pc_row, expected_row(slot, row, 1'b1)));
+      for (int column = 0; column < DM_ROW_W; column++) begin
+        if (has_model) begin
+          check(
+              (info_row[column] == model_info[row*DM_ROW_W+column]) &&
+                (pc_row[column] == model_pc[row*DM_ROW_W+column]),
+              $sformatf("%s: map differs from the model at %0d", name, row * DM_ROW_W + column));
+        end
+        if (has_set) begin
+          check((info_row[column] || pc_row[column]) == file_set[row*DM_ROW_W+column], $sformatf(
+                "%s: set differs from py3gpp at %0d", name, row * DM_ROW_W + column));
+        end
+      end
+    end
+    if (code.link == LINK_DL) begin
+      for (int entry = 0; entry < int'(code.k); entry++) begin
+        il_slot = CTX_W'(slot);
+        il_addr = IL_W'(entry);
+        tick();
+        check(int'(il) == pattern[entry], $sformatf(
+              "%s: pattern %0d reads %0d, expected %0d", name, entry, il, pattern[entry]));
+        if (has_pattern) begin
+          check(int'(il) == file_pattern[entry], $sformatf(
+                "%s: pattern differs from py3gpp at %0d", name, entry));
+        end
+      end
+    end
+
+    slot_ready[slot] = 1'b1;
+
+    // Records
+    if (builds_per_length[code.log2n] == 0) begin
+      first_leaf_min[code.log2n] = first_leaf_cycle;
+      first_leaf_max[code.log2n] = first_leaf_cycle;
+      last_leaf_min[code.log2n] = last_leaf_cycle;
+      last_leaf_max[code.log2n] = last_leaf_cycle;
+      done_max[code.log2n] = done_cycle;
+    end
+    first_leaf_min[code.log2n] = (first_leaf_cycle < first_leaf_min[code.log2n]) ?
+        first_leaf_cycle : first_leaf_min[code.log2n];
+    first_leaf_max[code.log2n] = (first_leaf_cycle > first_leaf_max[code.log2n]) ?
+        first_leaf_cycle : first_leaf_max[code.log2n];
+    last_leaf_min[code.log2n] = (last_leaf_cycle < last_leaf_min[code.log2n]) ?
+        last_leaf_cycle : last_leaf_min[code.log2n];
+    last_leaf_max[code.log2n] = (last_leaf_cycle > last_leaf_max[code.log2n]) ?
+        last_leaf_cycle : last_leaf_max[code.log2n];
+    done_max[code.log2n] = (done_cycle > done_max[code.log2n]) ? done_cycle : done_max[code.log2n];
+    builds_per_length[code.log2n]++;
+
+    if (code.link == LINK_DL) count_downlink++;
+    else count_uplink++;
+    if (code.mode == RM_PUNCTURE) count_puncture++;
+    if (code.mode == RM_SHORTEN) count_shorten++;
+    if (code.mode == RM_REPEAT) count_repeat++;
+    if (code.n_pc != 0) count_pc++;
+    if (code.n_wm) count_pc_weight++;
+    if (code.segmented) count_segmented++;
+
+    if (errors == errors_before) begin
+      cases_passed++;
+    end else begin
+      cases_failed++;
+      $display("FAIL %s (link %0d A %0d E %0d N %0d K %0d)", name, code.link, code.a, code.e,
+               length, code.k);
+    end
+    if (name.substr(0, 4) == "fixed") begin
+      $display("%s: link %0d A %0d E %0d N %0d K %0d first leaf %0d last leaf %0d done %0d", name,
+               code.link, code.a, code.e, length, code.k, first_leaf_cycle, last_leaf_cycle,
+               done_cycle);
+    end
+  endtask
+
+  task automatic build_code(input int slot, input link_e link, input int a, input int e,
+                            input string name);
+    code_t code;
+    bit no_set[N_MAX];
+    int no_pattern[K_MAX_DL];
+    code = code_params(link, A_W'(a), E_W'(e));
+    check(code.valid, $sformatf("%s: code A %0d E %0d not valid", name, a, e));
+    foreach (no_set[index]) no_set[index] = 1'b0;
+    foreach (no_pattern[entry]) no_pattern[entry] = 0;
+    run_build(slot, code, name, 1'b0, no_set, no_set, 1'b0, no_set, 1'b0, no_pattern);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // CASES FROM PY3GPP
+  // ---------------------------------------------------------------------------
+  // One list line: name, count (-1 when absent), then the values.
+  task automatic read_list(input int file, input string name, output int count,
+                           output int values[$]);
+    string word;
+    int value;
+    values.delete();
+    if (($fscanf(file, "%s %d", word, count) != 2) || (word != name)) begin
+      $fatal(1, "malformed %s line", name);
+    end
+    for (int entry = 0; entry < count; entry++) begin
+      if ($fscanf(file, "%d", value) != 1) begin
+        $fatal(1, "truncated %s line", name);
+      end
+      values.push_back(value);
+    end
+  endtask
+
+  task automatic run_file_cases();
+    int file;
+    int link;
+    int a;
+    int e;
+    int log2n;
+    int k;
+    int n_pc;
+    int n_wm;
+    int count;
+    int values[$];
+    int number;
+    string word;
+    code_t code;
+    bit model_info[N_MAX];
+    bit model_pc[N_MAX];
+    bit file_set[N_MAX];
+    bit has_set;
+    int file_pattern[K_MAX_DL];
+    bit has_pattern;
+
+    file = $fopen({expected_dir, "/cases.txt"}, "r");
+    if (file == 0) begin
+      $fatal(1, "cannot open %s/cases.txt", expected_dir);
+    end
+    number = 0;
+    forever begin
+      if (($fscanf(file, "%s", word) != 1) || (word == "end")) break;
+      if ($fscanf(file, "%d %d %d %d %d %d %d", link, a, e, log2n, k, n_pc, n_wm) != 7) begin
+        $fatal(1, "malformed case line");
+      end
+
+      // Package code parameters against the model
+      code = code_params(link_e'(link), A_W'(a), E_W'(e));
+      check(
+          code.valid && (int'(code.log2n) == log2n) && (int'(code.k) == k) &&
+            (int'(code.n_pc) == n_pc) && (int'(code.n_wm) == n_wm),
+          $sformatf(
+          "case %0d: package N %0d K %0d, model N %0d K %0d",
+          number,
+          1 << code.log2n,
+          code.k,
+          1 << log2n,
+          k
+          ));
+
+      foreach (model_info[index]) begin
+        model_info[index] = 1'b0;
+        model_pc[index]   = 1'b0;
+        file_set[index]   = 1'b0;
+      end
+      foreach (file_pattern[entry]) file_pattern[entry] = 0;
+
+      read_list(file, "info", count, values);
+      check(count == k, $sformatf("case %0d: model information count", number));
+      foreach (values[entry]) model_info[values[entry]] = 1'b1;
+      read_list(file, "pc", count, values);
+      check(count == n_pc, $sformatf("case %0d: model parity-check count", number));
+      foreach (values[entry]) model_pc[values[entry]] = 1'b1;
+      read_list(file, "sel", count, values);
+      has_set = (count >= 0);
+      foreach (values[entry]) file_set[values[entry]] = 1'b1;
+      read_list(file, "il", count, values);
+      has_pattern = (count >= 0);
+      foreach (values[entry]) file_pattern[entry] = values[entry];
+
+      if (code.valid) begin
+        run_build($urandom_range(0, DEC_CTX - 1), code, $sformatf("file %0d", number), 1'b1,
+                  model_info, model_pc, has_set, file_set, has_pattern, file_pattern);
+      end
+      number++;
+    end
+    $fclose(file);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // RANDOM CODES
+  // ---------------------------------------------------------------------------
+  task automatic random_code(output link_e link, output int a, output int e);
+    code_t code;
+    int k;
+    do begin
+      unique case ($urandom_range(
+          0, 5
+      ))
+        0: begin
+          link = LINK_DL;
+          a = $urandom_range(12, A_MAX_DL);
+          e = $urandom_range(a + 24, 2 * (a + 24) + 64);
+        end
+        1: begin
+          link = LINK_DL;
+          a = $urandom_range(12, A_MAX_DL);
+          e = $urandom_range(a + 24, 1200);
+        end
+        2: begin
+          link = LINK_UL;
+          a = $urandom_range(12, 19);
+          k = a + 6;
+          e = $urandom_range(k + 3, k + 189);
+        end
+        3: begin
+          link = LINK_UL;
+          a = $urandom_range(12, 19);
+          k = a + 6;
+          e = $urandom_range(k + 190, 2500);
+        end
+        4: begin
+          link = LINK_UL;
+          a = $urandom_range(20, 400);
+          e = $urandom_range(a + 11, 3000);
+        end
+        default: begin
+          link = LINK_UL;
+          a = $urandom_range(20, A_MAX_UL);
+          e = $urandom_range(a + 11, E_MAX);
+        end
+      endcase
+      code = code_params(link, A_W'(a), E_W'(e));
+    end while (!code.valid);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // RESET IN MID-BUILD
+  // ---------------------------------------------------------------------------
+  task automatic reset_during_build();
+    code_t code;
+    bit ready_seen;
+    code = code_params(LINK_UL, A_W'(200), E_W'(1024));
+    build_valid = 1'b1;
+    build = '0;
+    build.slot = CTX_W'(1);
+    build.code = code;
+    do begin
+      ready_seen = build_ready;
+      tick();
+    end while (!ready_seen);
+    build_valid = 1'b0;
+    repeat ($urandom_range(1, 90)) tick();
+
+    // A command is offered through reset and withdrawn as reset ends.
+    rst_n = 1'b0;
+    build_valid = 1'b1;
+    repeat (3) tick();
+    rst_n = 1'b1;
+    build_valid = 1'b0;
+    build = '0;
+    check(!build_ready, "build ready in the first cycle after reset");
+    for (int slot = 0; slot < DEC_CTX; slot++) begin
+      check(leaf_count[slot] == '0 && !sched_done[slot], "context state survived reset");
+      slot_ready[slot] = 1'b0;
+    end
+    after_reset = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // SEQUENCE
+  // ---------------------------------------------------------------------------
+  initial begin
+    link_e link;
+    int a;
+    int e;
+    int seed;
+
+    if ($value$plusargs("expected=%s", expected_dir)) begin
+      $display("expected files from %s", expected_dir);
+    end
+    if ($value$plusargs("seed=%d", seed)) begin
+      process::self().srandom(seed);
+    end
+    foreach (builds_per_length[index]) builds_per_length[index] = 0;
+    foreach (slot_ready[slot]) slot_ready[slot] = 1'b0;
+    load_tables();
+
+    repeat (4) tick();
+    rst_n = 1'b1;
+    tick();
+
+    // Fixed codes
+    build_code(0, LINK_DL, 40, 432, "fixed DCI");
+    build_code(1, LINK_UL, 200, 1024, "fixed UCI");
+    build_code(2, LINK_UL, 38, 112, "fixed puncture edge");
+    build_code(0, LINK_UL, 38, 111, "fixed shorten edge");
+    build_code(1, LINK_DL, 40, 513, "fixed repeat edge");
+    build_code(2, LINK_UL, 12, 21, "fixed smallest");
+    build_code(0, LINK_UL, 16, 216, "fixed weight-matched");
+    build_code(1, LINK_UL, 361, 1089, "fixed segmented");
+
+    run_file_cases();
+
+    for (int number = 0; number < RANDOM_CASES; number++) begin
+      random_code(link, a, e);
+      build_code($urandom_range(0, DEC_CTX - 1), link, a, e, $sformatf("random %0d", number));
+      if (number == RANDOM_CASES / 2) begin
+        reset_during_build();
+      end
+    end
+
+    // Every class of code was built.
+    check(count_downlink > 0 && count_uplink > 0, "both links built");
+    check(count_puncture > 0 && count_shorten > 0 && count_repeat > 0, "every rate-matching mode");
+    check(count_pc > 0 && count_pc_weight > 0 && count_pc > count_pc_weight,
+          "parity-check codes with and without the weight-matched bit");
+    check(count_segmented > 0, "segmented code");
+    check(count_model > 0 && count_file_set > 0 && count_file_pattern > 0,
+          "model and py3gpp comparisons");
+    check(count_overlap_reads > 0, "reads of other slots during builds");
+    for (int log2n = LOG2_N_MIN; log2n <= LOG2_N_MAX; log2n++) begin
+      check(builds_per_length[log2n] > 0, $sformatf("no code with N = %0d", 1 << log2n));
+    end
+
+    for (int log2n = LOG2_N_MIN; log2n <= LOG2_N_MAX; log2n++) begin
+      if (builds_per_length[log2n] > 0) begin
+        $display("N %4d: %3d builds, first leaf %0d..%0d, last leaf %0d..%0d, done <= %0d",
+                 1 << log2n, builds_per_length[log2n], first_leaf_min[log2n], first_leaf_max[log2n],
+                 last_leaf_min[log2n], last_leaf_max[log2n], done_max[log2n]);
+      end
+    end
+    $display(
+        "checks %0d, model cases %0d, py3gpp sets %0d, py3gpp patterns %0d, overlapped reads %0d",
+        checks, count_model, count_file_set, count_file_pattern, count_overlap_reads);
+    $display("codecon: %0d passed, %0d failed", cases_passed, cases_failed);
+    if (errors != 0 || cases_failed != 0 || cases_passed == 0) begin
+      $fatal(1, "TEST FAILED: %0d errors", errors);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,383 @@
+// Code construction into the decoder code contexts.
+module cfec_codecon
+  import cfec_pkg::*;
+  import cfec_codecon_pkg::*;
+(
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_build_valid,
+    output logic                          o_build_ready,
+    // Tail fields are unused until tail mode is built.
+    // verilator lint_off UNUSEDSIGNAL
+    input  build_cmd_t                    i_build,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                          o_build_done_valid,
+    output logic       [       CTX_W-1:0] o_build_done_slot,
+    output code_t                         o_ctx_code        [DEC_CTX],
+    output logic       [LEAF_COUNT_W-1:0] o_leaf_count      [DEC_CTX],
+    output logic                          o_sched_done      [DEC_CTX],
+    input  logic       [       CTX_W-1:0] i_leaf_slot,
+    input  logic       [ LEAF_ADDR_W-1:0] i_leaf_addr,
+    output leaf_t                         o_leaf,
+    input  logic       [       CTX_W-1:0] i_map_slot,
+    input  logic       [  ROW_ADDR_W-1:0] i_map_row,
+    output logic       [       ROW_W-1:0] o_info_row,
+    output logic       [       ROW_W-1:0] o_pc_row,
+    input  logic       [       CTX_W-1:0] i_il_slot,
+    input  logic       [        IL_W-1:0] i_il_addr,
+    output logic       [        IL_W-1:0] o_il
+);
+
+  // ---------------------------------------------------------------------------
+  // BUILD CONTROL
+  // ---------------------------------------------------------------------------
+  build_state_e state_r;
+  build_state_e state_nxt;
+  logic ready_r;
+  logic done_r;
+  logic [CTX_W-1:0] slot_r;
+  logic walk_done_r;
+  logic il_done_r;
+  logic accept;
+  logic finish;
+
+  logic frozen_done;
+  exclusion_t exclusion;
+  logic [RANK_W-1:0] threshold;
+  pc_set_t pc_set;
+
+  logic row_valid;
+  logic [ROW_ADDR_W-1:0] row;
+  logic [ROW_W-1:0] info_row;
+  logic [LEAF_COUNT_W-1:0] row_leaf_count;
+  logic row_last;
+
+  logic il_write_valid;
+  logic [IL_W-1:0] il_write_base;
+  logic [IL_COUNT_W-1:0] il_write_count;
+  logic [IL_LANES-1:0][IL_W-1:0] il_write_data;
+  logic il_done;
+
+  assign accept = i_build_valid && o_build_ready;
+  assign finish = (state_r == CC_BUILD) && walk_done_r && il_done_r;
+
+  always_comb begin
+    state_nxt = state_r;
+    unique case (state_r)
+      CC_IDLE: begin
+        if (accept) begin
+          state_nxt = CC_BUILD;
+        end
+      end
+
+      CC_BUILD: begin
+        if (finish) begin
+          state_nxt = CC_IDLE;
+        end
+      end
+
+      default: begin
+        state_nxt = CC_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= CC_IDLE;
+      ready_r <= 1'b0;
+      done_r <= 1'b0;
+      walk_done_r <= 1'b0;
+      il_done_r <= 1'b0;
+    end else begin
+      state_r <= state_nxt;
+      ready_r <= (state_nxt == CC_IDLE);
+      done_r <= finish;
+      walk_done_r <= !accept && !finish && (walk_done_r || (row_valid && row_last));
+      il_done_r <= !accept && !finish && (il_done_r || il_done);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_r <= '0;
+    end else if (accept) begin
+      slot_r <= i_build.slot;
+    end
+  end
+
+  // Handshakes stay low through reset, the first cycle included.
+  assign o_build_ready = ready_r && i_rst_n;
+  assign o_build_done_valid = done_r && i_rst_n;
+  assign o_build_done_slot = slot_r;
+
+  // ---------------------------------------------------------------------------
+  // CONSTRUCTION STEPS
+  // ---------------------------------------------------------------------------
+  cfec_codecon_frozen u_frozen (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (accept),
+      .i_code     (i_build.code),
+      .o_done     (frozen_done),
+      .o_exclusion(exclusion),
+      .o_threshold(threshold),
+      .o_pc       (pc_set)
+  );
+
+  cfec_codecon_walk u_walk (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (frozen_done),
+      .i_exclusion (exclusion),
+      .i_threshold (threshold),
+      .i_pc        (pc_set),
+      .o_row_valid (row_valid),
+      .o_row       (row),
+      .o_info_row  (info_row),
+      .o_leaf_count(row_leaf_count),
+      .o_last      (row_last)
+  );
+
+  cfec_codecon_il u_il (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (accept),
+      .i_code       (i_build.code),
+      .o_write_valid(il_write_valid),
+      .o_write_base (il_write_base),
+      .o_write_count(il_write_count),
+      .o_write_data (il_write_data),
+      .o_done       (il_done)
+  );
+
+  // ---------------------------------------------------------------------------
+  // CONTEXT STATE
+  // ---------------------------------------------------------------------------
+  code_t [DEC_CTX-1:0] code_r;
+  logic [DEC_CTX-1:0][LEAF_COUNT_W-1:0] leaf_count_r;
+  logic [DEC_CTX-1:0] sched_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int slot = 0; slot < DEC_CTX; slot++) begin
+        code_r[slot] <= '0;
+        leaf_count_r[slot] <= '0;
+        sched_done_r[slot] <= 1'b0;
+      end
+    end else begin
+      for (int slot = 0; slot < DEC_CTX; slot++) begin
+        if (accept && (i_build.slot == CTX_W'(slot))) begin
+          code_r[slot] <= i_build.code;
+          leaf_count_r[slot] <= '0;
+          sched_done_r[slot] <= 1'b0;
+        end else if (row_valid && (slot_r == CTX_W'(slot))) begin
+          leaf_count_r[slot] <= row_leaf_count;
+          sched_done_r[slot] <= row_last;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < DEC_CTX; slot++) begin
+      o_ctx_code[slot]   = code_r[slot];
+      o_leaf_count[slot] = leaf_count_r[slot];
+      o_sched_done[slot] = sched_done_r[slot];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // CONTEXT STORAGE
+  // ---------------------------------------------------------------------------
+  // Each array stays under the macro threshold, so it is kept in flops.
+  logic [ROW_W-1:0] info_r[DEC_CTX][ROWS];
+  pc_set_t pc_r[DEC_CTX];
+  logic [IL_W-1:0] il_r[DEC_CTX][K_MAX_DL];
+
+  always_ff @(posedge i_clk) begin
+    if (row_valid) begin
+      info_r[slot_r][row] <= info_row;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (frozen_done) begin
+      pc_r[slot_r] <= pc_set;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (il_write_valid) begin
+      for (int position = 0; position < K_MAX_DL; position++) begin
+        for (int lane = 0; lane < IL_LANES; lane++) begin
+          if ((IL_COUNT_W'(lane) < il_write_count) &&
+              (il_write_base + IL_W'(lane) == IL_W'(position))) begin
+            il_r[slot_r][position] <= il_write_data[lane];
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // READ PORTS
+  // ---------------------------------------------------------------------------
+  // Slots are picked by compare so that slot 3 reads slot 0, never an undefined entry.
+  function automatic logic [ROW_W-1:0] pc_row_bits(input pc_set_t pc_set_in,
+                                                   input logic [ROW_ADDR_W-1:0] row_addr);
+    logic [ROW_W-1:0] bits;
+    bits = '0;
+    for (int entry = 0; entry < N_PC; entry++) begin
+      if (pc_set_in.valid[entry] && (pc_set_in.index[entry][IDX_W-1:BIT_ADDR_W] == row_addr)) begin
+        bits[pc_set_in.index[entry][BIT_ADDR_W-1:0]] = 1'b1;
+      end
+    end
+    return bits;
+  endfunction
+
+  // Leaves are single bits in index order, so leaf address equals bit index.
+  logic [ROW_W-1:0] leaf_row;
+  pc_set_t leaf_pc;
+  leaf_t leaf;
+
+  always_comb begin
+    leaf_row = info_r[0][i_leaf_addr[IDX_W-1:BIT_ADDR_W]];
+    leaf_pc  = pc_r[0];
+    for (int slot = 1; slot < DEC_CTX; slot++) begin
+      if (i_leaf_slot == CTX_W'(slot)) begin
+        leaf_row = info_r[slot][i_leaf_addr[IDX_W-1:BIT_ADDR_W]];
+        leaf_pc  = pc_r[slot];
+      end
+    end
+
+    leaf = '0;
+    leaf.first = i_leaf_addr;
+    if (pc_member(leaf_pc, i_leaf_addr)) begin
+      leaf.kind = LEAF_PC;
+    end else if (leaf_row[i_leaf_addr[BIT_ADDR_W-1:0]]) begin
+      leaf.kind = LEAF_INFO;
+    end else begin
+      leaf.kind = LEAF_RATE0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_leaf <= leaf;
+  end
+
+  // Maps
+  logic [ROW_W-1:0] map_info;
+  pc_set_t map_pc;
+
+  always_comb begin
+    map_info = info_r[0][i_map_row];
+    map_pc   = pc_r[0];
+    for (int slot = 1; slot < DEC_CTX; slot++) begin
+      if (i_map_slot == CTX_W'(slot)) begin
+        map_info = info_r[slot][i_map_row];
+        map_pc   = pc_r[slot];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_info_row <= map_info;
+    o_pc_row   <= pc_row_bits(map_pc, i_map_row);
+  end
+
+  // Interleaver
+  logic [IL_W-1:0] il_slot_entry[K_MAX_DL];
+  logic [IL_W-1:0] il_entry;
+
+  always_comb begin
+    il_slot_entry = il_r[0];
+    for (int slot = 1; slot < DEC_CTX; slot++) begin
+      if (i_il_slot == CTX_W'(slot)) begin
+        il_slot_entry = il_r[slot];
+      end
+    end
+    il_entry = (i_il_addr < IL_W'(K_MAX_DL)) ? il_slot_entry[i_il_addr] : '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_il <= il_entry;
+  end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  function automatic int info_ones(input logic [CTX_W-1:0] slot, input logic [LOG2_W-1:0] log2n);
+    int ones;
+    ones = 0;
+    for (int row_index = 0; row_index < ROWS; row_index++) begin
+      if ((row_index << BIT_ADDR_W) < (1 << log2n)) begin
+        ones += $countones(info_r[slot][row_index]);
+      end
+    end
+    return ones;
+  endfunction
+
+  function automatic logic pc_distinct(input pc_set_t pc_set_in);
+    logic distinct;
+    distinct = 1'b1;
+    for (int first = 0; first < N_PC; first++) begin
+      for (int second = first + 1; second < N_PC; second++) begin
+        if (pc_set_in.valid[first] && pc_set_in.valid[second] &&
+            (pc_set_in.index[first] == pc_set_in.index[second])) begin
+          distinct = 1'b0;
+        end
+      end
+    end
+    return distinct;
+  endfunction
+
+  a_build_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_build_valid && !o_build_ready |=> i_build_valid && $stable(
+      i_build
+  ));
+
+  a_build_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_build_valid |-> (i_build.slot < CTX_W'(DEC_CTX)) && i_build.code.valid);
+
+  a_build_done_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_build_done_valid |=> !o_build_done_valid);
+
+  a_no_accept_while_building :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == CC_BUILD) |-> !o_build_ready);
+
+  a_info_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_build_done_valid |-> info_ones(
+      slot_r, code_r[slot_r].log2n
+  ) == int'(code_r[slot_r].k));
+
+  a_pc_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_build_done_valid |-> ($countones(
+      pc_r[slot_r].valid
+  ) == int'(code_r[slot_r].n_pc)) && pc_distinct(
+      pc_r[slot_r]
+  ));
+
+  a_sched_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_build_done_valid |-> sched_done_r[slot_r] &&
+      (leaf_count_r[slot_r] == (LEAF_COUNT_W'(1) << code_r[slot_r].log2n)));
+
+  for (genvar slot = 0; slot < DEC_CTX; slot++) begin : g_slot_checks
+    a_leaf_count_rises :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(accept && (i_build.slot == CTX_W'(slot))) |=>
+        leaf_count_r[slot] >= $past(
+        leaf_count_r[slot]
+    ));
+
+    a_done_means_complete :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        sched_done_r[slot] |-> (leaf_count_r[slot] == (LEAF_COUNT_W'(1) << code_r[slot].log2n)));
+  end
+`endif
+
+endmodule
