@@ -1,0 +1,168 @@
+// Request queue of one DMA client, cut into bursts that stay inside 4 KB.
+module cfec_dma_split
+  import cfec_pkg::*;
+#(
+    parameter int unsigned REQ_DEPTH = 2,
+    localparam int unsigned PAGE_BYTES = 4096,
+    localparam int unsigned BEAT_ADDR_W = AXI_ADDR_W - 4,
+    localparam int unsigned BEATS_W = DMA_LEN_W - 3,
+    localparam int unsigned BURST_W = $clog2(AXI_MAX_BURST + 1)
+) (
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_run,
+    // Client request
+    input  logic                  i_req_valid,
+    output logic                  o_req_ready,
+    input  logic [AXI_ADDR_W-1:0] i_req_addr,
+    input  logic [ DMA_LEN_W-1:0] i_req_bytes,
+    // Next burst
+    output logic                  o_burst_valid,
+    output logic [AXI_ADDR_W-1:0] o_burst_addr,
+    output logic [   BURST_W-1:0] o_burst_beats,
+    output logic                  o_burst_last,   // last burst of its request
+    output logic [           3:0] o_burst_tail,   // bytes of the request modulo 16
+    input  logic                  i_burst_take
+);
+
+  // ---------------------------------------------------------------------------
+  // REQUEST QUEUE
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [BEAT_ADDR_W-1:0] beat_addr;
+    logic [DMA_LEN_W-1:0]   bytes;
+  } request_t;
+
+  request_t queue_in;
+  request_t queue_head;
+  logic     queue_full;
+  logic     queue_empty;
+  logic     queue_pop;
+
+  assign queue_in.beat_addr = i_req_addr[AXI_ADDR_W-1:4];
+  assign queue_in.bytes = i_req_bytes;
+  assign o_req_ready = i_run && !queue_full;
+
+  cfec_fifo #(
+      .WIDTH($bits(request_t)),
+      .DEPTH(REQ_DEPTH)
+  ) u_queue (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (i_req_valid && o_req_ready),
+      .i_push_data(queue_in),
+      .o_full     (queue_full),
+      .i_pop      (queue_pop),
+      .o_pop_data (queue_head),
+      .o_empty    (queue_empty),
+      .o_count    ()
+  );
+
+  // ---------------------------------------------------------------------------
+  // CURRENT REQUEST
+  // ---------------------------------------------------------------------------
+  logic                   active_r;
+  logic                   active_nxt;
+  logic [BEAT_ADDR_W-1:0] beat_addr_r;
+  logic [BEAT_ADDR_W-1:0] beat_addr_nxt;
+  logic [    BEATS_W-1:0] beats_left_r;
+  logic [    BEATS_W-1:0] beats_left_nxt;
+  logic [            3:0] tail_r;
+  logic [            3:0] tail_nxt;
+
+  // ---------------------------------------------------------------------------
+  // BURST SIZE
+  // ---------------------------------------------------------------------------
+  logic [    BURST_W-1:0] to_boundary;
+  logic [    BURST_W-1:0] burst_beats;
+
+  // Only the last 16 beats of a 4 KB page can limit a burst.
+  always_comb begin
+    if (beat_addr_r[7:4] == 4'hF) begin
+      to_boundary = BURST_W'(AXI_MAX_BURST) - BURST_W'(beat_addr_r[3:0]);
+    end else begin
+      to_boundary = BURST_W'(AXI_MAX_BURST);
+    end
+
+    burst_beats = to_boundary;
+    if (beats_left_r < BEATS_W'(to_boundary)) begin
+      burst_beats = BURST_W'(beats_left_r);
+    end
+  end
+
+  assign o_burst_valid = active_r;
+  assign o_burst_addr  = {beat_addr_r, 4'h0};
+  assign o_burst_beats = burst_beats;
+  assign o_burst_last  = (beats_left_r == BEATS_W'(burst_beats));
+  assign o_burst_tail  = tail_r;
+
+  // ---------------------------------------------------------------------------
+  // ADVANCE
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    active_nxt = active_r;
+    beat_addr_nxt = beat_addr_r;
+    beats_left_nxt = beats_left_r;
+    tail_nxt = tail_r;
+    queue_pop = 1'b0;
+
+    if (i_burst_take) begin
+      beat_addr_nxt  = beat_addr_r + BEAT_ADDR_W'(burst_beats);
+      beats_left_nxt = beats_left_r - BEATS_W'(burst_beats);
+      if (o_burst_last) begin
+        active_nxt = 1'b0;
+      end
+    end
+
+    if ((!active_r || (i_burst_take && o_burst_last)) && !queue_empty) begin
+      queue_pop = 1'b1;
+      active_nxt = 1'b1;
+      beat_addr_nxt = queue_head.beat_addr;
+      beats_left_nxt = BEATS_W'(((DMA_LEN_W + 1)'(queue_head.bytes) + (DMA_LEN_W + 1)'(15)) >> 4);
+      tail_nxt = queue_head.bytes[3:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= 1'b0;
+      beat_addr_r <= '0;
+      beats_left_r <= '0;
+      tail_r <= '0;
+    end else begin
+      active_r <= active_nxt;
+      beat_addr_r <= beat_addr_nxt;
+      beats_left_r <= beats_left_nxt;
+      tail_r <= tail_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_req_valid && !o_req_ready |=> i_req_valid && $stable(
+      i_req_addr
+  ) && $stable(
+      i_req_bytes
+  ));
+
+  a_req_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_req_valid |-> (i_req_addr[3:0] == 4'h0) && (i_req_bytes != '0));
+
+  a_take_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_burst_take |-> o_burst_valid);
+
+  a_burst_size :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_burst_valid |-> (burst_beats != '0) && (burst_beats <= BURST_W'(AXI_MAX_BURST)));
+
+  a_burst_in_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_burst_valid |-> (int'(beat_addr_r[7:0]) + int'(burst_beats) <= PAGE_BYTES / BYTES_PER_BEAT));
+`endif
+
+endmodule
