@@ -51,7 +51,7 @@ elab:
 	done; exit $$status
 
 # MUTANTS
-mutants:
+mutants: cases
 	@dv/mutants/run_mutants.sh dv/mutants/mutants.tsv
 
 # FORMAL

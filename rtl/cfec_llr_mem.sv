@@ -293,6 +293,25 @@ module cfec_llr_mem
         (i_wr_valid && i_wr_mask[bank]) |-> (count_r[i_wr_stage][bank] == writers));
   end
 
+  // counts match the pointers of the live paths
+  for (genvar stage = 0; stage < STAGES; stage++) begin : g_count_check
+    for (genvar bank = 0; bank < L; bank++) begin : g_bank
+      count_t holders;
+
+      always_comb begin
+        holders = '0;
+        for (int path = 0; path < L; path++) begin
+          if (live_r[path] && (ptr_r[path][stage] == path_t'(bank))) begin
+            holders = holders + 1'b1;
+          end
+        end
+      end
+
+      count_matches_pointers_a :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r[stage][bank] == holders);
+    end
+  end
+
   // a live path reads only a bank that the counts enabled
   for (genvar path = 0; path < L; path++) begin : g_read_check
     read_enabled_a :

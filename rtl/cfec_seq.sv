@@ -484,6 +484,10 @@ module cfec_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       accept |-> (i_start.log2n >= STAGE_W'(LOG2_N_MIN)) && (i_start.log2n <= STAGE_W'(LOG2_N_MAX)));
 
+  idle_empty_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == ST_IDLE) |-> !buf_valid_r && !fetch_pending_r);
+
   tail_not_built_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) buf_valid_r |-> !buf_leaf_r.tail);
 

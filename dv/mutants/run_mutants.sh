@@ -17,6 +17,8 @@ while IFS=$'\t' read -r id unit kind file line old new test; do
   cp -r rtl "$work/rtl"
   ln -s "$root/dv" "$work/dv"
   ln -s "$root/tools" "$work/tools"
+  mkdir -p "$work/build"
+  ln -s "$root/build/cases" "$work/build/cases"
   if ! OLD="$old" NEW="$new" LINE="$line" python3 - "$work/$file" <<'PY'
 import os, sys
 path = sys.argv[1]
