@@ -47,7 +47,7 @@ PY
     echo "FAIL mutant_$id (does not build)"
     status=1
   elif grep -qP "^$id\t" "$waivers" 2>/dev/null; then
-    echo "PASS mutant_$id (survives, waived: $(grep -P "^$id\t" "$waivers" | cut -f2))"
+    echo "WAIVED mutant_$id (survives, waived: $(grep -P "^$id\t" "$waivers" | cut -f2))"
   else
     echo "FAIL mutant_$id (survives $test)"
     status=1
