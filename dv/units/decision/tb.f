@@ -1,0 +1,5 @@
+rtl/cfec_pkg.sv
+rtl/cfec_compact.sv
+rtl/cfec_crc.sv
+rtl/cfec_decision.sv
+dv/units/decision/tb.sv

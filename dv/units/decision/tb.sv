@@ -1,0 +1,1117 @@
+// Decision unit testbench with behavioural decision memory and code context.
+module tb;
+  import cfec_pkg::*;
+
+  parameter int L = 2;
+  parameter int RANDOM_JOBS = 120;
+
+  localparam int K_IL_MAX = 164;
+  localparam logic [15:0] ALL_ROWS = 16'hFFFF;
+  localparam logic [15:0] TOP_ROWS = 16'hFFF0;
+  // rows that hold information bits in the TS 38.212 sequence for the target codes
+  localparam logic [15:0] DCI_ROWS = 16'h00E8;
+  localparam logic [15:0] UCI_ROWS = 16'hFEE8;
+  localparam int VEC_W = 2048;
+
+  typedef logic [VEC_W-1:0] vec_t;
+
+  typedef enum int {
+    PATH_GOOD,
+    PATH_BAD_CRC,
+    PATH_OTHER_RNTI,
+    PATH_BAD_PC
+  } path_kind_e;
+
+  // TS 38.212 Table 5.3.1.1-1
+  localparam int IL_MAX_TABLE[K_IL_MAX] = '{
+      0,
+      2,
+      4,
+      7,
+      9,
+      14,
+      19,
+      20,
+      24,
+      25,
+      26,
+      28,
+      31,
+      34,
+      42,
+      45,
+      49,
+      50,
+      51,
+      53,
+      54,
+      56,
+      58,
+      59,
+      61,
+      62,
+      65,
+      66,
+      67,
+      69,
+      70,
+      71,
+      72,
+      76,
+      77,
+      81,
+      82,
+      83,
+      87,
+      88,
+      89,
+      91,
+      93,
+      95,
+      98,
+      101,
+      104,
+      106,
+      108,
+      110,
+      111,
+      113,
+      115,
+      118,
+      119,
+      120,
+      122,
+      123,
+      126,
+      127,
+      129,
+      132,
+      134,
+      138,
+      139,
+      140,
+      1,
+      3,
+      5,
+      8,
+      10,
+      15,
+      21,
+      27,
+      29,
+      32,
+      35,
+      43,
+      46,
+      52,
+      55,
+      57,
+      60,
+      63,
+      68,
+      73,
+      78,
+      84,
+      90,
+      92,
+      94,
+      96,
+      99,
+      102,
+      105,
+      107,
+      109,
+      112,
+      114,
+      116,
+      121,
+      124,
+      128,
+      130,
+      133,
+      135,
+      141,
+      6,
+      11,
+      16,
+      22,
+      30,
+      33,
+      36,
+      44,
+      47,
+      64,
+      74,
+      79,
+      85,
+      97,
+      100,
+      103,
+      117,
+      125,
+      131,
+      136,
+      142,
+      12,
+      17,
+      23,
+      37,
+      48,
+      75,
+      80,
+      86,
+      137,
+      143,
+      13,
+      18,
+      38,
+      144,
+      39,
+      145,
+      40,
+      146,
+      41,
+      147,
+      148,
+      149,
+      150,
+      151,
+      152,
+      153,
+      154,
+      155,
+      156,
+      157,
+      158,
+      159,
+      160,
+      161,
+      162,
+      163
+  };
+
+  // ---------------------------------------------------------------------------
+  // CLOCK AND RESET
+  // ---------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic                         start_valid;
+  logic                         start_ready;
+  dcs_start_t                   start;
+  logic                         end_valid;
+  logic        [ DM_SLOT_W-1:0] end_dm_slot;
+  metric_t                      end_metric        [           L];
+  logic                         end_live          [           L];
+  logic        [          15:0] end_cycles;
+  logic        [ DM_SLOT_W-1:0] dm_rd_slot;
+  logic        [    SLOT_W-1:0] dm_rd_path;
+  logic        [           3:0] dm_rd_row;
+  logic        [  DM_ROW_W-1:0] dm_rd_data;
+  logic        [     CTX_W-1:0] map_slot;
+  logic        [           3:0] map_row;
+  logic        [  DM_ROW_W-1:0] info_row;
+  logic        [  DM_ROW_W-1:0] pc_row;
+  logic        [     CTX_W-1:0] il_slot;
+  logic        [      IL_W-1:0] il_addr;
+  logic        [      IL_W-1:0] il;
+  logic        [          15:0] rnti              [RNTI_ENTRIES];
+  logic                         rnti_en           [RNTI_ENTRIES];
+  logic                         ctx_release_valid;
+  logic        [     CTX_W-1:0] ctx_release;
+  logic                         dm_release_valid;
+  logic        [ DM_SLOT_W-1:0] dm_release;
+  logic                         res_valid;
+  logic                         res_ready;
+  dec_result_t                  res;
+  logic                         pay_valid;
+  logic                         pay_ready;
+  logic        [AXI_DATA_W-1:0] pay_data;
+
+  cfec_decision #(
+      .L(L)
+  ) u_decision (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_start_valid      (start_valid),
+      .o_start_ready      (start_ready),
+      .i_start            (start),
+      .i_end_valid        (end_valid),
+      .i_end_dm_slot      (end_dm_slot),
+      .i_end_metric       (end_metric),
+      .i_end_live         (end_live),
+      .i_end_cycles       (end_cycles),
+      .o_dm_rd_slot       (dm_rd_slot),
+      .o_dm_rd_path       (dm_rd_path),
+      .o_dm_rd_row        (dm_rd_row),
+      .i_dm_rd_data       (dm_rd_data),
+      .o_map_slot         (map_slot),
+      .o_map_row          (map_row),
+      .i_info_row         (info_row),
+      .i_pc_row           (pc_row),
+      .o_il_slot          (il_slot),
+      .o_il_addr          (il_addr),
+      .i_il               (il),
+      .i_rnti             (rnti),
+      .i_rnti_en          (rnti_en),
+      .o_ctx_release_valid(ctx_release_valid),
+      .o_ctx_release      (ctx_release),
+      .o_dm_release_valid (dm_release_valid),
+      .o_dm_release       (dm_release),
+      .o_res_valid        (res_valid),
+      .i_res_ready        (res_ready),
+      .o_res              (res),
+      .o_pay_valid        (pay_valid),
+      .i_pay_ready        (pay_ready),
+      .o_pay_data         (pay_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // DECISION MEMORY AND CODE CONTEXT MODELS
+  // ---------------------------------------------------------------------------
+  logic [   N_MAX-1:0] dm_bits    [DM_JOBS] [       L];
+  logic [   N_MAX-1:0] info_map   [DEC_CTX];
+  logic [   N_MAX-1:0] pc_map     [DEC_CTX];
+  int                  pi_table   [DEC_CTX] [K_IL_MAX];
+
+  logic [DM_ROW_W-1:0] dm_stage_r;
+
+  always @(posedge clk) begin
+    dm_stage_r <= dm_bits[dm_rd_slot][dm_rd_path][dm_rd_row*DM_ROW_W+:DM_ROW_W];
+    dm_rd_data <= dm_stage_r;
+    info_row   <= info_map[map_slot][map_row*DM_ROW_W+:DM_ROW_W];
+    pc_row     <= pc_map[map_slot][map_row*DM_ROW_W+:DM_ROW_W];
+    il         <= IL_W'(pi_table[il_slot][il_addr]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // REFERENCE FUNCTIONS
+  // ---------------------------------------------------------------------------
+  // Bitwise CRC of TS 38.212 clause 5.1, parity bit j returned in bit width-1-j
+  function automatic logic [23:0] crc_bits(input vec_t bits, input int count, input int width,
+                                           input logic [23:0] poly);
+    logic [23:0] register;
+    logic        feedback;
+    register = '0;
+    for (int i = 0; i < count; i++) begin
+      feedback = register[width-1] ^ bits[i];
+      register = (register << 1) & ((24'd1 << width) - 24'd1);
+      if (feedback) register = register ^ poly;
+    end
+    return register;
+  endfunction
+
+  function automatic int crc_width(input crc_e kind);
+    return (kind == CRC_24C) ? 24 : (kind == CRC_11) ? 11 : 6;
+  endfunction
+
+  function automatic logic [23:0] crc_poly(input crc_e kind);
+    return (kind == CRC_24C) ? 24'hB2B117 : (kind == CRC_11) ? 24'h000621 : 24'h000021;
+  endfunction
+
+  // parity of the payload as transmitted, leading ones on the downlink
+  function automatic logic [23:0] payload_parity(input vec_t payload, input int a,
+                                                 input crc_e kind);
+    vec_t bits;
+    int   lead;
+    bits = '0;
+    lead = (kind == CRC_24C) ? 24 : 0;
+    for (int i = 0; i < lead; i++) bits[i] = 1'b1;
+    for (int i = 0; i < a; i++) bits[lead+i] = payload[i];
+    return crc_bits(bits, lead + a, crc_width(kind), crc_poly(kind));
+  endfunction
+
+  task automatic make_interleaver(input int ctx, input int k);
+    int index;
+    index = 0;
+    for (int m = 0; m < K_IL_MAX; m++) begin
+      if (IL_MAX_TABLE[m] >= K_IL_MAX - k) begin
+        pi_table[ctx][index] = IL_MAX_TABLE[m] - (K_IL_MAX - k);
+        index++;
+      end
+    end
+    for (int m = index; m < K_IL_MAX; m++) pi_table[ctx][m] = 0;
+  endtask
+
+  typedef struct {
+    logic pass;
+    int   rnti_idx;
+    vec_t payload;
+  } check_t;
+
+  // independent check of one path from its u bits
+  function automatic check_t reference_check(input logic [N_MAX-1:0] u, input int ctx,
+                                             input code_t code, input logic [7:0] mask);
+    check_t        result;
+    vec_t          interleaved;
+    vec_t          deinterleaved;
+    logic   [23:0] parity;
+    logic   [15:0] recovered;
+    logic   [ 4:0] pc_register;
+    logic          rotated;
+    int            k;
+    int            width;
+    int            n;
+    result.pass = 1'b0;
+    result.rnti_idx = 0;
+    result.payload = '0;
+    interleaved = '0;
+    deinterleaved = '0;
+    n = 1 << code.log2n;
+    k = 0;
+    for (int i = 0; i < n; i++) begin
+      if (info_map[ctx][i]) begin
+        interleaved[k] = u[i];
+        k++;
+      end
+    end
+    if (code.link == LINK_DL) begin
+      for (int j = 0; j < int'(code.k); j++) deinterleaved[pi_table[ctx][j]] = interleaved[j];
+    end else begin
+      deinterleaved = interleaved;
+    end
+    for (int i = 0; i < int'(code.a); i++) result.payload[i] = deinterleaved[i];
+    parity = payload_parity(result.payload, int'(code.a), code.crc);
+    width  = crc_width(code.crc);
+
+    if (code.link == LINK_DL) begin
+      recovered = '0;
+      for (int j = 0; j < 16; j++) begin
+        recovered[15-j] = parity[15-j] ^ deinterleaved[int'(code.a)+8+j];
+      end
+      result.pass = 1'b1;
+      for (int j = 0; j < 8; j++) begin
+        if (parity[23-j] != deinterleaved[int'(code.a)+j]) result.pass = 1'b0;
+      end
+      if (result.pass) begin
+        result.pass = 1'b0;
+        for (int e = RNTI_ENTRIES - 1; e >= 0; e--) begin
+          if (rnti_en[e] && mask[e] && (rnti[e] == recovered)) begin
+            result.pass = 1'b1;
+            result.rnti_idx = e;
+          end
+        end
+      end
+    end else begin
+      result.pass = 1'b1;
+      for (int j = 0; j < width; j++) begin
+        if (parity[width-1-j] != deinterleaved[int'(code.a)+j]) result.pass = 1'b0;
+      end
+      // parity-check register rerun, TS 38.212 clause 5.3.1.2
+      pc_register = '0;
+      for (int i = 0; i < n; i++) begin
+        rotated = pc_register[0];
+        pc_register = {rotated, pc_register[4:1]};
+        if (pc_map[ctx][i]) begin
+          if (u[i] != pc_register[0]) result.pass = 1'b0;
+          pc_register[0] = pc_register[0] ^ u[i];
+        end else if (info_map[ctx][i]) begin
+          pc_register[0] = pc_register[0] ^ u[i];
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // JOB BUILDER
+  // ---------------------------------------------------------------------------
+  code_t            job_code;
+  int               job_ctx;
+  int               job_slot;
+  logic       [7:0] job_mask;
+  metric_t          job_metric    [L];
+  logic             job_live      [L];
+  path_kind_e       job_kind      [L];
+  int               job_rnti_entry[L];
+
+  // information bits only in the rows of row_mask
+  task automatic place_positions(input int ctx, input int n, input int k, input int pcs,
+                                 input logic [15:0] row_mask);
+    int position;
+    int placed;
+    info_map[ctx] = '0;
+    pc_map[ctx] = '0;
+    placed = 0;
+    while (placed < k) begin
+      position = $urandom_range(n - 1);
+      if (!row_mask[position/64]) continue;
+      if (!info_map[ctx][position]) begin
+        info_map[ctx][position] = 1'b1;
+        placed++;
+      end
+    end
+    placed = 0;
+    while (placed < pcs) begin
+      position = $urandom_range(n - 1);
+      if (!info_map[ctx][position] && !pc_map[ctx][position]) begin
+        pc_map[ctx][position] = 1'b1;
+        placed++;
+      end
+    end
+  endtask
+
+  // payload, CRC, RNTI scrambling, interleaving, placement and PC bits of one path
+  task automatic encode_path(input int slot, input int ctx, input int path, input code_t code,
+                             input logic [15:0] scramble, input path_kind_e kind);
+    vec_t             payload;
+    vec_t             full;
+    vec_t             interleaved;
+    logic [     23:0] parity;
+    logic [N_MAX-1:0] u;
+    logic [      4:0] pc_register;
+    logic             rotated;
+    int               width;
+    int               k;
+    int               n;
+    int               flip;
+    int               pc_count;
+    int               pc_pick;
+    payload = '0;
+    for (int i = 0; i < int'(code.a); i++) payload[i] = 1'($urandom);
+    parity = payload_parity(payload, int'(code.a), code.crc);
+    width  = crc_width(code.crc);
+    full   = payload;
+    for (int j = 0; j < width; j++) full[int'(code.a)+j] = parity[width-1-j];
+    if (code.link == LINK_DL) begin
+      for (int j = 0; j < 16; j++) full[int'(code.a)+8+j] = full[int'(code.a)+8+j] ^ scramble[15-j];
+    end
+    if (kind == PATH_BAD_CRC) begin
+      flip = $urandom_range(int'(code.a) + ((code.link == LINK_DL) ? 7 : width - 1));
+      full[flip] = !full[flip];
+    end
+    interleaved = '0;
+    if (code.link == LINK_DL) begin
+      for (int j = 0; j < int'(code.k); j++) interleaved[j] = full[pi_table[ctx][j]];
+    end else begin
+      interleaved = full;
+    end
+
+    n = 1 << code.log2n;
+    u = '0;
+    k = 0;
+    for (int i = 0; i < n; i++) begin
+      if (info_map[ctx][i]) begin
+        u[i] = interleaved[k];
+        k++;
+      end
+    end
+    pc_register = '0;
+    for (int i = 0; i < n; i++) begin
+      rotated = pc_register[0];
+      pc_register = {rotated, pc_register[4:1]};
+      if (pc_map[ctx][i]) begin
+        u[i] = pc_register[0];
+        pc_register[0] = 1'b0;
+      end else if (info_map[ctx][i]) begin
+        pc_register[0] = pc_register[0] ^ u[i];
+      end
+    end
+    if (kind == PATH_BAD_PC) begin
+      pc_count = 0;
+      for (int i = 0; i < n; i++) pc_count += int'(pc_map[ctx][i]);
+      pc_pick = $urandom_range(pc_count - 1);
+      for (int i = 0; i < n; i++) begin
+        if (pc_map[ctx][i]) begin
+          if (pc_pick == 0) u[i] = !u[i];
+          pc_pick--;
+        end
+      end
+    end
+    dm_bits[slot][path] = u;
+  endtask
+
+  function automatic code_t make_code(input link_e link, input int a, input int log2n);
+    code_t code;
+    code = '0;
+    code.valid = 1'b1;
+    code.link = link;
+    code.a = A_W'(a);
+    code.log2n = LOG2_W'(log2n);
+    if (link == LINK_DL) begin
+      code.crc = CRC_24C;
+      code.k   = K_W'(a + 24);
+    end else if (a < 20) begin
+      code.crc = CRC_6;
+      code.n_pc = 2'd3;
+      code.k = K_W'(a + 6);
+    end else begin
+      code.crc = CRC_11;
+      code.k   = K_W'(a + 11);
+    end
+    code.e = E_W'(1 << log2n);
+    return code;
+  endfunction
+
+  // RNTI used to scramble a path: its entry's value, or one outside the table
+  function automatic logic [15:0] outside_rnti();
+    logic [15:0] value;
+    logic        clash;
+    do begin
+      value = 16'($urandom);
+      clash = 1'b0;
+      for (int e = 0; e < RNTI_ENTRIES; e++) if (rnti[e] == value) clash = 1'b1;
+    end while (clash);
+    return value;
+  endfunction
+
+  task automatic build_job(input link_e link, input int a, input int log2n,
+                           input logic [15:0] row_mask);
+    logic [15:0] scramble;
+    job_code = make_code(link, a, log2n);
+    place_positions(job_ctx, 1 << log2n, int'(job_code.k), int'(job_code.n_pc), row_mask);
+    if (link == LINK_DL) make_interleaver(job_ctx, int'(job_code.k));
+    for (int p = 0; p < L; p++) begin
+      if (job_kind[p] == PATH_OTHER_RNTI) begin
+        scramble = (job_rnti_entry[p] < 0) ? outside_rnti() : rnti[job_rnti_entry[p]];
+      end else begin
+        scramble = rnti[job_rnti_entry[p]];
+      end
+      encode_path(job_slot, job_ctx, p, job_code, scramble, job_kind[p]);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // RESULT MONITOR
+  // ---------------------------------------------------------------------------
+  int errors;
+  int jobs_run;
+  int ctx_releases;
+  int dm_releases;
+  int last_ctx_release;
+  int last_dm_release;
+  int beats_seen;
+  int ready_percent;
+  logic [AXI_DATA_W-1:0] beats[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ctx_release_valid) begin
+        ctx_releases++;
+        last_ctx_release = int'(ctx_release);
+      end
+      if (dm_release_valid) begin
+        dm_releases++;
+        last_dm_release = int'(dm_release);
+      end
+      if (pay_valid && pay_ready) begin
+        beats.push_back(pay_data);
+        beats_seen++;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    res_ready <= ($urandom_range(99) < ready_percent);
+    pay_ready <= ($urandom_range(99) < ready_percent);
+  end
+
+  // ---------------------------------------------------------------------------
+  // JOB RUNNER
+  // ---------------------------------------------------------------------------
+  int cycle_count;
+  int start_cycle;
+  int result_cycle;
+  int last_latency;
+  int last_done;
+  int jobs_ok;
+  int jobs_failed;
+
+  always @(posedge clk) cycle_count++;
+
+  task automatic run_job(input status_e status, input string name);
+    check_t             expected     [L];
+    logic               expect_found;
+    int                 expect_path;
+    dec_result_t        got;
+    int                 beat_total;
+    int                 wait_cycles;
+    logic        [15:0] cycles_value;
+    logic        [15:0] tag_sent;
+    logic               checked;
+
+    $display("%0t: %s", $time, name);
+
+    // expected outcome from the reference check
+    expect_found = 1'b0;
+    expect_path = 0;
+    checked = (status == ST_OK) && !job_code.segmented;
+    for (int p = 0; p < L && checked; p++) begin
+      expected[p] = reference_check(dm_bits[job_slot][p], job_ctx, job_code, job_mask);
+      if (expected[p].pass && job_live[p] &&
+          (!expect_found || (job_metric[p] < job_metric[expect_path]))) begin
+        expect_found = 1'b1;
+        expect_path  = p;
+      end
+      // the builder's intent must agree with the independent check
+      if ((job_kind[p] == PATH_GOOD) == !expected[p].pass) begin
+        if (!((job_kind[p] == PATH_GOOD) && (job_code.link == LINK_DL) &&
+              !job_mask[job_rnti_entry[p]]) &&
+            !((job_kind[p] == PATH_GOOD) && (job_code.link == LINK_DL) &&
+              !rnti_en[job_rnti_entry[p]])) begin
+          $error("%s: path %0d built as %s but the reference check says pass=%0b", name, p,
+                 job_kind[p].name(), expected[p].pass);
+          errors++;
+        end
+      end
+    end
+
+    ctx_releases = 0;
+    dm_releases  = 0;
+    beats_seen   = 0;
+    beats.delete();
+    cycles_value = 16'($urandom);
+
+    // decode-end capture
+    if (status == ST_OK) begin
+      @(posedge clk);
+      #1;
+      end_valid   = 1'b1;
+      end_dm_slot = DM_SLOT_W'(job_slot);
+      end_cycles  = cycles_value;
+      for (int p = 0; p < L; p++) begin
+        end_metric[p] = job_metric[p];
+        end_live[p]   = job_live[p];
+      end
+      @(posedge clk);
+      #1;
+      end_valid = 1'b0;
+      for (int p = 0; p < L; p++) begin
+        end_metric[p] = metric_t'($urandom);
+        end_live[p]   = 1'($urandom);
+      end
+    end
+
+    // start
+    @(posedge clk);
+    #1;
+    start = '0;
+    tag_sent = 16'($urandom);
+    start.job.tag = tag_sent;
+    start.job.rnti_mask = job_mask;
+    start.job.a = job_code.a;
+    start.job.link = job_code.link;
+    start.job.status = status;
+    start.code = job_code;
+    start.ctx = CTX_W'(job_ctx);
+    start.dm_slot = DM_SLOT_W'(job_slot);
+    start.status = status;
+    start_valid = 1'b1;
+    wait_cycles = 0;
+    do begin
+      @(posedge clk);
+      wait_cycles++;
+    end while (!start_ready && (wait_cycles < 100));
+    start_cycle = cycle_count;
+    #1;
+    start_valid = 1'b0;
+    start = '0;
+    if (wait_cycles >= 100) begin
+      $error("%s: start never accepted", name);
+      errors++;
+      return;
+    end
+
+    // result
+    wait_cycles = 0;
+    do begin
+      @(posedge clk);
+      wait_cycles++;
+      if (res_valid && (result_cycle < start_cycle)) result_cycle = cycle_count;
+    end while (!(res_valid && res_ready) && (wait_cycles < 5000));
+    got = res;
+    if (wait_cycles >= 5000) begin
+      $error("%s: no result", name);
+      errors++;
+      return;
+    end
+    last_latency = result_cycle - start_cycle;
+
+    if (got.job.tag != tag_sent) begin
+      $error("%s: result carries tag %h, expected %h", name, got.job.tag, tag_sent);
+      errors++;
+    end
+
+    if (status != ST_OK) begin
+      if (got.status != status) begin
+        $error("%s: status %s, expected %s", name, got.status.name(), status.name());
+        errors++;
+      end
+      beat_total = 0;
+    end else if (job_code.segmented) begin
+      if (got.status != ST_UNSUPPORTED) begin
+        $error("%s: segmented job gave status %s", name, got.status.name());
+        errors++;
+      end
+      beat_total = 0;
+    end else if (!expect_found) begin
+      if ((got.status != ST_CRC_FAIL) || (got.path != 0) || (got.metric != 0) ||
+          got.rnti_hit || (got.cycles != cycles_value)) begin
+        $error("%s: expected CRC_FAIL, got status %s path %0d metric %0d hit %0b cycles %0d", name,
+               got.status.name(), got.path, got.metric, got.rnti_hit, got.cycles);
+        errors++;
+      end
+      beat_total = 0;
+    end else begin
+      if ((got.status != ST_OK) || (int'(got.path) != expect_path) ||
+          (got.metric != job_metric[expect_path]) || (got.cycles != cycles_value)) begin
+        $error("%s: got status %s path %0d metric %0d cycles %0d, expected OK path %0d metric %0d",
+               name, got.status.name(), got.path, got.metric, got.cycles, expect_path,
+               job_metric[expect_path]);
+        errors++;
+      end
+      if (job_code.link == LINK_DL) begin
+        if (!got.rnti_hit || (int'(got.rnti_idx) != expected[expect_path].rnti_idx) ||
+            (got.rnti != rnti[expected[expect_path].rnti_idx])) begin
+          $error("%s: RNTI hit %0b entry %0d value %h, expected entry %0d", name, got.rnti_hit,
+                 got.rnti_idx, got.rnti, expected[expect_path].rnti_idx);
+          errors++;
+        end
+      end else if (got.rnti_hit) begin
+        $error("%s: uplink result with an RNTI hit", name);
+        errors++;
+      end
+      beat_total = (int'(job_code.a) + 127) / 128;
+    end
+
+    // payload beats, then a quiet period in which no further beat may appear
+    wait_cycles = 0;
+    while ((beats_seen < beat_total) && (wait_cycles < 5000)) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    repeat (20) @(posedge clk);
+    if (beats_seen != beat_total) begin
+      $error("%s: %0d payload beats, expected %0d", name, beats_seen, beat_total);
+      errors++;
+    end else begin
+      for (int i = 0; i < int'(job_code.a) && beat_total > 0; i++) begin
+        if (beats[i/128][i%128] !== expected[expect_path].payload[i]) begin
+          $error("%s: payload bit %0d is %b", name, i, beats[i/128][i%128]);
+          errors++;
+          break;
+        end
+      end
+      for (int b = 0; b < beat_total; b++) begin
+        for (int t = 0; t < 128; t++) begin
+          if ((b * 128 + t >= int'(job_code.a)) && (beats[b][t] !== 1'b0)) begin
+            $error("%s: bit %0d past the payload is set", name, b * 128 + t);
+            errors++;
+            b = beat_total;
+            break;
+          end
+        end
+      end
+    end
+
+    // exactly one release of the job's own slots
+    if ((ctx_releases != 1) || (dm_releases != 1) || (last_ctx_release != job_ctx) ||
+        (last_dm_release != job_slot)) begin
+      $error("%s: releases ctx %0d (last %0d) dm %0d (last %0d), expected one of %0d and %0d", name,
+             ctx_releases, last_ctx_release, dm_releases, last_dm_release, job_ctx, job_slot);
+      errors++;
+    end
+    if (checked) begin
+      if (expect_found) jobs_ok++;
+      else jobs_failed++;
+    end
+    last_done = cycle_count - start_cycle;
+    jobs_run++;
+  endtask
+
+
+  // ---------------------------------------------------------------------------
+  // SCENARIOS
+  // ---------------------------------------------------------------------------
+  task automatic default_paths(input int metric_range);
+    for (int p = 0; p < L; p++) begin
+      job_kind[p] = PATH_GOOD;
+      job_live[p] = 1'b1;
+      job_metric[p] = metric_t'($urandom_range(metric_range));
+      job_rnti_entry[p] = 1;
+    end
+  endtask
+
+  task automatic next_slots();
+    job_ctx  = (job_ctx + 1) % DEC_CTX;
+    job_slot = (job_slot + 1) % DM_JOBS;
+  endtask
+
+  task automatic program_rnti();
+    for (int e = 0; e < RNTI_ENTRIES; e++) begin
+      rnti[e] = 16'($urandom);
+      rnti_en[e] = 1'b1;
+    end
+  endtask
+
+  int dl_cycles_worst;
+  int ul_cycles_worst;
+  int dl_done;
+  int ul_done;
+
+  initial begin
+    errors = 0;
+    jobs_run = 0;
+    jobs_ok = 0;
+    jobs_failed = 0;
+    cycle_count = 0;
+    result_cycle = 0;
+    job_ctx = 0;
+    job_slot = 0;
+    ready_percent = 70;
+    dl_cycles_worst = 0;
+    ul_cycles_worst = 0;
+    start_valid = 1'b0;
+    start = '0;
+    end_valid = 1'b0;
+    end_dm_slot = '0;
+    end_cycles = '0;
+    for (int p = 0; p < L; p++) begin
+      end_metric[p] = '0;
+      end_live[p]   = 1'b0;
+    end
+    program_rnti();
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    #1 rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+
+    // DCI, every path good, lowest metric wins
+    default_paths(20);
+    for (int p = 0; p < L; p++) job_rnti_entry[p] = p % RNTI_ENTRIES;
+    job_mask = 8'hFF;
+    build_job(LINK_DL, 40, 9, TOP_ROWS);
+    run_job(ST_OK, "dl all pass");
+
+    // DCI, two passing paths with equal metrics, the lower slot wins
+    next_slots();
+    default_paths(0);
+    for (int p = 0; p < L; p++) job_metric[p] = metric_t'(5 + 10 * (L - 1 - p));
+    job_metric[L-1] = metric_t'(5);
+    job_metric[L-2] = metric_t'(5);
+    build_job(LINK_DL, 57, 9, ALL_ROWS);
+    run_job(ST_OK, "dl tie");
+
+    // DCI, every path fails its CRC
+    next_slots();
+    default_paths(50);
+    for (int p = 0; p < L; p++) job_kind[p] = PATH_BAD_CRC;
+    build_job(LINK_DL, 40, 9, TOP_ROWS);
+    run_job(ST_OK, "dl all fail");
+
+    // DCI, best path scrambled with an RNTI outside the table
+    next_slots();
+    default_paths(20);
+    job_metric[0] = '0;
+    job_kind[0] = PATH_OTHER_RNTI;
+    job_rnti_entry[0] = -1;
+    build_job(LINK_DL, 40, 9, TOP_ROWS);
+    run_job(ST_OK, "dl unprogrammed rnti");
+
+    // DCI, entry disabled or masked off for every path
+    next_slots();
+    default_paths(20);
+    for (int p = 0; p < L; p++) job_rnti_entry[p] = (p % 2 == 0) ? 3 : 4;
+    rnti_en[3] = 1'b0;
+    job_mask   = 8'hEF;
+    build_job(LINK_DL, 64, 8, ALL_ROWS);
+    run_job(ST_OK, "dl disabled and masked rnti");
+    rnti_en[3] = 1'b1;
+    job_mask   = 8'hFF;
+
+    // DCI, the same RNTI in two entries gives the lower entry
+    next_slots();
+    default_paths(20);
+    rnti[6] = rnti[2];
+    for (int p = 0; p < L; p++) job_rnti_entry[p] = 6;
+    build_job(LINK_DL, 100, 9, ALL_ROWS);
+    run_job(ST_OK, "dl duplicate rnti");
+    program_rnti();
+
+    // DCI, the best path is dead
+    next_slots();
+    default_paths(20);
+    job_metric[0] = '0;
+    job_live[0]   = 1'b0;
+    build_job(LINK_DL, 140, 9, ALL_ROWS);
+    run_job(ST_OK, "dl dead best path");
+
+    // UCI with CRC11, best path damaged
+    next_slots();
+    default_paths(20);
+    job_metric[0] = '0;
+    job_kind[0]   = PATH_BAD_CRC;
+    build_job(LINK_UL, 200, 10, TOP_ROWS);
+    run_job(ST_OK, "ul crc11");
+
+    // UCI with CRC6 and PC bits, best path violates a PC bit
+    next_slots();
+    default_paths(20);
+    job_metric[0] = '0;
+    job_kind[0]   = PATH_BAD_PC;
+    build_job(LINK_UL, 16, 8, ALL_ROWS);
+    run_job(ST_OK, "ul pc violation");
+
+    // UCI with CRC6, every path violates a PC bit
+    next_slots();
+    default_paths(20);
+    for (int p = 0; p < L; p++) job_kind[p] = PATH_BAD_PC;
+    build_job(LINK_UL, 12, 6, ALL_ROWS);
+    run_job(ST_OK, "ul all pc violation");
+
+    // UCI, eight payload beats
+    next_slots();
+    default_paths(3);
+    build_job(LINK_UL, 1000, 10, ALL_ROWS);
+    run_job(ST_OK, "ul long payload");
+
+    // empty jobs, and a segmented job that this release does not decide
+    next_slots();
+    job_code = make_code(LINK_DL, 40, 9);
+    run_job(ST_LLR_READ_ERR, "empty job");
+    next_slots();
+    job_code = make_code(LINK_UL, 40, 9);
+    run_job(ST_TIMEOUT, "empty uplink job");
+    next_slots();
+    default_paths(20);
+    job_code = make_code(LINK_UL, 600, 10);
+    job_code.segmented = 1'b1;
+    job_code.k = K_W'(300 + 11);
+    run_job(ST_OK, "segmented job");
+
+    // reset in the middle of an uplink job, then a job right after it
+    next_slots();
+    default_paths(20);
+    build_job(LINK_UL, 200, 10, ALL_ROWS);
+    @(posedge clk);
+    #1;
+    end_valid   = 1'b1;
+    end_dm_slot = DM_SLOT_W'(job_slot);
+    for (int p = 0; p < L; p++) begin
+      end_metric[p] = job_metric[p];
+      end_live[p]   = 1'b1;
+    end
+    @(posedge clk);
+    #1;
+    end_valid = 1'b0;
+    start = '0;
+    start.code = job_code;
+    start.ctx = CTX_W'(job_ctx);
+    start.dm_slot = DM_SLOT_W'(job_slot);
+    start.status = ST_OK;
+    start_valid = 1'b1;
+    do @(posedge clk); while (!start_ready);
+    #1;
+    start_valid = 1'b0;
+    repeat (30) @(posedge clk);
+    #1;
+    rst_n = 1'b0;
+    for (int c = 0; c < 4; c++) begin
+      @(posedge clk);
+      #1;
+      if (c == 3) rst_n = 1'b1;
+      if (start_ready || res_valid || pay_valid || ctx_release_valid || dm_release_valid) begin
+        $error("reset: an output is active %0d cycles into reset", c);
+        errors++;
+      end
+    end
+    if (start_ready || res_valid || pay_valid || ctx_release_valid || dm_release_valid) begin
+      $error("reset: an output is active in the first cycle after reset");
+      errors++;
+    end
+    repeat (3) @(posedge clk);
+    if (res_valid || pay_valid || ctx_release_valid || dm_release_valid) begin
+      $error("reset: the abandoned job still reports");
+      errors++;
+    end
+    next_slots();
+    default_paths(20);
+    build_job(LINK_DL, 40, 9, ALL_ROWS);
+    run_job(ST_OK, "dl after reset");
+
+    // cycle figures on the row layouts of the target codes
+    ready_percent = 100;
+    next_slots();
+    default_paths(20);
+    build_job(LINK_DL, 40, 9, DCI_ROWS);
+    run_job(ST_OK, "dci budget");
+    dl_cycles_worst = last_latency;
+    dl_done = last_done - 20;
+    next_slots();
+    default_paths(20);
+    build_job(LINK_UL, 200, 10, UCI_ROWS);
+    run_job(ST_OK, "uci budget");
+    ul_cycles_worst = last_latency;
+    ul_done = last_done - 20;
+    ready_percent = 70;
+
+    // random jobs
+    for (int index = 0; index < RANDOM_JOBS; index++) begin
+      link_e link;
+      int    a;
+      int    log2n;
+      int    k;
+      next_slots();
+      link = link_e'($urandom_range(1));
+      if (link == LINK_DL) begin
+        a = $urandom_range(12, 140);
+        k = a + 24;
+      end else begin
+        a = ($urandom_range(3) == 0) ? $urandom_range(12, 19) : $urandom_range(20, 400);
+        k = a + ((a < 20) ? 9 : 11);
+      end
+      log2n = 5;
+      while ((1 << log2n) < k) log2n++;
+      log2n = log2n + $urandom_range((link == LINK_DL) ? 9 - log2n : 10 - log2n);
+      default_paths($urandom_range(1) ? 3 : 1023);
+      job_mask = 8'($urandom) | 8'h01;
+      for (int p = 0; p < L; p++) begin
+        job_live[p] = ($urandom_range(7) != 0);
+        job_rnti_entry[p] = $urandom_range(RNTI_ENTRIES - 1);
+        case ($urandom_range(
+            5
+        ))
+          0: job_kind[p] = PATH_BAD_CRC;
+          1: begin
+            job_kind[p] = PATH_OTHER_RNTI;
+            job_rnti_entry[p] = -1;
+          end
+          2: job_kind[p] = (link == LINK_UL && a < 20) ? PATH_BAD_PC : PATH_GOOD;
+          default: job_kind[p] = PATH_GOOD;
+        endcase
+        if ((link == LINK_UL) && (job_kind[p] == PATH_OTHER_RNTI)) job_kind[p] = PATH_GOOD;
+      end
+      // upper half of the rows when the bits fit there
+      if ((log2n >= 7) && (2 * (k + 3) <= (1 << log2n)) && $urandom_range(1)) begin
+        build_job(link, a, log2n, ~((16'd1 << (1 << (log2n - 7))) - 16'd1));
+      end else begin
+        build_job(link, a, log2n, ALL_ROWS);
+      end
+      run_job(ST_OK, $sformatf("random %0d", index));
+      job_mask = 8'hFF;
+    end
+
+    $display("decision L=%0d: %0d jobs (%0d selected a path, %0d CRC_FAIL), %0d errors", L,
+             jobs_run, jobs_ok, jobs_failed, errors);
+    $display("decision L=%0d: DCI result after %0d cycles, last beat by %0d", L, dl_cycles_worst,
+             dl_done);
+    $display("decision L=%0d: UCI result after %0d cycles, last beat by %0d", L, ul_cycles_worst,
+             ul_done);
+    if ((errors != 0) || (jobs_run == 0)) begin
+      $error("decision bench failed");
+      $display("TEST FAILED");
+    end else begin
+      $display("TEST PASSED");
+    end
+    $finish;
+  end
+
+endmodule

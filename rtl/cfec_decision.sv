@@ -1,0 +1,879 @@
+// CRC, parity-check and RNTI checks of every path, path selection and payload staging.
+module cfec_decision
+  import cfec_pkg::*;
+#(
+    parameter int unsigned L = L_MAX
+) (
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    // job start
+    input  logic                         i_start_valid,
+    output logic                         o_start_ready,
+    input  dcs_start_t                   i_start,
+    // decode-end capture
+    input  logic                         i_end_valid,
+    input  logic        [ DM_SLOT_W-1:0] i_end_dm_slot,
+    input  metric_t                      i_end_metric       [           L],
+    input  logic                         i_end_live         [           L],
+    input  logic        [          15:0] i_end_cycles,
+    // decision memory
+    output logic        [ DM_SLOT_W-1:0] o_dm_rd_slot,
+    output logic        [    SLOT_W-1:0] o_dm_rd_path,
+    output logic        [           3:0] o_dm_rd_row,
+    input  logic        [  DM_ROW_W-1:0] i_dm_rd_data,
+    // code context
+    output logic        [     CTX_W-1:0] o_map_slot,
+    output logic        [           3:0] o_map_row,
+    input  logic        [  DM_ROW_W-1:0] i_info_row,
+    input  logic        [  DM_ROW_W-1:0] i_pc_row,
+    output logic        [     CTX_W-1:0] o_il_slot,
+    output logic        [      IL_W-1:0] o_il_addr,
+    input  logic        [      IL_W-1:0] i_il,
+    // RNTI table
+    input  logic        [          15:0] i_rnti             [RNTI_ENTRIES],
+    input  logic                         i_rnti_en          [RNTI_ENTRIES],
+    // slot release
+    output logic                         o_ctx_release_valid,
+    output logic        [     CTX_W-1:0] o_ctx_release,
+    output logic                         o_dm_release_valid,
+    output logic        [ DM_SLOT_W-1:0] o_dm_release,
+    // result and payload
+    output logic                         o_res_valid,
+    input  logic                         i_res_ready,
+    output dec_result_t                  o_res,
+    output logic                         o_pay_valid,
+    input  logic                         i_pay_ready,
+    output logic        [AXI_DATA_W-1:0] o_pay_data
+);
+
+  localparam int unsigned ROW_W = DM_ROW_W;
+  localparam int unsigned ROWS = DM_ROWS_PER_CB;
+  localparam int unsigned ROW_IDX_W = $clog2(ROWS);
+  localparam int unsigned POS_W = $clog2(ROW_W);
+  localparam int unsigned CNT_W = POS_W + 1;
+  localparam int unsigned STAGE_W = K_MAX_DL;  // interleaved bits kept per path
+  localparam int unsigned IL_RANGE = 1 << IL_W;  // tables cover every interleaver index
+  localparam int unsigned STAGE_SHIFT_W = $clog2(STAGE_W + ROW_W);
+  localparam int unsigned BEAT_W = AXI_DATA_W;
+  localparam int unsigned BEAT_SHIFT = $clog2(BEAT_W);
+  localparam int unsigned ACC_W = BEAT_W + ROW_W;
+  localparam int unsigned ACC_SHIFT_W = $clog2(ACC_W + ROW_W);
+  localparam int unsigned PAY_BEATS = 8;  // unsegmented uplink payload, A <= 1012
+  localparam int unsigned BEAT_IDX_W = $clog2(PAY_BEATS + 1);
+  localparam int unsigned DL_CRC_W = 24;
+  localparam int unsigned UL_CRC_W = 11;
+  localparam int unsigned SHORT_CRC_W = 6;
+  localparam int unsigned PC_CLASSES = PC_REG_W;
+
+
+  typedef logic [DL_CRC_W-1:0] crc_word_t;
+  typedef logic [ROW_W-1:0] row_t;
+  typedef logic [$clog2(L)-1:0] path_t;
+  typedef logic [ROW_IDX_W-1:0] row_idx_t;
+  typedef logic [CNT_W-1:0] count_t;
+  typedef logic [K_W-1:0] offset_t;
+
+  typedef enum logic [2:0] {
+    DS_IDLE   = 3'd0,
+    DS_MAP    = 3'd1,
+    DS_SCAN   = 3'd2,
+    DS_DRAIN  = 3'd3,
+    DS_CHECK  = 3'd4,
+    DS_SELECT = 3'd5,
+    DS_STAGE  = 3'd6,
+    DS_SEND   = 3'd7
+  } state_e;
+
+  // ---------------------------------------------------------------------------
+  // TABLES
+  // ---------------------------------------------------------------------------
+  // class of bit 0 of every row, 64 = 4 mod 5
+  function automatic logic [ROWS-1:0][2:0] phase_table();
+    logic [ROWS-1:0][2:0] table_value;
+    for (int r = 0; r < int'(ROWS); r++) table_value[r] = 3'((4 * r) % int'(PC_CLASSES));
+    return table_value;
+  endfunction
+
+  localparam logic [ROWS-1:0][2:0] ROW_PHASE = phase_table();
+
+  // ---------------------------------------------------------------------------
+  // JOB STATE
+  // ---------------------------------------------------------------------------
+  state_e state_r;
+  logic [7:0] rnti_mask_r;
+  link_e link_r;
+  crc_e crc_kind_r;
+  logic [A_W-1:0] payload_bits_r;
+  logic [K_W-1:0] info_bits_r;
+  logic [CTX_W-1:0] ctx_r;
+  logic [DM_SLOT_W-1:0] dm_r;
+  metric_t metric_r[L];
+  logic live_r[L];
+  logic [15:0] cycles_r;
+  logic [15:0] rnti_r[RNTI_ENTRIES];
+  logic rnti_en_r[RNTI_ENTRIES];
+  logic used_capture_r;
+
+  // decode-end capture per decision-memory slot
+  metric_t cap_metric_r[DM_JOBS][L];
+  logic cap_live_r[DM_JOBS][L];
+  logic [15:0] cap_cycles_r[DM_JOBS];
+  logic cap_valid_r[DM_JOBS];
+
+  // row map
+  logic [ROW_IDX_W:0] rows_r;
+  logic [ROW_IDX_W:0] map_row_r;
+  logic map_wait_r;
+  row_idx_t map_got_row_r;
+  logic [ROWS-1:0] row_used_r;
+  logic [ROWS-1:0] row_info_r;
+  logic [ROWS-1:0] row_pay_r;
+  count_t row_count_r[ROWS];
+  offset_t row_first_r[ROWS];
+  offset_t info_total_r;
+
+  // row issue
+  row_idx_t issue_row_r;
+  path_t issue_path_r;
+  logic issue_done_r;
+  path_t select_r;
+
+  // per-path checks
+  logic [STAGE_W-1:0] stage_r[L];
+  logic [STAGE_W-1:0] deint_r[L];
+  crc_word_t syndrome_r[L];
+  crc_word_t crc_r[L];
+  logic [PC_CLASSES-1:0] pc_reg_r[L];
+  logic pc_fail_r[L];
+  logic pass_r[L];
+  logic [2:0] rnti_idx_r[L];
+  offset_t avail_r;
+
+  // interleaver stream
+  logic [IL_W-1:0] il_addr_r;
+  logic il_wait_r;
+  logic [IL_W-1:0] il_wait_k_r;
+  logic il_apply_r;
+  logic [IL_W-1:0] il_apply_k_r;
+  logic [IL_W-1:0] il_apply_pos_r;
+
+  // result and payload
+  logic res_valid_r;
+  logic res_done_r;
+  dec_result_t res_r;
+  logic [BEAT_IDX_W-1:0] beats_total_r;
+  logic [BEAT_IDX_W-1:0] pay_wr_r;
+  logic [BEAT_IDX_W-1:0] pay_rd_r;
+  logic [BEAT_W-1:0] pay_mem_r[PAY_BEATS];
+  logic [ACC_W-1:0] acc_r;
+  logic [7:0] fill_r;
+  logic release_r;
+  logic awake_r;  // low in reset and in the first cycle after it
+
+  logic is_dl;
+  logic start_fire;
+  logic il_done;
+  logic pipe_busy;
+
+  assign is_dl = (link_r == LINK_DL);
+
+  // ---------------------------------------------------------------------------
+  // READ PIPELINE
+  // ---------------------------------------------------------------------------
+  // Stage 1 sees the map row, stage 2 the decision row, stage 3 updates the path.
+  logic                      issue_valid;
+  logic                      issue_payload;
+  logic                      s1_valid_r;
+  logic                      s1_payload_r;
+  path_t                     s1_path_r;
+  row_idx_t                  s1_row_r;
+  logic                      s2_valid_r;
+  logic                      s2_payload_r;
+  path_t                     s2_path_r;
+  row_idx_t                  s2_row_r;
+  logic     [     POS_W-1:0] s2_source_r   [ROW_W];
+  row_t                      s2_present_r;
+  row_t                      s2_pc_r;
+  row_t                      s2_check_r;
+  logic                      s3_valid_r;
+  logic                      s3_payload_r;
+  path_t                     s3_path_r;
+  row_idx_t                  s3_row_r;
+  row_t                      s3_packed_r;
+  row_t                      s3_pc_r;
+  row_t                      s3_u_r;
+  row_t                      s3_before_r;
+  logic     [PC_CLASSES-1:0] s3_total_r;
+
+  assign pipe_busy = s1_valid_r || s2_valid_r || s3_valid_r;
+
+  assign o_dm_rd_slot = dm_r;
+  assign o_dm_rd_path = SLOT_W'(issue_path_r);
+  assign o_dm_rd_row = issue_row_r;
+  assign o_map_slot = ctx_r;
+  assign o_map_row = (state_r == DS_MAP) ? map_row_r[ROW_IDX_W-1:0] : issue_row_r;
+
+  // The compaction control depends on the map only, so it is worked out one cycle before the
+  // decision row arrives.
+  logic [POS_W-1:0] compact_source  [ROW_W];
+  row_t             compact_present;
+
+  cfec_compact #(
+      .ROW_W(ROW_W)
+  ) u_compact (
+      .i_mask   (i_info_row),
+      .o_source (compact_source),
+      .o_present(compact_present)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+      s2_valid_r <= 1'b0;
+      s3_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= issue_valid;
+      s2_valid_r <= s1_valid_r;
+      s3_valid_r <= s2_valid_r;
+    end
+  end
+
+  // stage 1
+  always_ff @(posedge i_clk) begin
+    s1_payload_r <= issue_payload;
+    s1_path_r    <= issue_path_r;
+    s1_row_r     <= issue_row_r;
+  end
+
+  // stage 2
+  always_ff @(posedge i_clk) begin
+    s2_payload_r <= s1_payload_r;
+    s2_path_r    <= s1_path_r;
+    s2_row_r     <= s1_row_r;
+    s2_pc_r      <= i_pc_row;
+    s2_check_r   <= i_info_row | i_pc_row;
+    s2_source_r  <= compact_source;
+    s2_present_r <= compact_present;
+  end
+
+  // Parity-check classes count bit positions mod 5 within the row, and stage 3 adds the
+  // offset of the row.
+  row_t                  packed_nxt;
+  row_t                  before_nxt;
+  logic [PC_CLASSES-1:0] total_nxt;
+
+  always_comb begin
+    for (int q = 0; q < int'(ROW_W); q++) begin
+      packed_nxt[q] = s2_present_r[q] && i_dm_rd_data[s2_source_r[q]];
+    end
+
+    total_nxt = '0;
+    for (int b = 0; b < int'(ROW_W); b++) begin
+      before_nxt[b] = total_nxt[b%PC_CLASSES];
+      total_nxt[b%PC_CLASSES] = total_nxt[b%PC_CLASSES] ^ (i_dm_rd_data[b] && s2_check_r[b]);
+    end
+  end
+
+  // stage 3
+  always_ff @(posedge i_clk) begin
+    s3_payload_r <= s2_payload_r;
+    s3_path_r    <= s2_path_r;
+    s3_row_r     <= s2_row_r;
+    s3_packed_r  <= packed_nxt;
+    s3_pc_r      <= s2_pc_r;
+    s3_u_r       <= i_dm_rd_data;
+    s3_before_r  <= before_nxt;
+    s3_total_r   <= total_nxt;
+  end
+
+  // ---------------------------------------------------------------------------
+  // PATH UPDATE
+  // ---------------------------------------------------------------------------
+  count_t                        s3_count;
+  offset_t                       s3_first;
+  logic      [              2:0] row_phase;
+  logic      [              7:0] pc_wide;
+  logic      [   PC_CLASSES-1:0] pc_rotated;
+  logic      [   PC_CLASSES-1:0] pc_reg_nxt;
+  logic                          pc_fail_nxt;
+  // verilator lint_off UNUSEDSIGNAL
+  logic      [STAGE_W+ROW_W-1:0] stage_shifted;  // low row falls outside the window
+  // verilator lint_on UNUSEDSIGNAL
+  crc_word_t                     crc_nxt;
+
+  assign s3_count = row_count_r[s3_row_r];
+  assign s3_first = row_first_r[s3_row_r];
+
+  function automatic logic [2:0] class_of(input logic [2:0] phase, input logic [2:0] offset);
+    logic [3:0] sum;
+    sum = 4'(phase) + 4'(offset);
+    return (sum >= 4'(PC_CLASSES)) ? 3'(sum - 4'(PC_CLASSES)) : 3'(sum);
+  endfunction
+
+  always_comb begin
+    pc_wide   = 8'(pc_reg_r[s3_path_r]);
+    row_phase = ROW_PHASE[s3_row_r];
+    for (int c = 0; c < int'(PC_CLASSES); c++) begin
+      pc_rotated[c] = pc_wide[class_of(row_phase, 3'(c))];
+    end
+
+    pc_fail_nxt = pc_fail_r[s3_path_r];
+    for (int b = 0; b < int'(ROW_W); b++) begin
+      if (s3_pc_r[b] && (s3_u_r[b] != (s3_before_r[b] ^ pc_rotated[b%PC_CLASSES]))) begin
+        pc_fail_nxt = 1'b1;
+      end
+    end
+
+    pc_reg_nxt = pc_reg_r[s3_path_r];
+    for (int c = 0; c < int'(PC_CLASSES); c++) begin
+      pc_reg_nxt[class_of(row_phase, 3'(c))] = pc_rotated[c] ^ s3_total_r[c];
+    end
+
+    stage_shifted = (STAGE_W + ROW_W)'(s3_packed_r) << (STAGE_SHIFT_W'(s3_first) +
+                                                         STAGE_SHIFT_W'(s3_count));
+
+  end
+
+  // ---------------------------------------------------------------------------
+  // INTERLEAVER STREAM
+  // ---------------------------------------------------------------------------
+  // The downlink check runs in interleaved order. Bit k of c' adds x^(K-1-Pi(k)) to the
+  // remainder of its path and is scattered to position Pi(k) of that path's payload. One
+  // interleaver entry per cycle serves every path, and no K-bit permutation network is built.
+  logic                 il_issue;
+  logic      [IL_W-1:0] il_degree;
+  crc_word_t            il_power;
+  crc_word_t            ones_start;
+
+  assign il_issue = is_dl && ((state_r == DS_SCAN) || (state_r == DS_DRAIN)) &&
+      (K_W'(il_addr_r) < info_bits_r) && (K_W'(il_addr_r) < avail_r);
+  assign il_done = (K_W'(il_addr_r) == info_bits_r) && !il_wait_r && !il_apply_r;
+  assign il_degree = IL_W'(info_bits_r) - IL_W'(1) - il_apply_pos_r;
+
+  cfec_crc #(
+      .ROW_W  (ROW_W),
+      .INDEX_W(IL_W)
+  ) u_crc (
+      .i_kind  (crc_kind_r),
+      .i_value (crc_r[s3_path_r]),
+      .i_count (s3_count),
+      .i_bits  (s3_packed_r),
+      .o_value (crc_nxt),
+      .i_degree(il_degree),
+      .o_power (il_power),
+      .i_length(i_start.code.k[IL_W-1:0]),
+      .o_ones  (ones_start)
+  );
+  logic [IL_RANGE-1:0] stage_wide[L];
+
+  always_comb begin
+    for (int p = 0; p < L; p++) stage_wide[p] = IL_RANGE'(stage_r[p]);
+  end
+
+  assign o_il_slot = ctx_r;
+  assign o_il_addr = il_addr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      il_wait_r  <= 1'b0;
+      il_apply_r <= 1'b0;
+    end else begin
+      il_wait_r  <= il_issue;
+      il_apply_r <= il_wait_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    il_wait_k_r    <= il_addr_r;
+    il_apply_k_r   <= il_wait_k_r;
+    il_apply_pos_r <= i_il;
+  end
+
+  // ---------------------------------------------------------------------------
+  // ROW ITERATION
+  // ---------------------------------------------------------------------------
+  function automatic logic [ROW_IDX_W:0] first_row(input logic [ROWS-1:0] rows, input int start);
+    logic [ROW_IDX_W:0] found;
+    found = (ROW_IDX_W + 1)'(ROWS);
+    for (int r = ROWS - 1; r >= 0; r--) begin
+      if ((r >= start) && rows[r]) found = (ROW_IDX_W + 1)'(r);
+    end
+    return found;
+  endfunction
+
+  logic                 map_arrive;
+  logic                 map_last;
+  logic   [   ROWS-1:0] row_used_now;
+  logic   [ROW_IDX_W:0] scan_first;
+  logic   [ROW_IDX_W:0] next_used;
+  logic   [ROW_IDX_W:0] pay_first;
+  logic   [ROW_IDX_W:0] next_pay;
+  logic   [   ROWS-1:0] pay_rows;
+  count_t               arrive_count;
+
+  always_comb begin
+    arrive_count = '0;
+    for (int b = 0; b < int'(ROW_W); b++) begin
+      arrive_count = arrive_count + count_t'(i_info_row[b]);
+    end
+
+    row_used_now = row_used_r;
+    if (map_arrive) row_used_now[map_got_row_r] = |(i_info_row | i_pc_row);
+
+    for (int r = 0; r < int'(ROWS); r++) begin
+      pay_rows[r] = row_info_r[r] && (row_first_r[r] < offset_t'(payload_bits_r));
+    end
+  end
+
+  assign map_arrive = map_wait_r;
+  assign map_last = map_wait_r && ((ROW_IDX_W + 1)'(map_got_row_r) + 1'b1 == rows_r);
+  assign scan_first = first_row(row_used_now, 0);
+  assign next_used = first_row(row_used_r, int'(issue_row_r) + 1);
+  assign pay_first = first_row(pay_rows, 0);
+  assign next_pay = first_row(row_pay_r, int'(issue_row_r) + 1);
+
+  assign issue_valid = ((state_r == DS_SCAN) || ((state_r == DS_STAGE) && !is_dl)) && !issue_done_r;
+  assign issue_payload = (state_r == DS_STAGE);
+
+  // ---------------------------------------------------------------------------
+  // SELECTION
+  // ---------------------------------------------------------------------------
+  logic        pass_nxt    [L];
+  logic  [2:0] rnti_idx_nxt[L];
+  logic        found_nxt;
+  path_t       select_nxt;
+
+  always_comb begin
+    for (int p = 0; p < L; p++) begin
+      rnti_idx_nxt[p] = '0;
+      pass_nxt[p] = 1'b0;
+      if (is_dl) begin
+        for (int e = RNTI_ENTRIES - 1; e >= 0; e--) begin
+          if (rnti_en_r[e] && rnti_mask_r[e] &&
+              (rnti_r[e] == syndrome_r[p][15:0]) && (syndrome_r[p][23:16] == 8'h00)) begin
+            pass_nxt[p] = 1'b1;
+            rnti_idx_nxt[p] = 3'(e);
+          end
+        end
+      end else if (crc_kind_r == CRC_6) begin
+        pass_nxt[p] = (crc_r[p][SHORT_CRC_W-1:0] == '0) && !pc_fail_r[p];
+      end else begin
+        pass_nxt[p] = (crc_r[p][UL_CRC_W-1:0] == '0) && !pc_fail_r[p];
+      end
+      pass_nxt[p] = pass_nxt[p] && live_r[p];
+    end
+
+    found_nxt  = 1'b0;
+    select_nxt = '0;
+    for (int p = 0; p < L; p++) begin
+      if (pass_r[p] && (!found_nxt || (metric_r[p] < metric_r[select_nxt]))) begin
+        found_nxt  = 1'b1;
+        select_nxt = path_t'(p);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // PAYLOAD STAGING
+  // ---------------------------------------------------------------------------
+  logic    [    STAGE_W-1:0] chosen_bits;
+  logic    [   2*BEAT_W-1:0] chosen_wide;
+  logic    [     BEAT_W-1:0] dl_beat;
+  logic    [     BEAT_W-1:0] beat_mask;
+  logic    [          K_W:0] beat_left;
+  count_t                    pay_keep;
+  offset_t                   pay_room;
+  row_t                      pay_bits;
+  // verilator lint_off UNUSEDSIGNAL
+  logic    [ACC_W+ROW_W-1:0] acc_shifted;  // low row falls outside the window
+  // verilator lint_on UNUSEDSIGNAL
+  logic    [      ACC_W-1:0] acc_merged;
+  logic    [            7:0] fill_merged;
+  logic                      acc_append;
+  logic                      acc_flush;
+  logic                      pay_push;
+  logic    [     BEAT_W-1:0] pay_push_data;
+
+  always_comb begin
+    chosen_bits = deint_r[select_r];
+    chosen_wide = (2 * BEAT_W)'(chosen_bits);
+
+    beat_left   = (K_W + 1)'(payload_bits_r) - ((K_W + 1)'(pay_wr_r) << BEAT_SHIFT);
+    if (beat_left >= (K_W + 1)'(BEAT_W)) begin
+      beat_mask = '1;
+    end else begin
+      beat_mask = ~({BEAT_W{1'b1}} << beat_left[BEAT_SHIFT-1:0]);
+    end
+    dl_beat = chosen_wide[pay_wr_r[0]*BEAT_W+:BEAT_W] & beat_mask;
+
+    // uplink: keep only bits below A, the CRC bits follow them
+    pay_room = offset_t'(payload_bits_r) - s3_first;
+    pay_keep = (offset_t'(s3_count) < pay_room) ? s3_count : count_t'(pay_room);
+    pay_bits = s3_packed_r & ~(row_t'('1) << (CNT_W'(ROW_W) - s3_count + pay_keep));
+    acc_shifted = (ACC_W + ROW_W)'(pay_bits) << (ACC_SHIFT_W'(fill_r) + ACC_SHIFT_W'(s3_count));
+    acc_merged = acc_r | acc_shifted[ROW_W+:ACC_W];
+    fill_merged = fill_r + 8'(pay_keep);
+
+    acc_append = s3_valid_r && s3_payload_r;
+    acc_flush = (state_r == DS_STAGE) && !is_dl && issue_done_r && !pipe_busy && (fill_r != '0);
+
+    pay_push = 1'b0;
+    pay_push_data = '0;
+    if ((state_r == DS_STAGE) && is_dl && (pay_wr_r != beats_total_r)) begin
+      pay_push = 1'b1;
+      pay_push_data = dl_beat;
+    end else if (acc_append && (fill_merged >= 8'(BEAT_W))) begin
+      pay_push = 1'b1;
+      pay_push_data = acc_merged[BEAT_W-1:0];
+    end else if (acc_flush) begin
+      pay_push = 1'b1;
+      pay_push_data = acc_r[BEAT_W-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pay_push) pay_mem_r[pay_wr_r[$clog2(PAY_BEATS)-1:0]] <= pay_push_data;
+  end
+
+  // ---------------------------------------------------------------------------
+  // CONTROL
+  // ---------------------------------------------------------------------------
+  logic stage_done;
+
+  assign start_fire = i_start_valid && o_start_ready;
+  assign o_start_ready = awake_r && (state_r == DS_IDLE) &&
+      ((i_start.status != ST_OK) || cap_valid_r[i_start.dm_slot]);
+  assign stage_done = (state_r == DS_STAGE) &&
+      (is_dl ? (pay_wr_r == beats_total_r) : (issue_done_r && !pipe_busy && (fill_r == '0)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      awake_r        <= 1'b0;
+      state_r        <= DS_IDLE;
+      res_valid_r    <= 1'b0;
+      res_done_r     <= 1'b0;
+      release_r      <= 1'b0;
+      used_capture_r <= 1'b0;
+      map_wait_r     <= 1'b0;
+      issue_done_r   <= 1'b0;
+      il_addr_r      <= '0;
+      avail_r        <= '0;
+      pay_wr_r       <= '0;
+      pay_rd_r       <= '0;
+      beats_total_r  <= '0;
+      fill_r         <= '0;
+      for (int j = 0; j < int'(DM_JOBS); j++) cap_valid_r[j] <= 1'b0;
+    end else begin
+      awake_r    <= 1'b1;
+      release_r  <= 1'b0;
+      map_wait_r <= 1'b0;
+
+      if (il_issue) il_addr_r <= il_addr_r + 1'b1;
+
+      if (o_res_valid && i_res_ready) begin
+        res_valid_r <= 1'b0;
+        res_done_r  <= 1'b1;
+      end
+
+      if (o_pay_valid && i_pay_ready) pay_rd_r <= pay_rd_r + 1'b1;
+      if (pay_push) pay_wr_r <= pay_wr_r + 1'b1;
+
+      // bits released to the interleaver stream once every path has the row
+      if (s3_valid_r && !s3_payload_r && (s3_path_r == path_t'(L - 1))) begin
+        avail_r <= s3_first + offset_t'(s3_count);
+      end
+
+      // accumulator of uplink payload bits
+      if (acc_append) begin
+        if (fill_merged >= 8'(BEAT_W)) begin
+          fill_r <= fill_merged - 8'(BEAT_W);
+        end else begin
+          fill_r <= fill_merged;
+        end
+      end else if (acc_flush) begin
+        fill_r <= '0;
+      end
+
+      unique case (state_r)
+        DS_IDLE: begin
+          if (start_fire) begin
+            res_done_r     <= 1'b0;
+            pay_wr_r       <= '0;
+            pay_rd_r       <= '0;
+            beats_total_r  <= '0;
+            used_capture_r <= (i_start.status == ST_OK);
+            if (i_start.status != ST_OK) begin
+              res_valid_r <= 1'b1;
+              release_r   <= 1'b1;
+              state_r     <= DS_SEND;
+            end else if (i_start.code.segmented) begin
+              res_valid_r <= 1'b1;
+              release_r   <= 1'b1;
+              state_r     <= DS_SEND;
+            end else begin
+              map_wait_r   <= 1'b0;
+              il_addr_r    <= '0;
+              avail_r      <= '0;
+              issue_done_r <= 1'b0;
+              fill_r       <= '0;
+              state_r      <= DS_MAP;
+            end
+          end
+        end
+
+        DS_MAP: begin
+          if (map_row_r != rows_r) begin
+            map_wait_r <= 1'b1;
+          end
+          if (map_last) begin
+            if (scan_first == (ROW_IDX_W + 1)'(ROWS)) begin
+              issue_done_r <= 1'b1;
+            end
+            state_r <= DS_SCAN;
+          end
+        end
+
+        DS_SCAN: begin
+          if (issue_done_r || ((issue_path_r == path_t'(L - 1)) &&
+                               (next_used == (ROW_IDX_W + 1)'(ROWS)))) begin
+            issue_done_r <= 1'b1;
+            state_r      <= DS_DRAIN;
+          end
+        end
+
+        DS_DRAIN: begin
+          if (!pipe_busy && (!is_dl || il_done)) begin
+            state_r <= DS_CHECK;
+          end
+        end
+
+        DS_CHECK: begin
+          state_r <= DS_SELECT;
+        end
+
+        DS_SELECT: begin
+          res_valid_r  <= 1'b1;
+          issue_done_r <= (pay_first == (ROW_IDX_W + 1)'(ROWS));
+          if (found_nxt) begin
+            beats_total_r <= BEAT_IDX_W'((payload_bits_r + A_W'(BEAT_W - 1)) >> BEAT_SHIFT);
+            state_r <= DS_STAGE;
+          end else begin
+            release_r <= 1'b1;
+            state_r   <= DS_SEND;
+          end
+        end
+
+        DS_STAGE: begin
+          if (issue_valid && (next_pay == (ROW_IDX_W + 1)'(ROWS))) begin
+            issue_done_r <= 1'b1;
+          end
+          if (stage_done) begin
+            release_r <= 1'b1;
+            state_r   <= DS_SEND;
+          end
+        end
+
+        DS_SEND: begin
+          if ((res_done_r || (o_res_valid && i_res_ready)) && (pay_rd_r == beats_total_r)) begin
+            state_r <= DS_IDLE;
+          end
+        end
+
+        default: state_r <= DS_IDLE;
+      endcase
+
+      // capture last so that a new capture wins over the release of the same slot
+      if (release_r && used_capture_r) cap_valid_r[dm_r] <= 1'b0;
+      if (i_end_valid) cap_valid_r[i_end_dm_slot] <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DATAPATH REGISTERS
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    // capture
+    if (i_end_valid) begin
+      cap_metric_r[i_end_dm_slot] <= i_end_metric;
+      cap_live_r[i_end_dm_slot]   <= i_end_live;
+      cap_cycles_r[i_end_dm_slot] <= i_end_cycles;
+    end
+
+    // job start
+    if (start_fire) begin
+      rnti_mask_r <= i_start.job.rnti_mask;
+      link_r <= i_start.code.link;
+      crc_kind_r <= i_start.code.crc;
+      payload_bits_r <= i_start.code.a;
+      info_bits_r <= i_start.code.k;
+      ctx_r <= i_start.ctx;
+      dm_r <= i_start.dm_slot;
+      metric_r <= cap_metric_r[i_start.dm_slot];
+      live_r <= cap_live_r[i_start.dm_slot];
+      cycles_r <= cap_cycles_r[i_start.dm_slot];
+      rnti_r <= i_rnti;
+      rnti_en_r <= i_rnti_en;
+      rows_r    <= (i_start.code.log2n > LOG2_W'(MAX_FAST_LOG2)) ?
+          (ROW_IDX_W + 1)'(1) << (i_start.code.log2n - LOG2_W'(MAX_FAST_LOG2)) :
+          (ROW_IDX_W + 1)'(1);
+      map_row_r <= '0;
+      info_total_r <= '0;
+      row_used_r <= '0;
+      row_info_r <= '0;
+      for (int p = 0; p < L; p++) begin
+        stage_r[p]    <= '0;
+        deint_r[p]    <= '0;
+        syndrome_r[p] <= ones_start;
+        crc_r[p]      <= '0;
+        pc_reg_r[p]   <= '0;
+        pc_fail_r[p]  <= 1'b0;
+      end
+      res_r <= '0;
+      res_r.job <= i_start.job;
+      res_r.status <= (i_start.status != ST_OK) ? i_start.status : ST_UNSUPPORTED;
+    end
+
+    // map prescan
+    if (state_r == DS_MAP) begin
+      if (map_row_r != rows_r) begin
+        map_row_r     <= map_row_r + 1'b1;
+        map_got_row_r <= map_row_r[ROW_IDX_W-1:0];
+      end
+    end
+    if (map_arrive) begin
+      row_count_r[map_got_row_r] <= arrive_count;
+      row_first_r[map_got_row_r] <= info_total_r;
+      row_used_r                 <= row_used_now;
+      row_info_r[map_got_row_r]  <= |i_info_row;
+      info_total_r               <= info_total_r + offset_t'(arrive_count);
+    end
+
+    // issue position
+    if (map_last) begin
+      issue_row_r  <= scan_first[ROW_IDX_W-1:0];
+      issue_path_r <= '0;
+    end else if ((state_r == DS_SCAN) && issue_valid) begin
+      if (issue_path_r == path_t'(L - 1)) begin
+        issue_path_r <= '0;
+        issue_row_r  <= next_used[ROW_IDX_W-1:0];
+      end else begin
+        issue_path_r <= issue_path_r + 1'b1;
+      end
+    end else if (state_r == DS_SELECT) begin
+      issue_row_r  <= pay_first[ROW_IDX_W-1:0];
+      issue_path_r <= select_nxt;
+      row_pay_r    <= pay_rows;
+    end else if ((state_r == DS_STAGE) && issue_valid) begin
+      issue_row_r <= next_pay[ROW_IDX_W-1:0];
+    end
+
+    // path updates
+    if (s3_valid_r && !s3_payload_r) begin
+      stage_r[s3_path_r]   <= stage_r[s3_path_r] | stage_shifted[ROW_W+:STAGE_W];
+      crc_r[s3_path_r]     <= crc_nxt;
+      pc_reg_r[s3_path_r]  <= pc_reg_nxt;
+      pc_fail_r[s3_path_r] <= pc_fail_nxt;
+    end
+
+    if (il_apply_r) begin
+      for (int p = 0; p < L; p++) begin
+        if (stage_wide[p][il_apply_k_r]) begin
+          deint_r[p][il_apply_pos_r] <= 1'b1;
+          syndrome_r[p] <= syndrome_r[p] ^ il_power;
+        end
+      end
+    end
+
+    // checks and selection
+    if (state_r == DS_CHECK) begin
+      pass_r     <= pass_nxt;
+      rnti_idx_r <= rnti_idx_nxt;
+    end
+    if (state_r == DS_SELECT) begin
+      select_r <= select_nxt;
+      if (found_nxt) begin
+        res_r.status   <= ST_OK;
+        res_r.path     <= 3'(select_nxt);
+        res_r.metric   <= metric_r[select_nxt];
+        res_r.rnti_hit <= is_dl;
+        res_r.rnti_idx <= is_dl ? rnti_idx_r[select_nxt] : 3'd0;
+        res_r.rnti     <= is_dl ? rnti_r[rnti_idx_r[select_nxt]] : 16'd0;
+      end else begin
+        res_r.status <= ST_CRC_FAIL;
+      end
+      res_r.cycles <= cycles_r;
+    end
+
+    // uplink payload accumulator
+    if (state_r == DS_SELECT) begin
+      acc_r <= '0;
+    end else if (acc_append) begin
+      if (fill_merged >= 8'(BEAT_W)) begin
+        acc_r <= acc_merged >> BEAT_W;
+      end else begin
+        acc_r <= acc_merged;
+      end
+    end else if (acc_flush) begin
+      acc_r <= '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // OUTPUTS
+  // ---------------------------------------------------------------------------
+  assign o_res_valid = res_valid_r;
+  assign o_res = res_r;
+  assign o_pay_valid = res_done_r && (pay_rd_r != pay_wr_r) &&
+      ((state_r == DS_STAGE) || (state_r == DS_SEND));
+  assign o_pay_data = pay_mem_r[pay_rd_r[$clog2(PAY_BEATS)-1:0]];
+  assign o_ctx_release_valid = release_r;
+  assign o_ctx_release = ctx_r;
+  assign o_dm_release_valid = release_r;
+  assign o_dm_release = dm_r;
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  res_stable_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_res_valid && !i_res_ready) |=> (o_res_valid && $stable(
+      o_res
+  )));
+
+  pay_stable_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_pay_valid && !i_pay_ready) |=> (o_pay_valid && $stable(
+      o_pay_data
+  )));
+
+  pay_after_ok_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pay_valid |-> (res_done_r && (res_r.status == ST_OK)));
+
+  beats_bounded_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (pay_wr_r <= beats_total_r) && (pay_rd_r <= pay_wr_r));
+
+  release_pulse_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ctx_release_valid |=> !o_ctx_release_valid);
+
+  start_when_idle_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_fire |-> (state_r == DS_IDLE));
+
+  capture_present_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (start_fire && (i_start.status == ST_OK)) |-> cap_valid_r[i_start.dm_slot]);
+
+  stage_complete_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_done |-> (pay_wr_r == beats_total_r));
+
+  initial begin
+    assert (L >= 2)
+    else $error("cfec_decision needs L of at least 2");
+  end
+`endif
+
+endmodule
