@@ -13,7 +13,7 @@ CASE_DIR    := build/cases
 CASE_L      := 2
 PYTHON      ?= python3
 
-.PHONY: all lint test elab model cases mutants formal synth pnr clean
+.PHONY: all lint test elab model cases mutants formal synth synth-units pnr clean
 
 all: lint test elab
 
@@ -34,7 +34,7 @@ model:
 
 cases:
 	@mkdir -p $(CASE_DIR)
-	$(PYTHON) dv/model/gen_cases.py --L $(CASE_L) --out $(CASE_DIR)
+	$(PYTHON) dv/model/gen_cases.py --L $(CASE_L) $(CASE_DIR)
 	$(PYTHON) dv/units/core/gen_core_cases.py --out $(CASE_DIR)/core_cases.txt --count 20 --seed 7
 	$(PYTHON) dv/units/codecon/expected.py --seed 1 --out $(CASE_DIR)/codecon
 
@@ -60,6 +60,42 @@ formal:
 	  dir=build/formal/$$(basename $$(dirname $$job)); mkdir -p $$dir; \
 	  if sby -f -d $$dir/run $$job >$$dir.log 2>&1; then echo "PASS formal_$$(basename $$job .sby)"; \
 	  else echo "FAIL formal_$$(basename $$job .sby) (see $$dir.log)"; status=1; fi; \
+	done; exit $$status
+
+# SYNTHESIS
+SYNTH_DIR      := build/synth
+SYNTH_SIZES    ?= 8
+SYNTH_THREADS  ?= $(shell nproc)
+SYNTH_SDC      := syn/cfec.sdc
+SYNTH_LIB_DIR   = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_LIBS      = $(addprefix $(SYNTH_LIB_DIR)/, \
+                    asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                    asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                    asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                    asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                    asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+                    fakeram7_64x256.lib \
+                    fakeregfile_128x64.lib)
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_TIE_HIGH := TIEHIx1_ASAP7_75t_R:H
+SYNTH_TIE_LOW  := TIELOx1_ASAP7_75t_R:L
+SYNTH_ENCODER_default      := 1
+SYNTH_ENCODER_decoder_only := 0
+
+synth:
+	@status=0; for build in $(BUILDS); do for size in $(SYNTH_SIZES); do \
+	  case $$build in default) encoder=$(SYNTH_ENCODER_default);; *) encoder=$(SYNTH_ENCODER_decoder_only);; esac; \
+	  name=$${build}_L$$size; \
+	  $(call synth,$$name,$(TOP),L=$$size ENCODER=$$encoder,$(SYNTH_DIR)/$$name) || status=1; \
+	done; done; exit $$status
+
+# Units alone, each with the port delays of the top-level constraints
+SYNTH_UNITS := cfec_dec_core:L=8 cfec_decision:L=8 cfec_ingress cfec_codecon cfec_dma cfec_jobq cfec_regs
+
+synth-units:
+	@status=0; for unit in $(SYNTH_UNITS); do \
+	  top=$${unit%%:*}; params=$$(echo $$unit | sed -n 's/^[^:]*://p'); \
+	  $(call synth,$$top,$$top,$$params,$(SYNTH_DIR)/units/$$top) || status=1; \
 	done; exit $$status
 
 clean:

@@ -1,0 +1,316 @@
+import numpy as np
+
+from .code import INFO, polar_transform
+from .schedule import (LEAF_INFO, LEAF_PC, LEAF_RATE0, LEAF_RATE1, LEAF_REP, LEAF_SPC,
+                       build_schedule)
+
+LLR_MAX = 127
+METRIC_MAX = 1023
+PC_REGISTER = 5
+
+
+class InvariantError(AssertionError):
+    pass
+
+
+def f_min(a, b):
+    magnitude = np.minimum(np.abs(a), np.abs(b))
+    return np.where((a < 0) ^ (b < 0), -magnitude, magnitude).astype(np.int16)
+
+
+def g_sum(a, b, bits):
+    total = b.astype(np.int16) + np.where(bits != 0, -a, a).astype(np.int16)
+    return np.clip(total, -LLR_MAX, LLR_MAX).astype(np.int16)
+
+
+def gather(array, index):
+    """array (B, L, ...) reordered along the path axis by index (B, L)."""
+    if array.ndim == 2:
+        return np.take_along_axis(array, index, axis=1)
+    shaped = index.reshape(index.shape + (1,) * (array.ndim - 2))
+    return np.take_along_axis(array, shaped, axis=1)
+
+
+def select_survivors(metric, valid, paths, check=True):
+    """The L smallest valid candidates in (metric, index) order.
+
+    metric and valid are (B, 2L); returns candidate index (B, L) and a live mask.
+    """
+    batch, count = metric.shape
+    index = np.arange(count)
+    key = np.where(valid, metric.astype(np.int64) * count + index, np.iinfo(np.int64).max)
+    order = np.argsort(key, axis=1, kind="stable")[:, :paths]
+    live = np.take_along_axis(valid, order, axis=1)
+    if check:
+        # ranks counted from pairwise wins, the way the sorter does it
+        ahead = (metric[:, None, :] < metric[:, :, None]) | (
+            (metric[:, None, :] == metric[:, :, None]) & (index[None, None, :] < index[None, :, None]))
+        rank = np.sum(ahead & valid[:, None, :], axis=2)
+        for slot in range(paths):
+            hit = (rank == slot) & valid
+            has = hit.any(axis=1)
+            if not np.array_equal(has, live[:, slot]):
+                raise InvariantError("survivor count differs from rank selection")
+            chosen = np.argmax(hit, axis=1)
+            if not np.array_equal(chosen[has], order[has, slot]):
+                raise InvariantError("survivor differs from rank selection")
+    return order, live
+
+
+class FixedDecoder:
+    """Fixed-point list decoder, batched over frames and paths."""
+
+    def __init__(self, construction, paths, fast=False, tail_t=0, tail_s=(), check=True,
+                 schedule=None):
+        self.construction = construction
+        self.kinds = construction.kinds
+        self.n = len(self.kinds)
+        self.log2n = self.n.bit_length() - 1
+        self.paths = paths
+        self.check = check
+        if schedule is None:
+            schedule = build_schedule(self.kinds, fast=fast, tail_t=tail_t, tail_s=tail_s)
+        self.schedule = schedule
+        self.leaf_at = {(leaf.first, leaf.log2size): leaf for leaf in schedule}
+        self.stats = {"fork_steps": 0, "leaves": 0}
+
+    # PATH STATE
+
+    def _start(self, channel):
+        batch = channel.shape[0]
+        paths = self.paths
+        self.batch = batch
+        self.alpha = [None] * (self.log2n + 1)
+        self.alpha_ptr = [None] * (self.log2n + 1)
+        self.alpha[self.log2n] = channel.astype(np.int16)[:, None, :]
+        self.left = [None] * (self.log2n + 1)
+        self.left_ptr = [None] * (self.log2n + 1)
+        self.identity = np.broadcast_to(np.arange(paths), (batch, paths)).copy()
+        self.metric = np.zeros((batch, paths), dtype=np.int32)
+        self.live = np.zeros((batch, paths), dtype=bool)
+        self.live[:, 0] = True
+        self.register = np.zeros((batch, paths, PC_REGISTER), dtype=np.uint8)
+        self.history = []
+
+    def _read_alpha(self, stage):
+        if stage == self.log2n:
+            return np.broadcast_to(self.alpha[stage], (self.batch, self.paths, self.n))
+        return gather(self.alpha[stage], self.alpha_ptr[stage])
+
+    def _write_alpha(self, stage, values):
+        self.alpha[stage] = values
+        self.alpha_ptr[stage] = self.identity.copy()
+
+    def _apply_parents(self, parent):
+        for stage in range(self.log2n):
+            if self.alpha_ptr[stage] is not None:
+                self.alpha_ptr[stage] = gather(self.alpha_ptr[stage], parent)
+            if self.left_ptr[stage + 1] is not None:
+                self.left_ptr[stage + 1] = gather(self.left_ptr[stage + 1], parent)
+        self.register = gather(self.register, parent)
+
+    def _normalize(self):
+        big = np.iinfo(np.int32).max
+        low = np.min(np.where(self.live, self.metric, big), axis=1)
+        self.metric = np.where(self.live, self.metric - low[:, None], 0)
+        if self.check:
+            live_metric = self.metric[self.live]
+            if live_metric.size and (live_metric.min() < 0 or live_metric.max() > METRIC_MAX):
+                raise InvariantError("metric out of range")
+
+    def _add_metric(self, metric, penalty):
+        return np.minimum(metric + penalty, METRIC_MAX)
+
+    def _fork(self, penalty0, penalty1, state):
+        """One fork step; penalty0/1 are (B, L); state arrays are reordered in place."""
+        paths = self.paths
+        base = self.metric
+        candidate = np.empty((self.batch, 2 * paths), dtype=np.int32)
+        candidate[:, 0::2] = self._add_metric(base, penalty0)
+        candidate[:, 1::2] = self._add_metric(base, penalty1)
+        valid = np.repeat(self.live, 2, axis=1)
+        order, live = select_survivors(candidate, valid, paths, self.check)
+        parent = np.where(live, order // 2, 0)
+        bit = np.where(live, order % 2, 0).astype(np.uint8)
+        self.metric = np.where(live, np.take_along_axis(candidate, order, axis=1), 0)
+        self.live = live
+        for name in state:
+            state[name] = gather(state[name], parent)
+        self.stats["fork_steps"] += 1
+        self._normalize()
+        return parent, bit
+
+    # LEAVES
+
+    def _leaf(self, leaf, llr):
+        size = leaf.size
+        batch, paths = self.batch, self.paths
+        hard = (llr < 0).astype(np.uint8)
+        magnitude = np.abs(llr).astype(np.int32)
+        against_zero = np.where(llr < 0, magnitude, 0)
+        against_one = np.where(llr > 0, magnitude, 0)
+        origin = self.identity.copy()
+        kind = leaf.kind
+        self.stats["leaves"] += 1
+
+        if kind == LEAF_PC:
+            self.register = np.roll(self.register, -1, axis=2)
+            beta = self.register[:, :, :1].copy()
+            if not leaf.tail:
+                penalty = np.where(beta[:, :, 0] != hard[:, :, 0], magnitude[:, :, 0], 0)
+                self.metric = np.where(self.live, self._add_metric(self.metric, penalty), 0)
+                self._normalize()
+            self._record(leaf, origin, beta)
+            return beta
+
+        if kind == LEAF_RATE0:
+            beta = np.zeros((batch, paths, size), dtype=np.uint8)
+            if not leaf.tail:
+                penalty = against_zero.sum(axis=2)
+                self.metric = np.where(self.live, self._add_metric(self.metric, penalty), 0)
+                self._normalize()
+        elif leaf.tail:
+            beta = hard.copy()
+            if kind == LEAF_REP:
+                total = llr.astype(np.int32).sum(axis=2, keepdims=True)
+                beta = np.broadcast_to((total < 0).astype(np.uint8), llr.shape).copy()
+            elif kind == LEAF_SPC:
+                least = np.argsort(magnitude, axis=2, kind="stable")[:, :, :1]
+                parity = np.bitwise_xor.reduce(hard, axis=2)[:, :, None]
+                flipped = np.take_along_axis(beta, least, axis=2) ^ parity
+                np.put_along_axis(beta, least, flipped, axis=2)
+        elif kind == LEAF_INFO:
+            state = {"origin": origin}
+            _, bit = self._fork(against_zero[:, :, 0], against_one[:, :, 0], state)
+            origin = state["origin"]
+            beta = bit[:, :, None]
+        elif kind == LEAF_REP:
+            state = {"origin": origin}
+            _, bit = self._fork(against_zero.sum(axis=2), against_one.sum(axis=2), state)
+            origin = state["origin"]
+            beta = np.repeat(bit[:, :, None], size, axis=2)
+        elif kind == LEAF_RATE1:
+            beta, origin = self._rate1(hard, magnitude, origin)
+        elif kind == LEAF_SPC:
+            beta, origin = self._spc(hard, magnitude, origin)
+        else:
+            raise ValueError(kind)
+
+        if kind != LEAF_PC:
+            self._apply_parents(origin)
+        if size > 1:
+            u = polar_transform(beta)
+        else:
+            u = beta
+        self._advance_register(leaf, u)
+        self._record(leaf, origin, u)
+        return beta
+
+    def _reliability_order(self, magnitude):
+        return np.argsort(magnitude, axis=2, kind="stable")
+
+    def _rate1(self, hard, magnitude, origin):
+        steps = min(self.paths - 1, hard.shape[2])
+        order = self._reliability_order(magnitude)[:, :, :steps]
+        state = {"origin": origin, "beta": hard.copy(), "order": order, "magnitude": magnitude}
+        for step in range(steps):
+            position = state["order"][:, :, step]
+            weight = np.take_along_axis(state["magnitude"], position[:, :, None], axis=2)[:, :, 0]
+            _, bit = self._fork(np.zeros_like(weight), weight, state)
+            position = state["order"][:, :, step:step + 1]
+            flipped = np.take_along_axis(state["beta"], position, axis=2) ^ bit[:, :, None]
+            np.put_along_axis(state["beta"], position, flipped, axis=2)
+        return state["beta"], state["origin"]
+
+    def _spc(self, hard, magnitude, origin):
+        steps = min(self.paths, hard.shape[2])
+        order = self._reliability_order(magnitude)[:, :, :steps]
+        least = order[:, :, :1]
+        least_weight = np.take_along_axis(magnitude, least, axis=2)[:, :, 0]
+        parity = np.bitwise_xor.reduce(hard, axis=2)
+        beta = hard.copy()
+        np.put_along_axis(beta, least, (np.take_along_axis(beta, least, axis=2) ^ parity[:, :, None]),
+                          axis=2)
+
+        # parity step, one candidate per path
+        penalty = np.where(parity != 0, least_weight, 0)
+        self.metric = np.where(self.live, self._add_metric(self.metric, penalty), 0)
+        self.stats["fork_steps"] += 1
+        self._normalize()
+
+        state = {"origin": origin, "beta": beta, "order": order, "magnitude": magnitude,
+                 "hard": hard}
+        for step in range(1, steps):
+            position = state["order"][:, :, step:step + 1]
+            least = state["order"][:, :, :1]
+            weight = np.take_along_axis(state["magnitude"], position, axis=2)[:, :, 0]
+            least_weight = np.take_along_axis(state["magnitude"], least, axis=2)[:, :, 0]
+            least_flipped = (np.take_along_axis(state["beta"], least, axis=2)
+                             != np.take_along_axis(state["hard"], least, axis=2))[:, :, 0]
+            flip_cost = weight + np.where(least_flipped, -least_weight, least_weight)
+            _, bit = self._fork(np.zeros_like(weight), flip_cost, state)
+            position = state["order"][:, :, step:step + 1]
+            least = state["order"][:, :, :1]
+            for where in (position, least):
+                flipped = np.take_along_axis(state["beta"], where, axis=2) ^ bit[:, :, None]
+                np.put_along_axis(state["beta"], where, flipped, axis=2)
+        return state["beta"], state["origin"]
+
+    def _advance_register(self, leaf, u):
+        kinds = self.kinds[leaf.first:leaf.first + leaf.size]
+        register = self.register
+        for offset in range(leaf.size):
+            register = np.roll(register, -1, axis=2)
+            if kinds[offset] == INFO:
+                register[:, :, 0] ^= u[:, :, offset]
+        self.register = register
+
+    def _record(self, leaf, origin, u):
+        self.history.append((leaf.first, leaf.size, origin, u.astype(np.uint8)))
+
+    # TREE WALK
+
+    def _node(self, log2size, first):
+        leaf = self.leaf_at.get((first, log2size))
+        alpha = self._read_alpha(log2size)
+        if leaf is not None:
+            return self._leaf(leaf, alpha)
+        half = 1 << (log2size - 1)
+        self._write_alpha(log2size - 1, f_min(alpha[:, :, :half], alpha[:, :, half:]))
+        left = self._node(log2size - 1, first)
+        self.alpha_ptr[log2size - 1] = None
+
+        self.left[log2size] = left
+        self.left_ptr[log2size] = self.identity.copy()
+        alpha = self._read_alpha(log2size)
+        self._write_alpha(log2size - 1, g_sum(alpha[:, :, :half], alpha[:, :, half:], left))
+        if log2size < self.log2n:
+            self.alpha_ptr[log2size] = None
+        right = self._node(log2size - 1, first + half)
+        self.alpha_ptr[log2size - 1] = None
+
+        left = gather(self.left[log2size], self.left_ptr[log2size])
+        self.left[log2size] = None
+        self.left_ptr[log2size] = None
+        return np.concatenate([left ^ right, right], axis=2)
+
+    def decode(self, channel):
+        """channel: (B, N) 6-bit LLRs in codeword order."""
+        channel = np.asarray(channel)
+        if channel.ndim == 1:
+            channel = channel[None, :]
+        self._start(channel)
+        root = self._node(self.log2n, 0)
+
+        # decided u bits per final slot
+        u = np.zeros((self.batch, self.paths, self.n), dtype=np.uint8)
+        index = self.identity.copy()
+        for first, size, origin, bits in reversed(self.history):
+            u[:, :, first:first + size] = gather(bits, index)
+            index = np.take_along_axis(origin, index, axis=1)
+        if self.check:
+            encoded = polar_transform(u)
+            mismatch = np.any(encoded != root, axis=2) & self.live
+            if mismatch.any():
+                raise InvariantError("re-encoded u differs from the partial sums")
+        return {"u": u, "metric": self.metric.copy(), "live": self.live.copy(), "beta": root}

@@ -1,0 +1,145 @@
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .code import LINK_DL, code_params, construct
+from .decision import STATUS_CRC_FAIL, STATUS_OK, check_paths, select_path
+from .decoder import FixedDecoder
+from .ratematch import recover, scale_llrs
+
+ST_OK = 0x00
+ST_CRC_FAIL = 0x01
+ST_DESC_READ_ERR = 0x02
+ST_LLR_READ_ERR = 0x03
+ST_WRITE_ERR = 0x04
+ST_PARAM_ERR = 0x05
+ST_LENGTH_ERR = 0x06
+ST_TIMEOUT = 0x07
+ST_UNSUPPORTED = 0x08
+ST_MISSING_FRAME = 0x09
+
+RING_DECODE = 0
+RING_BLIND = 1
+RING_ENCODE = 2
+
+
+@dataclass
+class TailEntry:
+    t: int = 0
+    s: tuple = ()
+
+
+@dataclass
+class Registers:
+    rnti: list = field(default_factory=lambda: [(0, False)] * 8)
+    scale_factor: int = 1
+    scale_shift: int = 0
+    stream_timeout: int = 0
+    tail: list = field(default_factory=lambda: [TailEntry() for _ in range(16)])
+
+    def rnti_table(self, mask):
+        return [(value, bool(enable) and bool((mask >> entry) & 1))
+                for entry, (value, enable) in enumerate(self.rnti)]
+
+
+@dataclass
+class Job:
+    link: int
+    a: int
+    e: int
+    ring: int = RING_DECODE
+    tag: int = 0
+    src_stream: int = 0
+    rnti_mask: int = 0xFF
+    tail_en: int = 0
+    tail_idx: int = 0
+    scale_ovr: int = 0
+    factor: int = 1
+    shift: int = 0
+    stream_tag: int = 0
+    llrs: np.ndarray = None
+    faults: list = field(default_factory=list)
+    note: str = ""
+
+
+@dataclass
+class Result:
+    status: int
+    rnti_hit: int = 0
+    rnti_idx: int = 0
+    rnti: int = 0
+    path: int = 0
+    metric: int = 0
+    payload: np.ndarray = None
+    blocks: list = field(default_factory=list)
+
+
+def decode_blocks(params, channel_llrs, paths, rnti_table, fast=False, tail=None, check=True):
+    """Decode each code block of a job from its 6-bit LLRs in arrival order."""
+    construction = construct(params)
+    tail_t, tail_s = (tail.t, tail.s) if tail is not None else (0, ())
+    decoder = FixedDecoder(construction, paths, fast=fast, tail_t=tail_t, tail_s=tail_s,
+                           check=check)
+    outcomes = []
+    for block in range(params.blocks):
+        piece = channel_llrs[block * params.e_block:(block + 1) * params.e_block]
+        buffer = recover(piece, params.n, params.mode, params.link)
+        result = decoder.decode(buffer[None, :])
+        passed, rnti_index, rnti_value, payload = check_paths(
+            construction, result["u"][0], rnti_table, block)
+        choice = int(select_path(passed, result["live"][0], result["metric"][0]))
+        outcomes.append({"passed": passed, "live": result["live"][0],
+                         "metric": result["metric"][0], "choice": choice,
+                         "rnti_index": rnti_index, "rnti_value": rnti_value,
+                         "payload": payload, "u": result["u"][0], "stats": dict(decoder.stats)})
+        decoder.stats = {"fork_steps": 0, "leaves": 0}
+    return outcomes
+
+
+def job_precheck(job, supported_tail=False, supported_segmentation=False):
+    """Status of a job that never decodes, or None."""
+    if job.ring != RING_DECODE:
+        return ST_UNSUPPORTED
+    params = code_params(job.link, job.a, job.e)
+    if not params.valid:
+        return ST_PARAM_ERR
+    if params.segmented and not supported_segmentation:
+        return ST_UNSUPPORTED
+    if job.tail_en and not supported_tail:
+        return ST_UNSUPPORTED
+    return None
+
+
+def decode_job(job, registers, paths, fast=False, supported_tail=False,
+               supported_segmentation=False, check=True):
+    status = job_precheck(job, supported_tail, supported_segmentation)
+    if status is not None:
+        return Result(status=status)
+    params = code_params(job.link, job.a, job.e)
+    if job.scale_ovr:
+        factor, shift = job.factor, job.shift
+    else:
+        factor, shift = registers.scale_factor, registers.scale_shift
+    channel = scale_llrs(job.llrs, factor, shift)
+    tail = registers.tail[job.tail_idx] if job.tail_en else None
+    table = registers.rnti_table(job.rnti_mask) if job.link == LINK_DL else None
+    outcomes = decode_blocks(params, channel, paths, table, fast=fast, tail=tail, check=check)
+    if any(outcome["choice"] < 0 for outcome in outcomes):
+        return Result(status=ST_CRC_FAIL, blocks=outcomes)
+
+    # the record reports the last code block's path and metric
+    last = outcomes[-1]
+    choice = last["choice"]
+    pieces = [outcome["payload"][outcome["choice"]] for outcome in outcomes]
+    payload = np.concatenate(pieces)[params.filler:].astype(np.uint8)
+    result = Result(status=ST_OK, path=choice, metric=int(last["metric"][choice]),
+                    payload=payload, blocks=outcomes)
+    if job.link == LINK_DL:
+        result.rnti_hit = 1
+        result.rnti_idx = int(last["rnti_index"][choice])
+        result.rnti = int(last["rnti_value"][choice])
+    return result
+
+
+__all__ = ["Job", "Registers", "Result", "TailEntry", "decode_job", "decode_blocks",
+           "job_precheck", "STATUS_OK", "STATUS_CRC_FAIL"]

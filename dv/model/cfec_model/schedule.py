@@ -1,0 +1,82 @@
+from dataclasses import dataclass
+
+import numpy as np
+
+from .code import FROZEN, INFO, PARITY
+
+LEAF_RATE0 = 0
+LEAF_RATE1 = 1
+LEAF_REP = 2
+LEAF_SPC = 3
+LEAF_INFO = 4
+LEAF_PC = 5
+LEAF_NAMES = {LEAF_RATE0: "rate0", LEAF_RATE1: "rate1", LEAF_REP: "rep", LEAF_SPC: "spc",
+              LEAF_INFO: "info", LEAF_PC: "pc"}
+
+MAX_FAST_LOG2 = 6
+
+
+@dataclass(frozen=True)
+class Leaf:
+    kind: int
+    log2size: int
+    first: int
+    tail: bool
+
+    @property
+    def size(self):
+        return 1 << self.log2size
+
+
+def node_kind(segment):
+    if len(segment) == 1:
+        return {FROZEN: LEAF_RATE0, INFO: LEAF_INFO, PARITY: LEAF_PC}[int(segment[0])]
+    if np.any(segment == PARITY):
+        return None
+    if np.all(segment == FROZEN):
+        return LEAF_RATE0
+    if np.all(segment == INFO):
+        return LEAF_RATE1
+    if np.all(segment[:-1] == FROZEN) and segment[-1] == INFO:
+        return LEAF_REP
+    if segment[0] == FROZEN and np.all(segment[1:] == INFO):
+        return LEAF_SPC
+    return None
+
+
+def build_schedule(kinds, fast=True, tail_t=0, tail_s=()):
+    """Depth-first leaf list of the decoding tree."""
+    kinds = np.asarray(kinds)
+    n = len(kinds)
+    boundary = n - tail_t
+    special = set(int(s) for s in tail_s)
+    leaves = []
+
+    def holds_special(first, size):
+        return any(first <= s < first + size for s in special)
+
+    def walk(log2size, first):
+        size = 1 << log2size
+        segment = kinds[first:first + size]
+        kind = node_kind(segment) if (size == 1 or (fast and log2size <= MAX_FAST_LOG2)) else None
+        if kind is not None and size > 1:
+            crosses = first < boundary <= first + size - 1
+            if crosses or holds_special(first, size):
+                kind = None
+        if kind is not None:
+            tail = first >= boundary and not holds_special(first, size)
+            leaves.append(Leaf(kind, log2size, first, tail))
+            return
+        walk(log2size - 1, first)
+        walk(log2size - 1, first + size // 2)
+
+    walk(int(n).bit_length() - 1, 0)
+    return leaves
+
+
+def schedule_summary(leaves):
+    counts = {}
+    for leaf in leaves:
+        key = (LEAF_NAMES[leaf.kind], leaf.size)
+        counts[key] = counts.get(key, 0) + 1
+    return counts
