@@ -439,11 +439,11 @@ LENGTH_ERR. A frame that ends before E LLRs, whose TID changes before TLAST,
 or that has a partial TKEEP on a beat other than its last, completes the job
 with LENGTH_ERR, and the rest of the frame is drained. A beat whose TID differs
 from the frame's also ends a frame that is being drained, and it starts a new
-frame that is compared again. A job with a parameter error still consumes its
-frame up to TLAST. A stream job starts waiting when it owns the stream input
+frame that is compared again. A stream job that completes with PARAM_ERR or UNSUPPORTED still
+consumes its frame up to TLAST. A stream job starts waiting when it owns the stream input
 and a channel-buffer half. When STREAM_TIMEOUT is not 0 and that many cycles
 pass from then without the first beat of its frame, the job completes with
-TIMEOUT. ``o_llr_tready`` may also be low while
+TIMEOUT. The count goes on while stale frames are drained. ``o_llr_tready`` may also be low while
 no channel buffer half is free.
 
 LLR scaling
