@@ -1,0 +1,38 @@
+rtl/cfec_pkg.sv
+rtl/cfec_tables_pkg.sv
+rtl/cfec_codecon_tables_pkg.sv
+rtl/cfec_codecon_pkg.sv
+rtl/cfec_fifo.sv
+rtl/cfec_ram_1p.sv
+rtl/cfec_ram_1r1w.sv
+rtl/cfec_regs.sv
+rtl/cfec_irq.sv
+rtl/cfec_dma_split.sv
+rtl/cfec_dma_rd.sv
+rtl/cfec_dma_wr.sv
+rtl/cfec_dma.sv
+rtl/cfec_jobq_fetch.sv
+rtl/cfec_jobq_cpl.sv
+rtl/cfec_jobq.sv
+rtl/cfec_dec_ctl.sv
+rtl/cfec_chbuf.sv
+rtl/cfec_ingress_stream.sv
+rtl/cfec_ingress_map.sv
+rtl/cfec_ingress_pipe.sv
+rtl/cfec_ingress.sv
+rtl/cfec_codecon_frozen.sv
+rtl/cfec_codecon_il.sv
+rtl/cfec_codecon_walk.sv
+rtl/cfec_codecon.sv
+rtl/cfec_sorter.sv
+rtl/cfec_metric.sv
+rtl/cfec_array.sv
+rtl/cfec_llr_mem.sv
+rtl/cfec_psum.sv
+rtl/cfec_decmem.sv
+rtl/cfec_seq.sv
+rtl/cfec_dec_core.sv
+rtl/cfec_crc.sv
+rtl/cfec_compact.sv
+rtl/cfec_decision.sv
+rtl/cfec_top.sv
