@@ -1,0 +1,34 @@
+#!/usr/bin/env bash
+# Runs one simulation test: run_test.sh NAME FILELIST TOP SEED [ARGS...]
+# Prints "PASS NAME" or "FAIL NAME (REASON ...)" with REASON one of
+# checks, build, time-limit, no-verdict. An argument random_state=MODULE
+# starts that module's flops from random values.
+set -u
+name=$1; list=$2; top=$3; seed=$4; shift 4
+args=()
+for word in "$@"; do
+  case $word in
+    random_state=*) args+=("--two-state=random:$seed" "--two-state-module" "${word#random_state=}") ;;
+    *) args+=("$word") ;;
+  esac
+done
+mkdir -p build/logs
+log=build/logs/$name.log
+limit=${TEST_TIMEOUT:-900}
+timeout "$limit" poppy sim -f "$list" --top "$top" --seed "$seed" "${args[@]}" >"$log" 2>&1
+rc=$?
+if [ $rc -eq 0 ] && grep -qE "TEST( [a-z_0-9]+)? PASSED" "$log" && ! grep -qE "TEST( [a-z_0-9]+)? FAILED" "$log"; then
+  echo "PASS $name"
+  exit 0
+fi
+if [ $rc -eq 124 ]; then
+  reason=time-limit
+elif grep -qE "TEST( [a-z_0-9]+)? FAILED|^ERROR: |^FATAL: " "$log"; then
+  reason=checks
+elif grep -q ": error: " "$log"; then
+  reason=build
+else
+  reason=no-verdict
+fi
+echo "FAIL $name ($reason, see $log)"
+exit 1

@@ -1,0 +1,19 @@
+# Tool commands for simulation, synthesis lint, synthesis and layout.
+
+RUN_TEST := tools/run_test.sh
+
+# $(call syn_lint,TOP,PARAMS,MACRO_MODELS,FILELIST)
+syn_lint = gatesyn lint --rules chip --no-latches --top $(1) $(2) \
+  $(foreach model,$(3),--ours $(model) --empty-blackboxes) -f $(4)
+
+# $(call synth,NAME,TOP,PARAMS,OUT_DIR) runs one synthesis and prints PASS or FAIL
+# with the worst slack. PARAMS are NAME=VALUE words; a missing report fails.
+synth = mkdir -p $(4) && \
+  if gatesyn tools/synth.tcl top=$(2) out=$(4) list=$(RTL_LIST) sdc=$(SYNTH_SDC) \
+    $(addprefix lib=,$(SYNTH_LIBS)) $(addprefix param=,$(3)) \
+    $(foreach pattern,$(SYNTH_DONT_USE),'dont_use=$(pattern)') \
+    tie_high=$(SYNTH_TIE_HIGH) tie_low=$(SYNTH_TIE_LOW) threads=$(SYNTH_THREADS) \
+    $(if $(SYNTH_MEMORY_MAX_BITS),memory_max_bits=$(SYNTH_MEMORY_MAX_BITS)) \
+    >$(4)/synth.log 2>&1; then \
+    tools/synth_verdict.sh $(1) $(4); \
+  else echo "FAIL synth_$(1) (synthesis stopped, see $(4)/synth.log)"; false; fi
