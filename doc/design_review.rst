@@ -1,0 +1,131 @@
+Design review
+=============
+
+The plan was read by reviewers who had no part in it, with only the
+requirements and the plan in hand. Each row below is a fault that they showed
+with a concrete case, the fix that the architecture now carries, and the test
+or run that covers it. A second reading of the plan added rows S1 and S2.
+"Not yet run" means that the covering test is planned but does not exist in
+this release, and the row is listed in the known issues of
+``doc/verification.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - Blind candidates C1, C2, C3 of different A and E: C3's context is
+       built into the one C1's decision still reads, and C2's decode resets
+       the metrics and row pointers that C1's decision uses.
+     - high
+     - Three decoder code contexts, each released by the decision unit.
+       Metrics, live flags and row pointers are captured per decision slot
+       at decode end.
+     - ``top_back_to_back`` (decode jobs of different N). Blind search is
+       not yet built.
+   * - R2
+     - DCI K = 64: indices 508 to 511 are information bits inside a Rate-1 or
+       SPC leaf, whose decisions are codeword bits, not u bits.
+     - high
+     - Per-path polar transform of each fast leaf before the decision memory
+       and the PC registers.
+     - Fast leaves are not yet built. The partial-sum assertion of
+       ``cfec_dec_core`` runs in every top-level test.
+   * - R3
+     - Entry 7 decodes while entry 8 has an LLR read error or entry 9 a
+       descriptor read error, and their records overtake entry 7's.
+     - medium
+     - A job that fails early travels down the pipeline as an empty job.
+     - ``top_bus_errors``, ``jobq`` unit bench.
+   * - R4
+     - UCI A = 16, E = 216 in tail mode: the weight-matched PC bit lies in
+       the tail and a wrong path passes CRC6.
+     - medium
+     - PC leaves take the PC register's value in every mode, and the
+       decision unit reruns the PC register on every path.
+     - ``decision`` unit bench (PC violation). Tail mode is not yet built.
+   * - R5
+     - One 256-bit macro per path bank returns 32 LLRs, but a step needs 64.
+     - medium
+     - Two macros per path bank, one per half of the vector, with reads and
+       writes alternating between two macro stages.
+     - ``array`` unit bench. Latency at L = 8 not yet measured.
+   * - R6
+     - Stream jobs 5 and 6: descriptor 5's fetch fails, so job 6 takes frame
+       5 and every later job the previous frame.
+     - high
+     - Every beat carries the job's stream tag on TID, with the
+       tag-difference rule, framing checks and a stream timeout.
+     - ``top_stream_faults``, ``ingress`` unit bench.
+   * - R7
+     - Completion ring of 8: a record write returns SLVERR, the ring
+       advances, and software reads a stale record as new.
+     - high
+     - Phase bit in every record. A record write error halts the ring with
+       the record latched, and ERR_ACK retries it.
+     - ``top_cpl_write_error``, ``jobq`` unit bench.
+   * - R8
+     - UCI A = 361, E = 1,089: block 2 gets 545 LLRs, N is computed from the
+       job's E, and odd A has no filler.
+     - high
+     - E_r = floor(E/2) per block, N, K and mode from K_r and E_r, filler zero
+       at the head of block 1.
+     - Model tests (segmentation through the model's encoder and decoder).
+       Segmentation is not yet built in RTL.
+   * - R9
+     - Tail mode with whole-leaf rules saves about 7.7%, under the 10% target.
+     - high
+     - Fast nodes that cross N - T or hold an S index are split.
+     - Model budget script. Tail mode is not yet built in RTL.
+   * - R10
+     - The DCI latency omits combine steps, least-reliable searches and the
+       construction tail.
+     - medium
+     - Construction starts at dispatch and the sequencer starts on the first
+       leaf; budget rows added.
+     - Latency of both target codes at L = 2 in ``top_latency``. The L = 8
+       figures are not yet measured.
+   * - R11
+     - A 9-layer sorting network in three stages needs about 3.15 ns per
+       stage.
+     - medium
+     - Pruned radix-2L selection in two stages.
+     - ``sorter`` unit bench, ``make formal`` (L = 4).
+   * - R12
+     - Decision memory in fakeregfile_64x64 stays in flops, and open-row
+       copies compete with the decision unit's read port.
+     - medium
+     - Eight fakeregfile_128x64, open rows in flops, completed rows shared
+       by pointer, read port for the decision unit alone.
+     - ``top_back_to_back``. The macro report of ``make synth`` is not yet
+       run.
+   * - R13
+     - A segmented UCI takes both buffer halves, so the next job cannot load
+       during its decode.
+     - medium
+     - Buffer halves belong to code blocks.
+     - Segmentation is not yet built.
+   * - S1
+     - Stream jobs with tags 1 to 4, and frame 1 is lost: frame 2 is drained
+       against job 1, job 2 then finds its frame gone, and no later stream job
+       ever finds its frame.
+     - high
+     - Stream tags run in ring order modulo 256. A frame ahead of the waiting
+       job completes that job with MISSING_FRAME and is kept for the next
+       stream job, and only a frame behind it is drained.
+     - ``top_stream_faults`` (frame_drop), ``ingress`` unit bench.
+   * - S2
+     - The LLR read of blind candidate 10 of 64 fails. Read as a job error,
+       entries 10 to 63 stay unwritten and software may take stale entries
+       of a reused buffer as new.
+     - medium
+     - An error affects only its candidate's entry. After a table read error
+       every candidate not read gets a TABLE_ERR entry. The completion
+       reports CAND_ERR.
+     - Stated in the interface specification. Blind search is not yet
+       built.
