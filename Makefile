@@ -32,6 +32,17 @@ model:
 	@if $(PYTHON) -m pytest -q dv/model/tests >build/model_pytest.log 2>&1; \
 	then echo "PASS model_pytest"; else echo "FAIL model_pytest (see build/model_pytest.log)"; tail -5 build/model_pytest.log; exit 1; fi
 
+# MODEL FIGURES, outside CI
+budget:
+	$(PYTHON) dv/model/budget.py --L 8
+
+fer:
+	$(PYTHON) dv/model/fer.py --frames 4000 --seed 1
+	$(PYTHON) dv/model/fer.py --frames 4000 --seed 1 --tail dci:32:483,496 --tail uci:64:962,964,968
+
+tailsearch:
+	$(PYTHON) dv/model/tailsearch.py --frames 4000 --seed 7
+
 cases:
 	@mkdir -p $(CASE_DIR)
 	$(PYTHON) dv/model/gen_cases.py --L $(CASE_L) $(CASE_DIR)

@@ -176,7 +176,7 @@ Results
 
 The figures below come from the commands shown, on the model as it stands.
 
-Budget (``python3 dv/model/budget.py``, L = 8, fast-node mode, tail off):
+Budget (``make budget``, L = 8, fast-node mode, tail off):
 
 ====== ===== ===== ====== ======== ====== ============= ============= =======
 Code   N     K     Leaves Internal Forks  Decode cycles Latency       Limit
@@ -185,7 +185,7 @@ DCI    512   64    30     29       63     628           798 (66%)     1,200
 UCI    1,024 211   71     70       165    1,627         1,887 (54%)   3,500
 ====== ===== ===== ====== ======== ====== ============= ============= =======
 
-Frame-error rate (``python3 dv/model/fer.py``, 4,000 frames per point,
+Frame-error rate (``make fer``, 4,000 frames per point,
 seed 1, BPSK over AWGN, input LLRs quantized as ``round(4 llr)`` to 8 bits
 and saturated to 6 bits, fixed point at L = 8 in fast-node mode with tail
 off, float CA-SCL at L = 8):
@@ -201,14 +201,13 @@ With 4,000 frames the crossing carries about 40 errors, so each figure is
 uncertain by several hundredths of a decibel. At FER 2e-2 the DCI gap is
 close to 0.1 dB.
 
-Tail mode (``python3 dv/model/tailsearch.py``, seed 7, 4,000 frames per
+Tail mode (``make tailsearch``, seed 7, 4,000 frames per
 trial at the Es/N0 where the tail-off FER first exceeds 3e-2 on a 0.25 dB
 grid, frame errors counted as similar up to 15% plus 2 above tail off).
 The search steps T one information index at a time, and it stops when adding
 the newly entered index to S does not bring the errors back or S is full.
-The cycle saving comes from ``python3 dv/model/budget.py`` with these
-entries, and the FER loss from ``python3 dv/model/fer.py --tail
-dci:32:483,496 --tail uci:64:962,964,968``:
+The cycle saving comes from ``make budget``, whose tail table holds these
+entries, and the FER loss from the tail-mode run of ``make fer``:
 
 ============ ==== ================== =============== ======== ============
 Code (A/E)   T    S                  Decode cycles   Saving   Loss at 1e-2
