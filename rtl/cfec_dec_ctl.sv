@@ -98,6 +98,7 @@ module cfec_dec_ctl
   logic [   HALF_W-1:0] half_alloc;
   logic [DM_SLOT_W-1:0] dm_alloc;
   logic                 resources_free;
+  logic                 dm_free;
 
   always_comb begin
     ctx_alloc = '0;
@@ -112,19 +113,20 @@ module cfec_dec_ctl
     for (int slot = DM_JOBS - 1; slot >= 0; slot--) begin
       if (!dm_busy_r[slot]) dm_alloc = DM_SLOT_W'(slot);
     end
-    resources_free = !(&ctx_busy_r) && !(&half_busy_r) && !(&dm_busy_r);
+    resources_free = !(&ctx_busy_r) && !(&half_busy_r);
+    dm_free = !(&dm_busy_r);
   end
 
   // ---------------------------------------------------------------------------
   // JOB TABLE
   // ---------------------------------------------------------------------------
-  job_t                        ent_job_r                                            [SLOTS];
-  code_t                       ent_code_r                                           [SLOTS];
-  logic       [     CTX_W-1:0] ent_ctx_r                                            [SLOTS];
-  logic       [    HALF_W-1:0] ent_half_r                                           [SLOTS];
-  logic       [ DM_SLOT_W-1:0] ent_dm_r                                             [SLOTS];
-  status_e                     ent_status_r                                         [SLOTS];
-  logic       [     SLOTS-1:0] ent_full_r;  // holds a context, a half and a dm slot
+  job_t                        ent_job_r                                           [SLOTS];
+  code_t                       ent_code_r                                          [SLOTS];
+  logic       [     CTX_W-1:0] ent_ctx_r                                           [SLOTS];
+  logic       [    HALF_W-1:0] ent_half_r                                          [SLOTS];
+  logic       [ DM_SLOT_W-1:0] ent_dm_r                                            [SLOTS];
+  status_e                     ent_status_r                                        [SLOTS];
+  logic       [     SLOTS-1:0] ent_full_r;  // holds a context and a half
   logic       [     SLOTS-1:0] ent_load_wait_r;
   logic       [     SLOTS-1:0] ent_built_r;
   logic       [     SLOTS-1:0] ent_ready_r;  // may start its decision
@@ -242,7 +244,7 @@ module cfec_dec_ctl
     if ((waiting_r != '0) && !ent_load_wait_r[start_r]) begin
       if (!ent_full_r[start_r]) begin
         pass = 1'b1;
-      end else if (ent_built_r[start_r] && (!dec_start_valid_r || i_dec_start_ready) &&
+      end else if (ent_built_r[start_r] && dm_free && (!dec_start_valid_r || i_dec_start_ready) &&
                    !startq_full) begin
         pass = 1'b1;
         start_issue = 1'b1;
@@ -264,7 +266,7 @@ module cfec_dec_ctl
     if (start_issue) begin
       dec_start_r.ctx <= ent_ctx_r[start_r];
       dec_start_r.half <= ent_half_r[start_r];
-      dec_start_r.dm_slot <= ent_dm_r[start_r];
+      dec_start_r.dm_slot <= dm_alloc;
       dec_start_r.log2n <= ent_code_r[start_r].log2n;
     end
   end
@@ -457,7 +459,9 @@ module cfec_dec_ctl
       ent_code_r[tail_r] <= ds_code;
       ent_ctx_r[tail_r]  <= ctx_alloc;
       ent_half_r[tail_r] <= half_alloc;
-      ent_dm_r[tail_r]   <= dm_alloc;
+    end
+    if (start_issue) begin
+      ent_dm_r[start_r] <= dm_alloc;
     end
     if (load_error) begin
       ent_status_r[loadq_head] <= i_load_done.status;
@@ -484,16 +488,18 @@ module cfec_dec_ctl
     half_emit_index = '0;
 
     if (ds_fire && !ds_empty) begin
-      ctx_busy_nxt[ctx_alloc] = 1'b1;
+      ctx_busy_nxt[ctx_alloc]   = 1'b1;
       half_busy_nxt[half_alloc] = 1'b1;
+    end
+
+    if (start_issue) begin
       dm_busy_nxt[dm_alloc] = 1'b1;
     end
 
-    // A failed load gives back everything at once, as no decode or decision will use it.
-    // The ingress frees the half of a failed load by itself, so no release is sent.
+    // A failed load gives back its context and half at once, as no decode or decision will use
+    // them. The ingress frees the half of a failed load by itself, so no release is sent.
     if (load_error) begin
-      ctx_busy_nxt[ent_ctx_r[loadq_head]] = 1'b0;
-      dm_busy_nxt[ent_dm_r[loadq_head]] = 1'b0;
+      ctx_busy_nxt[ent_ctx_r[loadq_head]]   = 1'b0;
       half_busy_nxt[ent_half_r[loadq_head]] = 1'b0;
     end
 
@@ -583,7 +589,10 @@ module cfec_dec_ctl
   a_ctx_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ds_fire && !ds_empty |-> !ctx_busy_r[ctx_alloc] && !half_busy_r[half_alloc] &&
-      !dm_busy_r[dm_alloc] && !half_pend_r[half_alloc]);
+      !half_pend_r[half_alloc]);
+
+  a_dm_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_issue |-> !dm_busy_r[dm_alloc]);
 
   a_ctx_release_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -389,6 +389,8 @@ module cfec_jobq_cpl
   logic                        stat_crc_fail_r;
   logic                        stat_error_r;
   logic                        write_err_event_r;
+  logic                        rec_stale_r;  // outstanding write went to a cleared ring
+  logic                        rec_discard;
 
   assign cpl_mask   = ring_mask(i_cfg.ring_log2[RING_CPL]);
   assign ring_full  = (((prod_r + 1'b1) & cpl_mask) == (i_cfg.cpl_cons & cpl_mask));
@@ -405,7 +407,10 @@ module cfec_jobq_cpl
   end
 
   assign payres_pop = rec_issue && (rec_state_r == REC_IDLE) && pend_head.pay;
-  assign pend_pop   = rec_done && !i_wr_done_err;
+  // A ring clear while a record write is outstanding leaves that write in the old ring, so its
+  // response is dropped and the record is written again at slot 0 of the cleared ring.
+  assign rec_discard = rec_done && (rec_stale_r || i_cfg.ring_clear[RING_CPL]);
+  assign pend_pop = rec_done && !i_wr_done_err && !rec_discard;
 
   always_comb begin
     head_rec = pend_head.rec;
@@ -420,9 +425,12 @@ module cfec_jobq_cpl
     end
   end
 
+  // A retry takes the phase of the ring as it stands, which a clear may have reset
   always_ff @(posedge i_clk) begin
     if (rec_issue && (rec_state_r == REC_IDLE)) begin
       rec_r <= head_rec;
+    end else if (rec_issue) begin
+      rec_r.phase <= phase_r;
     end
   end
 
@@ -432,6 +440,7 @@ module cfec_jobq_cpl
       prod_r <= '0;
       phase_r <= 1'b1;
       halted_r <= 1'b0;
+      rec_stale_r <= 1'b0;
       err_rec_r <= '0;
       err_slot_r <= '0;
       stat_job_r <= 1'b0;
@@ -451,7 +460,9 @@ module cfec_jobq_cpl
           end
         end
         REC_WAIT: begin
-          if (rec_done && i_wr_done_err) begin
+          if (rec_discard) begin
+            rec_state_r <= REC_RETRY;
+          end else if (rec_done && i_wr_done_err) begin
             rec_state_r <= REC_HALT;
             halted_r <= 1'b1;
             err_rec_r <= rec_r;
@@ -475,6 +486,12 @@ module cfec_jobq_cpl
           end
         end
       endcase
+
+      if (rec_done) begin
+        rec_stale_r <= 1'b0;
+      end else if (i_cfg.ring_clear[RING_CPL] && (rec_state_r == REC_WAIT)) begin
+        rec_stale_r <= 1'b1;
+      end
 
       if (i_cfg.ring_clear[RING_CPL]) begin
         prod_r  <= '0;
@@ -531,6 +548,25 @@ module cfec_jobq_cpl
     end
   end
 
+  logic rec_owed_r;
+  logic rec_old_ring_r;
+
+  // Outstanding record write and whether the ring was cleared behind it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_owed_r <= 1'b0;
+      rec_old_ring_r <= 1'b0;
+    end else if (rec_issue) begin
+      rec_owed_r <= 1'b1;
+      rec_old_ring_r <= 1'b0;
+    end else if (rec_done) begin
+      rec_owed_r <= 1'b0;
+      rec_old_ring_r <= 1'b0;
+    end else if (i_cfg.ring_clear[RING_CPL] && rec_owed_r) begin
+      rec_old_ring_r <= 1'b1;
+    end
+  end
+
   a_ring_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       p_take && order_known_r[take_rec.ring] |-> (take_rec.index == order_next_r[take_rec.ring]));
@@ -548,6 +584,18 @@ module cfec_jobq_cpl
 
   a_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_done_valid |-> !orderq_empty);
+
+  a_cleared_record_rewritten :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rec_done && (rec_old_ring_r || i_cfg.ring_clear[RING_CPL]) |=>
+      (rec_state_r == REC_RETRY) && (prod_r == '0) && phase_r && !stat_job_r &&
+      !write_err_event_r && !halted_r);
+
+  a_record_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_issue |=> (rec_r.phase == phase_r));
+
+  a_clear_when_disabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cfg.ring_clear[RING_CPL] |-> !cpl_en);
 
   a_record_done_in_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_done |-> rec_state_r == REC_WAIT);

@@ -13,6 +13,7 @@ module tb;
   localparam logic [39:0] BLIND_BASE = 40'h01_0000_2000;
   localparam logic [39:0] ENC_BASE = 40'h01_0000_2FC0;  // ring spans a 4 KB boundary
   localparam logic [39:0] CPL_BASE = 40'h02_0000_0000;
+  localparam logic [39:0] CPL_BASE_MOVED = 40'h02_0000_1000;
   localparam logic [39:0] OUT_BASE = 40'h03_0000_0000;
   localparam logic [39:0] LLR_BASE = 40'h04_0000_0000;
   localparam int OUT_STRIDE = 'h200;
@@ -343,6 +344,8 @@ module tb;
   logic [REQ_RINGS-1:0] req_en;
   logic [REQ_RINGS-1:0][RING_IDX_W-1:0] req_prod;
   logic cpl_en;
+  logic [39:0] cpl_base;
+  logic cpl_clear;
   logic [RING_IDX_W-1:0] cpl_cons;
   logic err_ack;
 
@@ -421,7 +424,8 @@ module tb;
       cfg.req_prod[ring]  = req_prod[ring];
     end
     cfg.ring_en[RING_CPL] = cpl_en;
-    cfg.ring_base[RING_CPL] = CPL_BASE;
+    cfg.ring_base[RING_CPL] = cpl_base;
+    cfg.ring_clear[RING_CPL] = cpl_clear;
     cfg.ring_log2[RING_CPL] = 4'(CPL_LOG2);
     cfg.cpl_cons = cpl_cons;
     cfg.scale_factor = cfg_factor;
@@ -615,59 +619,226 @@ module tb;
     end
   endtask
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cpl_cons <= '0;
-      consume_wait = 1500;
-    end else if (consume_wait != 0) begin
-      consume_wait--;
-    end else if (32'(cpl_prod) != sw_cons) begin
-      check_record(cpl_t'(mem_read16(CPL_BASE + 40'(sw_cons * CPL_BYTES))));
-      consumed++;
-      sw_cons = (sw_cons + 1) % CPL_SIZE;
-      if (sw_cons == 0) sw_phase = !sw_phase;
-      cpl_cons <= RING_IDX_W'(sw_cons);
-      // Long pauses let the completion ring fill up
-      consume_wait = ($urandom_range(0, 15) == 0) ? $urandom_range(100, 600) : $urandom_range(0, 4);
-      if (consumed == 60) consume_wait = 1500;
-    end
-  end
+  // ---------------------------------------------------------------------------
+  // SOFTWARE: ENABLES, ERROR ACKNOWLEDGE AND RING CLEARS
+  // ---------------------------------------------------------------------------
+  // Each directed clear catches one record write. CLEAR_OKAY and CLEAR_ERROR clear the ring while
+  // the caught write waits for its response, which then returns OKAY or an error, and
+  // CLEAR_SAME returns OKAY in the cycle of the clear. CLEAR_HALT makes the caught write fail and
+  // clears the halted ring before the acknowledge. In every case the record must be written
+  // again at slot 0 of the moved ring with PHASE 1, and nothing is counted for the caught write.
+  typedef enum int {
+    CLEAR_OKAY,
+    CLEAR_ERROR,
+    CLEAR_SAME,
+    CLEAR_HALT,
+    CLEAR_KINDS
+  } clear_kind_e;
 
-  // ---------------------------------------------------------------------------
-  // SOFTWARE: ENABLES AND ERROR ACKNOWLEDGE
-  // ---------------------------------------------------------------------------
+  typedef enum int {
+    CLEAR_IDLE,
+    CLEAR_ARMED,
+    CLEAR_CAUGHT,
+    CLEAR_DRAIN,
+    CLEAR_NOW,
+    CLEAR_RESPOND,
+    CLEAR_REWRITE
+  } clear_state_e;
+
+  localparam int CLEAR_AT[CLEAR_KINDS] = '{10, 30, 50, 80};  // records consumed before arming
+
   int unsigned halts_seen = 0;
   int unsigned ack_wait = 0;
   bit halted_seen = 1'b0;
   logic halted_before = 1'b0;
+  clear_state_e clear_state = CLEAR_IDLE;
+  clear_kind_e clear_kind = CLEAR_OKAY;
+  int unsigned clears_done = 0;
+  int unsigned clear_wait = 0;
+  bit clear_enable_early;
+  bit stray_ack_allowed;
+  int unsigned stray_acks = 0;
+  logic [39:0] clear_base;
+  logic clear_watch;
+
+  // Shared with the write model
+  bit catch_armed = 1'b0;
+  bit caught = 1'b0;
+  bit caught_beat_seen = 1'b0;
+  bit hold_response = 1'b0;
+  logic response_release;
+  bit response_sent = 1'b0;
+  bit response_due = 1'b0;
+  longint response_cycle = 0;
+  longint clear_cycle = 0;
+  bit rewrite_expected = 1'b0;
+  bit rewrite_seen = 1'b0;
+  bit record_phase_model = 1'b1;
+  cpl_t caught_record;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      req_en  <= '0;
-      cpl_en  <= 1'b0;
+      req_en <= '0;
+      cpl_en <= 1'b0;
       err_ack <= 1'b0;
+      cpl_cons <= '0;
+      cpl_base <= CPL_BASE;
+      cpl_clear <= 1'b0;
+      clear_watch <= 1'b0;
+      response_release <= 1'b0;
+      consume_wait = 1500;
     end else begin
-      req_en  <= '1;
+      req_en <= '1;
       err_ack <= 1'b0;
-      if (cycle < 20) begin
-        cpl_en <= 1'b1;
-      end else if ($urandom_range(0, 2999) == 0) begin
-        cpl_en <= 1'b0;
-      end else if (!cpl_en && ($urandom_range(0, 99) == 0)) begin
-        cpl_en <= 1'b1;
+      cpl_clear <= 1'b0;
+
+      // Consumer
+      if (consume_wait != 0) begin
+        consume_wait--;
+      end else if (32'(cpl_prod) != sw_cons) begin
+        check_record(cpl_t'(mem_read16(cpl_base + 40'(sw_cons * CPL_BYTES))));
+        consumed++;
+        sw_cons = (sw_cons + 1) % CPL_SIZE;
+        if (sw_cons == 0) sw_phase = !sw_phase;
+        cpl_cons <= RING_IDX_W'(sw_cons);
+        // Long pauses let the completion ring fill up
+        consume_wait = ($urandom_range(0, 15) == 0) ? $urandom_range(100, 600) :
+            $urandom_range(0, 4);
+        if (consumed == 60) consume_wait = 1500;
       end
 
+      // Enables, left alone while a directed clear runs
+      if (cycle < 20) begin
+        cpl_en <= 1'b1;
+      end else if (clear_state <= CLEAR_ARMED) begin
+        if ($urandom_range(0, 2999) == 0) begin
+          cpl_en <= 1'b0;
+        end else if (!cpl_en && ($urandom_range(0, 99) == 0)) begin
+          cpl_en <= 1'b1;
+        end
+      end
+
+      // Acknowledge of write errors; the directed halt is acknowledged after its clear
+      stray_ack_allowed = (clear_state == CLEAR_IDLE) ||
+          ((clear_state == CLEAR_ARMED) && (clear_kind != CLEAR_HALT));
       halted_before <= cpl_halted;
       if (cpl_halted && !halted_before && !halted_seen) begin
         halted_seen = 1'b1;
         halts_seen++;
         ack_wait = $urandom_range(5, 80);
+      end else if (halted_seen && (clear_kind == CLEAR_HALT) && (clear_state >= CLEAR_CAUGHT) &&
+                   (clear_state <= CLEAR_RESPOND)) begin
+        ack_wait = 0;
       end else if (halted_seen && ack_wait != 0) begin
         ack_wait--;
       end else if (halted_seen) begin
         err_ack <= 1'b1;
         halted_seen = 1'b0;
+      end else if (!cpl_halted && stray_ack_allowed && ($urandom_range(0, 499) == 0)) begin
+        // Stray acknowledge of a ring that is not halted, which must be ignored
+        err_ack <= 1'b1;
+        stray_acks++;
       end
+
+      // Directed clears
+      case (clear_state)
+        CLEAR_IDLE: begin
+          if ((clears_done < CLEAR_KINDS) && (consumed >= CLEAR_AT[clears_done]) &&
+              !cpl_halted && !halted_seen) begin
+            clear_kind  = clear_kind_e'(clears_done);
+            catch_armed = 1'b1;
+            clear_state = CLEAR_ARMED;
+          end
+        end
+        CLEAR_ARMED: begin
+          if (caught) begin
+            catch_armed = 1'b0;
+            clear_state = CLEAR_CAUGHT;
+          end
+        end
+        CLEAR_CAUGHT: begin
+          // The halt case waits for the ring to halt on the caught write
+          if (caught_beat_seen && ((clear_kind != CLEAR_HALT) || (cpl_halted && halted_seen))) begin
+            cpl_en <= 1'b0;
+            clear_wait  = 2;
+            clear_state = CLEAR_DRAIN;
+          end
+        end
+        CLEAR_DRAIN: begin
+          if (clear_wait != 0) begin
+            clear_wait--;
+          end else if ((consume_wait == 0) && (32'(cpl_prod) == sw_cons) &&
+                       ((clear_kind != CLEAR_SAME) || response_due)) begin
+            // The released response reaches the queues in the cycle of the clear
+            if (clear_kind == CLEAR_SAME) response_release <= 1'b1;
+            clear_state = CLEAR_NOW;
+          end
+        end
+        CLEAR_NOW: begin
+          if (response_sent && (response_cycle != cycle)) begin
+            fail("response of the caught record write came before the clear");
+          end
+          // Moving the ring base clears the ring, as a write to CPL_BASE_LO would
+          clear_base = (cpl_base == CPL_BASE) ? CPL_BASE_MOVED : CPL_BASE;
+          for (int i = 0; i < CPL_SIZE * CPL_BYTES; i++) mem[clear_base+40'(i)] = 8'h00;
+          cpl_base <= clear_base;
+          cpl_clear <= 1'b1;
+          clear_watch <= 1'b1;
+          cpl_cons <= '0;
+          sw_cons = 0;
+          sw_phase = 1'b1;
+          consume_wait = 3;
+          record_phase_model = 1'b1;
+          rewrite_expected = 1'b1;
+          rewrite_seen = 1'b0;
+          clear_cycle = cycle;
+          clear_enable_early = ($urandom_range(0, 1) == 0);
+          clear_wait = $urandom_range(2, 30);
+          clear_state = CLEAR_RESPOND;
+        end
+        CLEAR_RESPOND: begin
+          if (clear_wait != 0) begin
+            clear_wait--;
+            if (clear_enable_early && (clear_wait == 1)) cpl_en <= 1'b1;
+          end else if (clear_kind == CLEAR_HALT) begin
+            cpl_en  <= 1'b1;
+            err_ack <= 1'b1;
+            halted_seen = 1'b0;
+            clear_state = CLEAR_REWRITE;
+          end else if (!response_release) begin
+            response_release <= 1'b1;
+          end else if (response_sent) begin
+            if ((clear_kind == CLEAR_SAME) && (response_cycle != clear_cycle)) begin
+              fail($sformatf(
+                   "response in cycle %0d, clear in cycle %0d", response_cycle, clear_cycle));
+            end
+            cpl_en <= 1'b1;
+            clear_state = CLEAR_REWRITE;
+          end
+        end
+        CLEAR_REWRITE: begin
+          if (rewrite_seen) begin
+            clear_watch <= 1'b0;
+            response_release <= 1'b0;
+            clears_done++;
+            caught = 1'b0;
+            caught_beat_seen = 1'b0;
+            response_sent = 1'b0;
+            clear_state = CLEAR_IDLE;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Nothing may count the caught write once the ring is cleared
+  always @(posedge clk) begin
+    if (rst_n && clear_watch && !cpl_clear) begin
+      if (cpl_prod != '0) fail($sformatf("CPL_PROD %0d after the ring clear", cpl_prod));
+      if (stat_job || cpl_written) fail("record counted after the ring clear");
+      if (cpl_write_err_event) fail("record write error raised after the ring clear");
+      if (cpl_halted && (clear_kind != CLEAR_HALT)) fail("ring halted after the ring clear");
     end
   end
 
@@ -751,12 +922,16 @@ module tb;
     int unsigned beats;
     int unsigned beat;
     bit record;
+    int unsigned slot;
     bit fault;
+    bit caught;
+    bit lost;  // error response that a ring clear makes void
   } write_t;
 
   typedef struct {
     longint due;
     bit err;
+    bit held;
   } done_t;
 
   write_t write_q[$];
@@ -781,14 +956,18 @@ module tb;
         request.bytes = wr_req_bytes;
         request.beats = (request.bytes + 15) / 16;
         request.beat = 0;
-        request.record = (wr_req_addr >= CPL_BASE) && (wr_req_addr < CPL_BASE + CPL_SIZE * CPL_BYTES);
+        request.record = (wr_req_addr >= cpl_base) && (wr_req_addr < cpl_base + CPL_SIZE * CPL_BYTES);
+        request.slot = 0;
         request.fault = 0;
+        request.caught = 0;
+        request.lost = 0;
         if (wr_req_addr[3:0] != 0 || request.bytes == 0) begin
           fail($sformatf("write %h of %0d bytes", wr_req_addr, request.bytes));
         end
         if (request.record) begin
           int unsigned slot;
-          slot = (wr_req_addr - CPL_BASE) / CPL_BYTES;
+          slot = (wr_req_addr - cpl_base) / CPL_BYTES;
+          request.slot = slot;
           if (request.bytes != CPL_BYTES) fail("record write is not 16 bytes");
           if (slot != 32'(cpl_prod))
             fail($sformatf("record write to slot %0d, CPL_PROD %0d", slot, cpl_prod));
@@ -802,7 +981,28 @@ module tb;
             request.fault = 1;
             wrap_faults++;
           end
-          if (!request.fault) slot_writes[slot]++;
+          // Most directed clears catch a write of an even lap, so that the rewrite must change its
+          // PHASE.
+          if (catch_armed && !caught && !request.fault &&
+              ((clear_kind == CLEAR_ERROR) || !record_phase_model)) begin
+            caught = 1'b1;
+            request.caught = 1;
+            if (clear_kind == CLEAR_HALT) begin
+              request.fault = 1;
+            end else begin
+              hold_response = 1'b1;
+              request.lost  = (clear_kind == CLEAR_ERROR);
+            end
+          end
+          if (rewrite_expected) begin
+            rewrite_expected = 1'b0;
+            request.caught   = 1;
+            if (slot != 0) fail($sformatf("record after the ring clear written to slot %0d", slot));
+          end
+          if (!request.fault && !hold_response) begin
+            slot_writes[slot]++;
+            if (slot == CPL_SIZE - 1) record_phase_model = !record_phase_model;
+          end
         end else begin
           int tag;
           tag = (wr_req_addr - OUT_BASE) / OUT_STRIDE;
@@ -827,21 +1027,35 @@ module tb;
           for (int lane = 0; lane < 16; lane++) begin
             int unsigned offset;
             offset = write_q[0].beat * 16 + lane;
-            if (offset < write_q[0].bytes && !write_q[0].fault) begin
+            if (offset < write_q[0].bytes && !write_q[0].fault && !write_q[0].lost) begin
               mem[write_q[0].addr+40'(offset)] = wr_data[8*lane+:8];
             end
           end
           if (write_q[0].record && write_q[0].fault) begin
             record_faults++;
-            fault_slot   = (write_q[0].addr - CPL_BASE) / CPL_BYTES;
+            fault_slot   = write_q[0].slot;
             fault_record = cpl_t'(wr_data);
+          end
+          if (write_q[0].caught && caught_beat_seen) begin
+            cpl_t rewrite_record;
+            // The same record again, with the PHASE of the cleared ring's first lap
+            rewrite_record = caught_record;
+            rewrite_record.phase = 1'b1;
+            if (cpl_t'(wr_data) != rewrite_record) begin
+              fail($sformatf("rewritten record %h, expected %h", wr_data, rewrite_record));
+            end
+            rewrite_seen = 1'b1;
+          end else if (write_q[0].caught) begin
+            caught_record = cpl_t'(wr_data);
+            caught_beat_seen = 1'b1;
           end
           write_q[0].beat++;
           if (write_q[0].beat == write_q[0].beats) begin
             done_t done;
-            done.due = ((cycle > last_due) ? cycle : last_due) + $urandom_range(1, 20);
-            done.err = write_q[0].fault;
-            last_due = done.due;
+            done.due  = ((cycle > last_due) ? cycle : last_due) + $urandom_range(1, 20);
+            done.err  = write_q[0].fault || write_q[0].lost;
+            done.held = write_q[0].caught && hold_response;
+            last_due  = done.due;
             done_q.push_back(done);
             void'(write_q.pop_front());
           end
@@ -860,9 +1074,15 @@ module tb;
     end else begin
       wr_done_valid <= 1'b0;
       wr_done_err   <= 1'b0;
-      if (done_q.size() != 0 && done_q[0].due <= cycle) begin
+      response_due = (done_q.size() != 0) && done_q[0].held && (done_q[0].due < cycle);
+      if (done_q.size() != 0 && done_q[0].due <= cycle && !(done_q[0].held && !response_release)) begin
         wr_done_valid <= 1'b1;
         wr_done_err   <= done_q[0].err;
+        if (done_q[0].held) begin
+          response_sent  = 1'b1;
+          response_cycle = cycle;
+          hold_response  = 1'b0;
+        end
         void'(done_q.pop_front());
       end
     end
@@ -899,6 +1119,7 @@ module tb;
   int unsigned ctx_tag[DEC_CTX];
   bit [DM_JOBS-1:0] dm_busy;
   int unsigned dm_tag[DM_JOBS];
+  int unsigned loads_past_decisions = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -939,6 +1160,8 @@ module tb;
             fail($sformatf("tag %0h load fields %p", p.tag, load.job));
           end
           if (!load.drain_only) begin
+            // Both decision-memory slots taken by earlier decodes: the third job loads anyway
+            if (&dm_busy) loads_past_decisions++;
             if (half_busy[load.half]) fail($sformatf("load into busy half %0d", load.half));
             half_busy[load.half] = 1'b1;
             half_done[load.half] = 1'b0;
@@ -1284,18 +1507,23 @@ module tb;
           "STAT_ERRORS %0d, JOB_ERR %0d, expected %0d", count_stat_error, count_job_err, count_error
           ));
     end
-    if (count_write_err != 3 || record_faults != 3 || halts_seen != 3) begin
+    // Three injected faults and the one of the directed halt
+    if (count_write_err != 4 || record_faults != 4 || halts_seen != 4) begin
       fail($sformatf(
-           "record write errors %0d, injected %0d, halts %0d, expected 3",
+           "record write errors %0d, injected %0d, halts %0d, expected 4",
            count_write_err,
            record_faults,
            halts_seen
            ));
     end
     if (half_busy != 0 || ctx_busy != 0 || dm_busy != 0) fail("resources left allocated");
+    if (clears_done != CLEAR_KINDS)
+      fail($sformatf("%0d of %0d ring clears ran", clears_done, CLEAR_KINDS));
 
     // The run must have reached the cases it claims to cover
     if (ring_full_cycles == 0) fail("completion ring never full");
+    if (loads_past_decisions == 0) fail("no load while both decision-memory slots were held");
+    if (stray_acks == 0) fail("no ERR_ACK while the ring was running");
     foreach (status_seen[i]) begin
       if ((i <= ST_UNSUPPORTED || i == ST_MISSING_FRAME) && i != ST_TIMEOUT && i != ST_LENGTH_ERR &&
           i != ST_LLR_READ_ERR && status_seen[i] == 0) begin
@@ -1305,6 +1533,7 @@ module tb;
 
     $display("jobq: %0d records, %0d CRC_FAIL, %0d other errors, %0d cycles, ring full %0d cycles",
              consumed, count_crc_fail, count_error, cycle, ring_full_cycles);
+    $display("jobq: %0d loads while both decision-memory slots were held", loads_past_decisions);
     $display(
         "jobq: status counts OK %0d CRC %0d DESC %0d LLR %0d WRITE %0d PARAM %0d LEN %0d TIMEOUT %0d UNSUP %0d MISSING %0d",
         status_seen[0], status_seen[1], status_seen[2], status_seen[3], status_seen[4],
