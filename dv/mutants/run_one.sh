@@ -1,0 +1,32 @@
+#!/usr/bin/env bash
+# Runs one mutant row (tab-separated) against its test in a copy of rtl/.
+set -u
+IFS=$'\t' read -r id unit kind file line old new test <<<"$1"
+root=$(pwd)
+work=build/mutants/$id
+rm -rf "$work"
+mkdir -p "$work/build"
+cp -r rtl "$work/rtl"
+ln -s "$root/dv" "$work/dv"
+ln -s "$root/tools" "$work/tools"
+ln -s "$root/build/cases" "$work/build/cases"
+
+if ! python3 dv/mutants/apply_mutant.py "$work/$file" "$line" "$old" "$new"; then
+  echo "FAIL mutant_$id (the drawn text of $file:$line is gone or no longer unique)"
+  exit 0
+fi
+spec=$(grep -E "^$test\s" dv/tests/tests.txt)
+if [ -z "$spec" ]; then
+  echo "FAIL mutant_$id (test $test is not in the test list)"
+  exit 0
+fi
+verdict=$(cd "$work" && eval tools/run_test.sh "mutant_$spec" 2>/dev/null)
+if [[ "$verdict" == "FAIL "*"(checks,"* ]]; then
+  echo "PASS mutant_$id (killed by $test)"
+elif [[ "$verdict" == "FAIL "*"(build,"* ]]; then
+  echo "FAIL mutant_$id (does not build)"
+elif grep -qP "^$id\t" dv/mutants/waivers.txt; then
+  echo "WAIVED mutant_$id (survives, waived: $(grep -P "^$id\t" dv/mutants/waivers.txt | cut -f2))"
+else
+  echo "FAIL mutant_$id (survives $test: $verdict)"
+fi
