@@ -1,0 +1,559 @@
+module tb
+  import cfec_pkg::*;
+  import cfec_tb_pkg::*;
+#(
+    parameter int unsigned L       = 8,
+    parameter bit          ENCODER = 1'b1,
+    parameter bit          TAIL    = 1'b1
+);
+
+  cfec_tb_harness #(
+      .L      (L),
+      .ENCODER(ENCODER),
+      .TAIL   (TAIL)
+  ) harness ();
+
+  import "DPI-C" context function void cfec_sw_start(input int l, input int encoder);
+  import "DPI-C" context function int cfec_sw_step(input int read_data, input int resp,
+                                                   output int op, output int offset, output int data);
+  import "DPI-C" context function int cfec_sw_failures();
+
+  string test_name = "case";
+  string case_path;
+
+  function automatic void fail(string message);
+    harness.fail(message);
+  endfunction
+
+  function automatic void check(bit condition, string message);
+    harness.check(condition, message);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // REGISTER TABLE
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int          offset;
+    int unsigned mask;  // writable bits, 0 for read-only
+    int unsigned reset;
+    int unsigned reset_mask;  // bits whose reset value the specification fixes
+    string       name;
+  } register_t;
+
+  register_t registers[$];
+
+  function automatic void add_register(int offset, int unsigned mask, int unsigned reset,
+                                       int unsigned reset_mask, string name);
+    register_t entry;
+    entry.offset = offset;
+    entry.mask = mask;
+    entry.reset = reset;
+    entry.reset_mask = reset_mask;
+    entry.name = name;
+    registers.push_back(entry);
+  endfunction
+
+  function automatic void build_register_table();
+    int unsigned cap_mask = 32'hFFFF_FFC9 | (ENCODER ? 32'h0 : 32'h4);
+    int unsigned cap_value = 32'h1 | (L << 8) | (10 << 12) | (12 << 16);
+    string ring_names[4] = '{"DEC", "BLIND", "ENC", "CPL"};
+    registers.delete();
+    add_register(REG_ID, 0, 32'hCFEC_0100, 32'hFFFF_FFFF, "ID");
+    add_register(REG_CAP, 0, cap_value, cap_mask, "CAP");
+    add_register(REG_CTRL, 32'hF, 0, 32'hFFFF_FFFF, "CTRL");
+    add_register(REG_STATUS, 0, 0, 32'hFFFF_FFF7, "STATUS");
+    add_register(REG_LLR_SCALE, 32'hFFF, 1, 32'hFFFF_FFFF, "LLR_SCALE");
+    add_register(REG_STREAM_TIMEOUT, 32'hFFFF_FFFF, 0, 32'hFFFF_FFFF, "STREAM_TIMEOUT");
+    add_register(REG_IRQ_STATUS, 0, 0, 32'hFFFF_FFFF, "IRQ_STATUS");
+    add_register(REG_IRQ_ENABLE, 32'hF, 0, 32'hFFFF_FFFF, "IRQ_ENABLE");
+    add_register(REG_COAL_COUNT, 32'hFF, 1, 32'hFFFF_FFFF, "COAL_COUNT");
+    add_register(REG_COAL_TIMER, 32'hFFFF, 0, 32'hFFFF_FFFF, "COAL_TIMER");
+    for (int i = 0; i < 4; i++) add_register(REG_ERR_REC0 + 4 * i, 0, 0, 32'hFFFF_FFFF, $sformatf("ERR_REC%0d", i));
+    add_register(REG_ERR_SLOT, 0, 0, 32'hFFFF_FFFF, "ERR_SLOT");
+    add_register(REG_STAT_JOBS, 0, 0, 32'hFFFF_FFFF, "STAT_JOBS");
+    add_register(REG_STAT_CRC_FAIL, 0, 0, 32'hFFFF_FFFF, "STAT_CRC_FAIL");
+    add_register(REG_STAT_STREAM_DROP, 0, 0, 32'hFFFF_FFFF, "STAT_STREAM_DROP");
+    add_register(REG_STAT_ERRORS, 0, 0, 32'hFFFF_FFFF, "STAT_ERRORS");
+    for (int r = 0; r < 4; r++) begin
+      add_register(ring_register(r, RING_BASE_LO), 32'hFFFF_FFF0, 0, 32'hFFFF_FFFF, {ring_names[r], "_BASE_LO"});
+      add_register(ring_register(r, RING_BASE_HI), 32'hFF, 0, 32'hFFFF_FFFF, {ring_names[r], "_BASE_HI"});
+      add_register(ring_register(r, RING_SIZE), 32'hF, 0, 32'hFFFF_FFFF, {ring_names[r], "_SIZE"});
+      add_register(ring_register(r, RING_PROD), r == RING_COMPLETION ? 0 : 32'hFFF, 0, 32'hFFFF_FFFF, {ring_names[r], "_PROD"});
+      add_register(ring_register(r, RING_CONS), r == RING_COMPLETION ? 32'hFFF : 0, 0, 32'hFFFF_FFFF, {ring_names[r], "_CONS"});
+    end
+    for (int i = 0; i < 8; i++) add_register(REG_RNTI0 + 4 * i, 32'h1_FFFF, 0, 32'hFFFF_FFFF, $sformatf("RNTI%0d", i));
+    for (int i = 0; i < 16; i++) begin
+      add_register(REG_TAIL_T0 + 16 * i, 32'h7FF, 0, 32'hFFFF_FFFF, $sformatf("TAIL_T%0d", i));
+      add_register(REG_TAIL_T0 + 16 * i + 4, 32'h83FF_83FF, 0, 32'hFFFF_FFFF, $sformatf("TAIL_S01_%0d", i));
+      add_register(REG_TAIL_T0 + 16 * i + 8, 32'h83FF_83FF, 0, 32'hFFFF_FFFF, $sformatf("TAIL_S23_%0d", i));
+    end
+  endfunction
+
+  function automatic bit is_mapped(int offset);
+    if (offset == REG_ERR_ACK) return 1;
+    foreach (registers[i]) if (registers[i].offset == offset) return 1;
+    return 0;
+  endfunction
+
+  task automatic check_reset_values(string when);
+    foreach (registers[i])
+      harness.reg_expect(registers[i].offset, registers[i].reset_mask, registers[i].reset,
+                         {registers[i].name, " reset value ", when});
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TEST: REGISTERS
+  // ---------------------------------------------------------------------------
+  task automatic test_registers();
+    int unsigned value;
+    logic [1:0] resp;
+    int unmapped[$];
+
+    check_reset_values("after reset");
+
+    // Read-write fields
+    foreach (registers[i]) begin
+      if (registers[i].mask == 0 || registers[i].offset == REG_CTRL) continue;
+      if (registers[i].offset[3:0] == 4'h8 && registers[i].offset >= 'h100 && registers[i].offset < 'h180) begin
+        harness.reg_write(registers[i].offset, 32'hFFFF_FFFF);
+        harness.reg_expect(registers[i].offset, 32'hFFFF_FFFF, 12, {registers[i].name, " saturates at 12"});
+        harness.reg_write(registers[i].offset, 7);
+        harness.reg_expect(registers[i].offset, 32'hFFFF_FFFF, 7, registers[i].name);
+        continue;
+      end
+      harness.reg_write(registers[i].offset, 32'hFFFF_FFFF);
+      harness.reg_expect(registers[i].offset, 32'hFFFF_FFFF, registers[i].mask, {registers[i].name, " all ones"});
+      harness.reg_write(registers[i].offset, 32'hA5C3_5A3C);
+      harness.reg_expect(registers[i].offset, 32'hFFFF_FFFF, 32'hA5C3_5A3C & registers[i].mask, {registers[i].name, " pattern"});
+    end
+
+    // Byte strobes
+    harness.reg_write(REG_STREAM_TIMEOUT, 32'h1122_3344);
+    harness.axil.write_strobe(REG_STREAM_TIMEOUT, 32'hAABB_CCDD, 4'b0101, resp);
+    harness.reg_expect(REG_STREAM_TIMEOUT, 32'hFFFF_FFFF, 32'h11BB_33DD, "STREAM_TIMEOUT after strobes 0101");
+
+    // Read-only registers ignore writes
+    foreach (registers[i]) begin
+      if (registers[i].mask != 0) continue;
+      harness.reg_read(registers[i].offset, value);
+      harness.axil.write_strobe(registers[i].offset, 32'hFFFF_FFFF, 4'hF, resp);
+      harness.reg_expect(registers[i].offset, 32'hFFFF_FFFF, value, {registers[i].name, " after a write"});
+    end
+
+    // RW1C bits cannot be set by software
+    harness.reg_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    harness.reg_expect(REG_IRQ_STATUS, 32'hFFFF_FFFF, 0, "IRQ_STATUS after writing ones");
+    check(harness.irq_cpl === 1'b0 && harness.irq_err === 1'b0, "interrupt raised by a register write");
+
+    // ERR_ACK without a halt is ignored
+    harness.reg_write(REG_ERR_ACK, 1);
+    harness.reg_expect(REG_STATUS, STATUS_CPL_HALTED, 0, "STATUS.CPL_HALTED after ERR_ACK");
+
+    // Unmapped offsets answer SLVERR and change nothing
+    foreach (registers[i]) if (registers[i].mask != 0) harness.reg_write(registers[i].offset, 0);
+    for (int offset = 0; offset < 'h1000; offset += 4) if (!is_mapped(offset)) unmapped.push_back(offset);
+    foreach (unmapped[i]) begin
+      harness.axil.read_expect_resp(unmapped[i], RESP_SLVERR);
+      harness.axil.write_expect(unmapped[i], 32'hFFFF_FFFF, RESP_SLVERR);
+    end
+    foreach (registers[i])
+      if (registers[i].mask != 0)
+        harness.reg_expect(registers[i].offset, 32'hFFFF_FFFF, 0, {registers[i].name, " after unmapped writes"});
+    harness.reg_expect(REG_IRQ_STATUS, 32'hFFFF_FFFF, 0, "IRQ_STATUS after unmapped writes");
+    harness.reg_expect(REG_STATUS, 32'h7, 0, "STATUS after unmapped writes");
+
+    // Address bits [1:0] are ignored
+    harness.reg_write(REG_STREAM_TIMEOUT + 2, 32'h0000_BEEF);
+    harness.reg_expect(REG_STREAM_TIMEOUT + 1, 32'hFFFF_FFFF, 32'h0000_BEEF, "STREAM_TIMEOUT through byte address");
+
+    // BASE and SIZE are held while enabled; a write while disabled clears the indices
+    for (int r = 0; r < 4; r++) begin
+      int unsigned enable = 32'h1 << r;
+      int index_offset = ring_register(r, r == RING_COMPLETION ? RING_CONS : RING_PROD);
+      harness.reg_write(ring_register(r, RING_BASE_LO), 32'h0001_0000);
+      harness.reg_write(ring_register(r, RING_BASE_HI), 32'h12);
+      harness.reg_write(ring_register(r, RING_SIZE), 3);
+      harness.reg_write(REG_CTRL, enable);
+      harness.reg_write(ring_register(r, RING_BASE_LO), 32'h0002_0000);
+      harness.reg_write(ring_register(r, RING_BASE_HI), 32'h34);
+      harness.reg_write(ring_register(r, RING_SIZE), 5);
+      harness.reg_expect(ring_register(r, RING_BASE_LO), 32'hFFFF_FFFF, 32'h0001_0000, $sformatf("BASE_LO of ring %0d while enabled", r));
+      harness.reg_expect(ring_register(r, RING_BASE_HI), 32'hFFFF_FFFF, 32'h12, $sformatf("BASE_HI of ring %0d while enabled", r));
+      harness.reg_expect(ring_register(r, RING_SIZE), 32'hFFFF_FFFF, 3, $sformatf("SIZE of ring %0d while enabled", r));
+      harness.reg_write(REG_CTRL, 0);
+      if (r != RING_COMPLETION) begin
+        harness.reg_write(index_offset, 5);
+        harness.reg_expect(index_offset, 32'hFFF, 5, $sformatf("PROD of disabled ring %0d", r));
+      end else begin
+        harness.reg_write(index_offset, 5);
+        harness.reg_expect(index_offset, 32'hFFF, 5, "CPL_CONS of the disabled ring");
+      end
+      harness.reg_write(ring_register(r, RING_BASE_LO), 32'h0003_0000);
+      harness.reg_expect(ring_register(r, RING_BASE_LO), 32'hFFFF_FFFF, 32'h0003_0000, $sformatf("BASE_LO of disabled ring %0d", r));
+      harness.reg_expect(index_offset, 32'hFFF, 0, $sformatf("index of ring %0d after a BASE write", r));
+      harness.reg_write(index_offset, 6);
+      harness.reg_write(ring_register(r, RING_SIZE), 2);
+      harness.reg_expect(index_offset, 32'hFFF, 0, $sformatf("index of ring %0d after a SIZE write", r));
+      harness.reg_write(ring_register(r, RING_SIZE), 0);
+      harness.reg_write(ring_register(r, RING_BASE_LO), 0);
+      harness.reg_write(ring_register(r, RING_BASE_HI), 0);
+    end
+
+    // Read and write of one register presented in the same cycle
+    for (int trial = 0; trial < 4; trial++) begin
+      int unsigned old_value = 32'h100 + trial;
+      int unsigned new_value = 32'h200 + trial;
+      int unsigned observed;
+      logic [1:0] read_resp;
+      longint write_done;
+      harness.reg_write(REG_STREAM_TIMEOUT, old_value);
+      fork
+        harness.axil.write_strobe(REG_STREAM_TIMEOUT, new_value, 4'hF, resp, 1);
+        harness.axil.read_resp(REG_STREAM_TIMEOUT, observed, read_resp, 1);
+      join
+      write_done = harness.axil.last_aw_cycle > harness.axil.last_write_cycle ? harness.axil.last_aw_cycle : harness.axil.last_write_cycle;
+      if (harness.axil.last_ar_cycle <= write_done)
+        check(observed == old_value, $sformatf("read accepted at cycle %0d with the write at %0d returns %h, expected the old %h",
+                                               harness.axil.last_ar_cycle, write_done, observed, old_value));
+      else
+        check(observed == new_value, $sformatf("read after the write returns %h, expected %h", observed, new_value));
+      harness.reg_expect(REG_STREAM_TIMEOUT, 32'hFFFF_FFFF, new_value, "STREAM_TIMEOUT after the concurrent write");
+    end
+    harness.reg_write(REG_STREAM_TIMEOUT, 0);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TEST: REGISTERS THROUGH THE C HEADER
+  // ---------------------------------------------------------------------------
+  task automatic test_software_header();
+    int op;
+    int offset;
+    int data;
+    int unsigned read_data = 0;
+    logic [1:0] resp = 0;
+    int accesses = 0;
+    int failures;
+    cfec_sw_start(int'(L), int'(ENCODER));
+    while (cfec_sw_step(int'(read_data), int'(resp), op, offset, data) != 0) begin
+      accesses++;
+      if (op == 1) begin
+        harness.axil.write_strobe(offset, data, 4'hF, resp);
+        read_data = 0;
+      end else begin
+        harness.axil.read_resp(offset, read_data, resp);
+      end
+    end
+    failures = cfec_sw_failures();
+    check(accesses > 100, $sformatf("C register test made only %0d accesses", accesses));
+    check(failures == 0, $sformatf("C register test: %0d failures", failures));
+    $display("C register test: %0d accesses, %0d failures", accesses, failures);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TEST: RESET IN MID-TRAFFIC
+  // ---------------------------------------------------------------------------
+  task automatic test_reset();
+    int unsigned value;
+    logic [1:0] write_resp;
+    logic [1:0] read_resp;
+    int unsigned read_data;
+    int reads_before;
+    int writes_before;
+    int beats_before;
+    int first_stream = -1;
+    int waited = 0;
+    bit busy;
+
+    foreach (harness.jobs[i])
+      if (first_stream < 0 && harness.jobs[i].ring == RING_DECODE && harness.jobs[i].src_stream) first_stream = i;
+    if (first_stream >= 0 && harness.jobs[first_stream].fault_kind.size() != 0)
+      fail("reset test: the first stream job carries a fault");
+
+    // Run until a decode is under way with the bus busy
+    harness.start_case();
+    fork
+      harness.run_software();
+      begin
+        while (harness.records < 1 && waited < 500_000) begin
+          @(posedge harness.clk);
+          waited++;
+        end
+        // A random point in a later decode, with the bus busy
+        repeat ($urandom_range(1500, 100)) @(posedge harness.clk);
+        waited = 0;
+        busy = 0;
+        while (!busy && waited < 2000) begin
+          int unsigned status_value;
+          harness.reg_read(REG_STATUS, status_value);
+          busy = (status_value & STATUS_DEC_BUSY) != 0 &&
+              (harness.memory.reads_in_flight > 0 || harness.memory.write_queue.size() > 0 || harness.llr_tvalid);
+          waited++;
+        end
+        if (harness.records < 1) fail("reset test: no job completed before the reset");
+        if (!busy) fail("reset test: no decode with bus traffic to reset under");
+        $display("reset at cycle %0d: %0d records, %0d reads in flight, %0d writes open, stream valid %b", harness.cycle,
+                 harness.records, harness.memory.reads_in_flight, harness.memory.write_queue.size(), harness.llr_tvalid);
+        harness.abort = 1;
+        @(posedge harness.clk);
+        harness.rst_n <= 1'b0;
+        repeat (6) @(posedge harness.clk);
+      end
+    join
+    harness.stream.flush();
+    repeat (2) @(posedge harness.clk);
+
+    // Access and stream beat in the first cycle after reset
+    harness.stream.valid_percent = 100;
+    // Without a stream job in the case, a lone beat must wait untaken
+    if (first_stream >= 0) begin
+      harness.stream.push_frame(harness.jobs[first_stream].stream_tag, harness.jobs[first_stream].llr,
+                                harness.jobs[first_stream].e, 1, first_stream);
+      harness.skip_first_frame = 1;
+    end else begin
+      byte unsigned lone[$];
+      harness.stream.push_frame(0, lone, 16, 1, -1);
+    end
+    fork
+      harness.axil.write_strobe(REG_IRQ_ENABLE, 32'h5, 4'hF, write_resp, 1);
+      harness.axil.read_resp(REG_LLR_SCALE, read_data, read_resp, 1);
+      begin
+        @(posedge harness.clk);
+        harness.rst_n <= 1'b1;
+        harness.release_cycle = harness.cycle + 1;
+      end
+    join
+    check(write_resp == RESP_OKAY, $sformatf("write in the first cycle after reset: resp %0d", write_resp));
+    check(read_resp == RESP_OKAY && read_data == 1,
+          $sformatf("read in the first cycle after reset: resp %0d data %h", read_resp, read_data));
+    check(harness.axil.last_aw_cycle > harness.release_cycle && harness.axil.last_ar_cycle > harness.release_cycle,
+          "AXI4-Lite access accepted in the first cycle after reset");
+    harness.reg_expect(REG_IRQ_ENABLE, 32'hFFFF_FFFF, 5, "IRQ_ENABLE written in the first cycle after reset");
+    harness.reg_write(REG_IRQ_ENABLE, 0);
+    harness.abort = 0;
+
+    // Nothing of the old jobs survives
+    beats_before = harness.stream.beats_sent;
+    reads_before = harness.memory.read_log.size();
+    writes_before = harness.memory.write_log.size();
+    check_reset_values("after a reset in mid-traffic");
+    repeat (500) @(posedge harness.clk);
+    check(harness.memory.read_log.size() == reads_before && harness.memory.write_log.size() == writes_before,
+          $sformatf("%0d reads and %0d writes issued after reset with every ring disabled",
+                    harness.memory.read_log.size() - reads_before, harness.memory.write_log.size() - writes_before));
+    check(harness.irq_cpl === 1'b0 && harness.irq_err === 1'b0, "interrupt high after reset");
+    check(harness.stream.beats_sent == beats_before, "stream beat taken after reset with no stream job waiting");
+    check(harness.llr_tready === 1'b0, "o_llr_tready high with no stream job waiting");
+    // The lone beat may only be withdrawn in reset
+    if (first_stream < 0) begin
+      @(posedge harness.clk);
+      harness.rst_n <= 1'b0;
+      harness.stream.flush();
+      repeat (4) @(posedge harness.clk);
+      harness.rst_n <= 1'b1;
+      repeat (2) @(posedge harness.clk);
+    end
+
+    // The case runs again from scratch
+    harness.run_case();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TEST: INTERRUPT COALESCING
+  // ---------------------------------------------------------------------------
+  task automatic test_coalescing();
+    int count = 3;
+    int timer = 150;
+    int seen = 0;
+    int raised_count = 0;
+    int raised_timer = 0;
+
+    int count_records = 2 * count;  // records handled in count mode, the rest in timer mode
+
+    if ($test$plusargs("timer_only")) count_records = 0;
+    harness.serial = 1;
+    harness.start_case();
+    harness.reg_write(REG_IRQ_ENABLE, IRQ_STATUS_CPL);
+    harness.reg_write(REG_COAL_COUNT, count_records > 0 ? count : 255);
+    harness.reg_write(REG_COAL_TIMER, count_records > 0 ? 0 : timer);
+    fork
+      harness.run_software();
+      while (seen < harness.jobs.size()) begin
+        @(posedge harness.clk);
+        if (harness.records > seen) begin
+          cfec_tb_job job;
+          longint written;
+          seen = harness.records;
+          job = harness.jobs[0];
+          foreach (harness.jobs[i]) if (harness.jobs[i].done && harness.jobs[i].record_cycle > job.record_cycle) job = harness.jobs[i];
+          written = job.record_cycle;
+
+          if (seen <= count_records) begin
+            // Count: CPL on every third record, checked once its B response is in
+            int log_index = harness.find_write(harness.ring_base[RING_COMPLETION] + 16 * job.slot_record);
+            while (log_index >= 0 && harness.memory.write_log[log_index].response_cycle < 0) @(posedge harness.clk);
+            repeat (20) @(posedge harness.clk);
+            if (seen % count == 0) begin
+              check(harness.irq_cpl === 1'b1, $sformatf("coalescing: o_irq_cpl low after record %0d with COAL_COUNT %0d", seen, count));
+              harness.reg_expect(REG_IRQ_STATUS, IRQ_STATUS_CPL, IRQ_STATUS_CPL, "IRQ_STATUS.CPL");
+              harness.reg_write(REG_IRQ_STATUS, IRQ_STATUS_CPL);
+              check(harness.irq_cpl === 1'b0, "coalescing: o_irq_cpl high after the W1C clear");
+              raised_count++;
+              if (seen == count_records) begin
+                harness.reg_write(REG_COAL_COUNT, 255);
+                harness.reg_write(REG_COAL_TIMER, timer);
+              end
+            end else begin
+              check(harness.irq_cpl === 1'b0, $sformatf("coalescing: o_irq_cpl high after record %0d with COAL_COUNT %0d", seen, count));
+            end
+          end else begin
+            // Timer: CPL a fixed time after the first record of the count. The
+            // record counts as written between its last W beat and its B
+            // response, so the window spans both.
+            longint rise = -1;
+            longint response;
+            int log_index = harness.find_write(harness.ring_base[RING_COMPLETION] + 16 * job.slot_record);
+            while (log_index >= 0 && (harness.memory.write_log[log_index].response_cycle < 0 ||
+                                      harness.cycle < harness.memory.write_log[log_index].response_cycle + timer + 20)) begin
+              @(posedge harness.clk);
+              if (rise < 0 && harness.irq_cpl === 1'b1) rise = harness.cycle;
+            end
+            response = log_index >= 0 ? harness.memory.write_log[log_index].response_cycle : -1;
+            if (response < 0) fail($sformatf("coalescing: no B response for record %0d", seen));
+            else if (rise < 0) fail($sformatf("coalescing: no interrupt %0d cycles after the B response of record %0d with COAL_TIMER %0d", timer + 20, seen, timer));
+            else begin
+              check(rise >= written + timer - 2 && rise <= response + timer + 12,
+                    $sformatf("coalescing: timer interrupt %0d cycles after the last W beat of record %0d (B after %0d), COAL_TIMER %0d",
+                              rise - written, seen, response - written, timer));
+              raised_timer++;
+            end
+            harness.reg_write(REG_IRQ_STATUS, IRQ_STATUS_CPL);
+            check(harness.irq_cpl === 1'b0, "coalescing: o_irq_cpl high after the W1C clear");
+          end
+        end
+      end
+    join
+    check(raised_count == count_records / count, $sformatf("coalescing: %0d count interrupts seen, %0d expected", raised_count,
+                                                           count_records / count));
+    check(raised_timer > 0, "coalescing: the case has too few jobs to test the timer");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TEST: COMPLETION WRITE-BACK HELD BY CPL_EN
+  // ---------------------------------------------------------------------------
+  task automatic test_completion_pause();
+    int unsigned running = CTRL_DEC_EN | CTRL_BLIND_EN | CTRL_ENC_EN | CTRL_CPL_EN;
+    harness.start_case();
+    fork
+      harness.run_software();
+      begin
+        longint paused;
+        longint resumed;
+        int writes = 0;
+        int records_before;
+        while (harness.records < 1) @(posedge harness.clk);
+        harness.reg_write(REG_CTRL, running & ~CTRL_CPL_EN);
+        paused = harness.axil.last_write_cycle;
+        records_before = harness.records;
+        repeat (5000) @(posedge harness.clk);
+        harness.reg_write(REG_CTRL, running);
+        resumed = harness.axil.last_write_cycle;
+
+        // A write already under way when CPL_EN fell may finish
+        foreach (harness.memory.write_log[i])
+          if (harness.memory.write_log[i].request_cycle > paused + 4 && harness.memory.write_log[i].request_cycle <= resumed) writes++;
+        check(writes == 0, $sformatf("completion_pause: %0d writes while CPL_EN was clear", writes));
+        check(harness.records <= records_before + 1, $sformatf("completion_pause: %0d records while CPL_EN was clear",
+                                                                harness.records - records_before));
+      end
+    join
+    harness.finish_case();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TEST SELECTION
+  // ---------------------------------------------------------------------------
+  initial begin
+    int seed_value;
+    int value;
+
+    void'($value$plusargs("test=%s", test_name));
+    if ($value$plusargs("watchdog=%d", value)) harness.watchdog_limit = value;
+    if ($value$plusargs("ring_log2=%d", value)) for (int r = 0; r < 3; r++) harness.ring_log2[r] = value;
+    if ($value$plusargs("cpl_log2=%d", value)) harness.ring_log2[RING_COMPLETION] = value;
+    if ($value$plusargs("latency_min=%d", value)) harness.memory.latency_min = value;
+    if ($value$plusargs("latency_max=%d", value)) harness.memory.latency_max = value;
+    if ($value$plusargs("ready_percent=%d", value)) harness.memory.ready_percent = value;
+    if ($value$plusargs("valid_percent=%d", value)) harness.stream.valid_percent = value;
+    if ($value$plusargs("no_interleave=%d", value)) harness.memory.interleave = (value == 0);
+    if ($value$plusargs("latency_limit=%d", value)) harness.latency_limit = value;
+    if ($test$plusargs("page_aligned")) harness.page_aligned = 1;
+    if ($test$plusargs("decerr")) harness.fault_resp = RESP_DECERR;
+    if ($test$plusargs("verbose")) harness.verbose = 1;
+    build_register_table();
+
+    harness.apply_reset(8);
+    repeat (3) @(posedge harness.clk);
+
+    if (test_name != "registers" && test_name != "software_header") begin
+      if (!$value$plusargs("case=%s", case_path)) fail("no +case=PATH given");
+      else harness.load_case(case_path);
+    end
+
+    case (test_name)
+      "case": harness.run_case();
+
+      "latency": begin
+        harness.serial = 1;
+        harness.memory.nominal = 1;
+        harness.stream.valid_percent = 100;
+        harness.axil.gap_max = 0;
+        harness.run_case();
+      end
+
+      "ring_wrap": begin
+        for (int r = 0; r < 4; r++) harness.ring_log2[r] = 1;
+        if (harness.jobs.size() < 3) fail("ring_wrap: the case needs at least 3 jobs");
+        harness.run_case();
+      end
+
+      "completion_full": begin
+        harness.ring_log2[RING_COMPLETION] = 2;
+        harness.full_wait = 1;
+        if (harness.jobs.size() < 4) fail("completion_full: the case needs at least 4 jobs");
+        harness.run_case();
+        check(harness.full_seen > 0, "completion_full: the completion ring never filled");
+      end
+
+      "completion_error": begin
+        automatic int size = 4;
+        harness.ring_log2[RING_COMPLETION] = 2;
+        if (harness.jobs.size() < size + 3) fail($sformatf("completion_error: the case needs at least %0d jobs", size + 3));
+        harness.start_case();
+        // First lap at slot 1, second lap at slot 2
+        harness.memory.add_write_trigger(harness.ring_base[RING_COMPLETION] + 16, harness.ring_base[RING_COMPLETION] + 32,
+                                         RESP_SLVERR, 1, 32'h8000_0000, 32'h8000_0000);
+        harness.memory.add_write_trigger(harness.ring_base[RING_COMPLETION] + 32, harness.ring_base[RING_COMPLETION] + 48,
+                                         RESP_SLVERR, 1, 32'h8000_0000, 32'h0000_0000);
+        harness.extra_cpl_faults = 2;
+        harness.run_software();
+        harness.finish_case();
+        check(harness.memory.triggers_fired == 2, $sformatf("completion_error: %0d of 2 record faults hit", harness.memory.triggers_fired));
+      end
+
+      "coalescing": test_coalescing();
+
+      "completion_pause": test_completion_pause();
+
+      "reset": test_reset();
+
+      "registers": test_registers();
+
+      "software_header": test_software_header();
+
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    harness.finish_test(test_name);
+  end
+
+endmodule
