@@ -46,6 +46,7 @@ tailsearch:
 cases:
 	@mkdir -p $(CASE_DIR)
 	$(PYTHON) dv/model/gen_cases.py --L $(CASE_L) $(CASE_DIR)
+	$(PYTHON) dv/model/gen_cases.py --L 8 $(CASE_DIR)/l8 --case dci_noisy --case uci_noisy --case equal_metric_tie --case random
 	$(PYTHON) dv/units/core/gen_core_cases.py --out $(CASE_DIR)/core_cases.txt --count 20 --seed 7
 	$(PYTHON) dv/units/codecon/expected.py --seed 1 --out $(CASE_DIR)/codecon
 
