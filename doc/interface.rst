@@ -131,7 +131,8 @@ ID      Dir   Client
 ======= ===== ==============================================
 
 A read is issued only when its client has room for every beat of it, so
-read data is never held back on the bus. ``o_axi_rready`` and
+read data is never held back on the bus. Read data of different IDs may
+arrive interleaved. ``o_axi_rready`` and
 ``o_axi_bready`` are high whenever the block is out of reset.
 
 Reset
@@ -306,7 +307,9 @@ Register map
 
 Registers are 32 bits wide at 4-byte offsets. An access to an unmapped
 offset returns SLVERR and has no effect. Write strobes select bytes. Fields
-not listed read 0 and ignore writes. RW1C bits clear when written with 1.
+not listed read 0 and ignore writes. RW1C bits clear when written with 1. A
+write to a read-only register is ignored and answered OKAY, and ERR_ACK reads
+0.
 
 ========= ================== ===== ============ ==============================================
 Offset    Name               Type  Reset        Fields
@@ -314,7 +317,7 @@ Offset    Name               Type  Reset        Fields
 0x000     ID                 RO    0xCFEC0100   [31:16] 0xCFEC, [15:8] major, [7:0] minor
 0x004     CAP                RO    build        see below
 0x008     CTRL               RW    0            [0] DEC_EN, [1] BLIND_EN, [2] ENC_EN, [3] CPL_EN
-0x00C     STATUS             RO    0            [0] DEC_BUSY, [1] ENC_BUSY, [2] CPL_HALTED, [3] IDLE
+0x00C     STATUS             RO    0x00000008   [0] DEC_BUSY, [1] ENC_BUSY, [2] CPL_HALTED, [3] IDLE
 0x010     LLR_SCALE          RW    0x00000001   [7:0] FACTOR, [11:8] SHIFT
 0x014     STREAM_TIMEOUT     RW    0            [31:0] cycles, 0 turns the timeout off
 0x020     IRQ_STATUS         RW1C  0            [0] CPL, [1] CPL_WRITE_ERR, [2] STREAM_DROP, [3] JOB_ERR
@@ -366,26 +369,45 @@ to BASE or SIZE of a disabled ring also sets both of its indices to 0 and, for
 the completion ring, PHASE to 1. Clearing a request ring's enable stops new
 fetches; descriptors already fetched still complete. Clearing CPL_EN holds
 finished jobs in the write-back stage, payload writes included, until it is
-set again.
+set again. A record write can still be in flight after CPL_EN is cleared. If
+the completion ring is then cleared, that write does not count: its response
+is ignored, CPL_PROD stays at 0, and the record is written again into slot 0
+of the cleared ring with PHASE 1 once CPL_EN is set. A record that halted the
+ring and is cleared before ERR_ACK is retried the same way. Software should
+not read the old ring after clearing it, because the first copy of such a
+record may still land there.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
 
-================================================ ================================================
-Case                                             Outcome
-================================================ ================================================
-doorbell write while the ring is being fetched   order free: the fetcher sees the old or the new PROD, and no entry is lost or read twice
-CPL_CONS write while a record is being written   order free: the new value counts from the next cycle
-IRQ_STATUS clear in the cycle a bit is set       the set wins; the bit stays 1
-COAL_COUNT or COAL_TIMER write with completions  the new value applies to the next comparison
-pending
-RNTI entry rewrite while jobs are queued         a job uses the RNTI table as it stands when its decision starts
-tail-table rewrite while jobs are queued         a job uses the entry as it stands when its code construction starts
-LLR_SCALE rewrite while jobs are queued          a job uses the value as it stands when it is dispatched
-STREAM_TIMEOUT rewrite while a job waits         the new value applies from the next cycle, counted from the job's start of waiting
-ERR_ACK while the completion ring is not halted  ignored
-AXI4-Lite read and write in the same cycle       both complete; the read returns the value before the write
-================================================ ================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - A doorbell write while the ring is being fetched
+     - Order free. The fetcher sees the old or the new PROD, and no entry is lost or read twice.
+   * - A CPL_CONS write while a record is being written
+     - Order free. The new value counts from the next cycle.
+   * - An IRQ_STATUS clear in the cycle a bit is set
+     - The set wins and the bit stays 1.
+   * - A COAL_COUNT or COAL_TIMER write with completions pending
+     - The new value applies to the next comparison, so a count already at or above the new COAL_COUNT sets CPL in the next cycle.
+   * - An RNTI entry rewrite while jobs are queued
+     - A job uses the RNTI table as it stands when its decision starts.
+   * - A tail-table rewrite while jobs are queued
+     - A job uses the entry as it stands when its code construction starts.
+   * - An LLR_SCALE rewrite while jobs are queued
+     - A job uses the value as it stands when it is dispatched.
+   * - A STREAM_TIMEOUT rewrite while a job waits
+     - The new value applies from the next cycle, counted from the job's start of waiting.
+   * - ERR_ACK while the completion ring is not halted
+     - Ignored.
+   * - A CPL_BASE or CPL_SIZE write while a record write is outstanding
+     - The record is written again into slot 0 of the cleared ring, as stated under Rings.
+   * - An AXI4-Lite read and write of one register
+     - Both complete. The read returns the value before the write when its AR handshake is no later than the later of the write's AW and W handshakes, and the new value otherwise.
 
 Interrupts
 ~~~~~~~~~~
@@ -397,7 +419,8 @@ error (CPL_WRITE_ERR), a stream frame drained for a stale tag
 and CRC_FAIL (JOB_ERR).
 
 ``o_irq_cpl`` is high while IRQ_STATUS [0] is set with its enable. The block
-counts completion records written since CPL was last set. CPL is set when
+counts completion records written since CPL was last set. A record counts as
+written when the B response of its write arrives. CPL is set when
 the count reaches COAL_COUNT, or when COAL_TIMER is not 0 and that many
 cycles have passed since the first record of the count was written. Setting
 CPL clears the count.
@@ -564,8 +587,9 @@ and no sort.
 Measurement
 -----------
 
-Latency runs from the handshake of the last LLR beat of a job to the last
-W beat of its completion record, for a job that finds the decoder idle when
+Latency runs from the handshake of the last LLR beat of a job (on the
+stream port, or the R beat that carries the job's last LLR byte for a job
+read from memory) to the last W beat of its completion record, for a job that finds the decoder idle when
 its last LLR arrives, with the memory model at its fixed nominal latency.
 Decode cycles, as reported in CYCLES, run from the first step of a code
 block to the decision of its last leaf, summed over the job's code blocks.
