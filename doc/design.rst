@@ -1,0 +1,172 @@
+Colonsay-FEC design
+===================
+
+The block is one clock domain around a decoder job pipeline. Software's
+descriptors enter through ``cfec_jobq``, which fetches them over the DMA,
+checks them and hands decode jobs in ring order to ``cfec_dec_ctl``. The job
+controller runs three stages at once: the next job loads its LLRs
+(``cfec_ingress``) and has its code built (``cfec_codecon``), the current job
+decodes (``cfec_dec_core``), and the previous job is checked and selected
+(``cfec_decision``). Results return to ``cfec_jobq`` in order, which writes the
+payload, waits for its B response and writes the completion record.
+
+::
+
+                 AXI4-Lite                         AXI4-Stream LLRs
+                     |                                    |
+   +-----------+  +--v--------+  jobs   +-----------+  +--v---------+
+   | cfec_irq  |<-| cfec_regs |-------->| cfec_jobq |  |cfec_ingress|---+ channel
+   +-----------+  +-----------+         +--+-----^--+  +--^---------+   | buffer
+                                     jobs  |     |results |loads        |
+                                        +--v-----+--+-----+             |
+                                        |cfec_dec_ctl|-----> cfec_codecon
+                                        +--+-----+---+           | leaves, maps
+                                    starts |     | starts        |
+                           +---------------v+   +v---------------v+
+                           | cfec_dec_core  |-->| cfec_decision   |
+                           | seq, array,    |   | CRC, PC, RNTI,  |
+                           | sorter, memory |   | selection       |
+                           +----------------+   +-----------------+
+         cfec_dma (AXI4 master): descriptors, LLRs, payloads and records
+
+Units
+-----
+
+Registers and interrupts
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cfec_regs`` is the AXI4-Lite slave. It takes AW and W in either order, holds
+one write and one read in flight, and answers B two cycles after the later of
+the AW and W handshakes and R two cycles after AR. Every field that software
+writes leaves the unit in one ``regs_cfg_t`` bundle, and hardware state comes
+back in ``regs_hw_t``. Ready and valid outputs are gated with the reset input,
+so no transfer is accepted in the first cycle of a reset that arrives in
+mid-traffic.
+
+``cfec_irq`` holds IRQ_STATUS, applies the enables and coalesces completions by
+count and timer. Both interrupt outputs are registered.
+
+Job queues and write-back
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cfec_jobq_fetch`` keeps up to two descriptors per request ring in flight and
+reads each descriptor with its own 32-byte request. We avoided burst reads of
+several descriptors because the DMA's error flag stays set for the rest of a
+request, so one bad descriptor would mark its neighbours. Decode descriptors are
+checked and turned into ``job_t``. A descriptor read error, a parameter error or
+an unsupported field makes an empty job that keeps its place in ring order.
+Blind-search and encode descriptors complete as unsupported in this release.
+
+``cfec_jobq_cpl`` writes the payload of each result through the DMA write
+client, waits for its done, then writes the completion record. The next job's
+payload write overlaps the current record write. A record write error halts
+the ring with the record latched. ERR_ACK retries the same slot and phase.
+
+Decoder job pipeline
+~~~~~~~~~~~~~~~~~~~~
+
+``cfec_dec_ctl`` allocates a code context (of three) and a channel-buffer half
+(of two) at dispatch, and issues the load and the build together. A
+decision-memory slot (of two) is taken when the decode starts, so the next
+job can load while one job is in decision and another decodes. Decoding
+starts once the load is done, even while the leaf schedule is still being
+emitted. Empty jobs skip load, build and decode,
+except that a stream job with a parameter error gets a drain-only load so that
+its frame is consumed. The decision unit releases the context and the
+decision-memory slot. A failed load frees its half inside the ingress.
+
+DMA
+~~~
+
+``cfec_dma`` has four read clients and two write clients, each with its own
+AXI ID. ``cfec_dma_split`` cuts each request into INCR bursts of at most 16
+beats that never cross 4 KB. The read side issues a burst only when the
+client's buffer has room for every beat still in flight, arbitrates round
+robin, and holds at most 16 reads in flight. An error response marks that
+beat and every later beat of the same request, and every beat is still
+delivered so the client can drain. The write side issues AW and W in the same
+order and pulses done for a request once its last B has arrived.
+
+LLR ingress and rate recovery
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cfec_ingress_stream`` applies the framing rules of the stream port, including
+the tag-difference rule, the timeout and draining. ``cfec_ingress_map`` walks
+the rate-matched index of every lane with counters (the uplink triangle needs
+no divide), and ``cfec_ingress_pipe`` scales, saturates, applies bit selection
+and the sub-block pattern J and schedules bank writes. ``cfec_chbuf`` holds the
+two halves in 32 flop banks (position modulo 32), with a written bit per entry,
+so a half is cleared in one cycle and unwritten entries read 0 or +31 by mode.
+A beat whose lanes hit one bank several times is held until every lane is
+written.
+
+Code construction
+~~~~~~~~~~~~~~~~~
+
+``cfec_codecon_frozen`` scans the reliability sequence 16 entries per cycle from
+the most reliable end, skipping the puncture and shortening exclusions, and
+records the rank threshold of the selected set, the parity-check positions and
+the weight-matched bit. ``cfec_codecon_walk`` then marks one 64-bit row per
+cycle, and ``cfec_codecon_il`` builds the downlink interleaver pattern four
+entries per cycle. The leaf schedule of this release is implicit: leaf *i* is
+bit *i*, with its kind taken from the maps. The tables of TS 38.212 are in
+``cfec_codecon_tables_pkg``, generated by ``rtl/gen/cfec_codecon_tables.py``.
+
+Decoder core
+~~~~~~~~~~~~
+
+``cfec_seq`` fetches leaves and derives the F, G and combine steps between
+consecutive leaves from their indices. Every step is applied to all paths at
+once. ``cfec_array`` has 32 min-sum f/g elements per path. ``cfec_llr_mem``
+keeps stage vectors of 128 or more LLRs in two ``fakeram7_64x256`` macros per
+path bank (one per half of the vector) and smaller ones in flops, with a
+pointer per path and stage and a reference count per stage and bank. A path
+always writes its own bank, because every live path rewrites the stage in
+the same step. ``cfec_metric`` computes penalties, orders each path's two
+candidates for the sorter and normalizes metrics after every leaf.
+``cfec_sorter`` selects the L smallest of 2L candidates in two pipeline stages
+from pairwise comparisons and ranks. ``cfec_psum`` keeps beta vectors in flops
+with the same pointer scheme. ``cfec_decmem`` keeps each path's open 64-bit row
+of u bits in flops, writes completed rows to one ``fakeregfile_128x64`` per
+path bank, and holds each path's PC register. At decode end the row pointers,
+metrics and live flags are captured per decision slot, so the next decode can
+start at once.
+
+Decision
+~~~~~~~~
+
+``cfec_decision`` reads each live path's u rows, extracts the information bits
+with the maps of the code context, undoes the input interleaver on the
+downlink, checks the CRC (with RNTI recovery on the downlink) and the parity
+check bits (on the uplink), and selects the passing path of lowest metric.
+The payload leaves as 128-bit beats for the write-back.
+
+Measured figures
+----------------
+
+The figures below were measured at L = 2 with single-bit leaves, the only
+leaf type of this release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - DCI (A = 40, E = 432)
+     - UCI (A = 200, E = 1,024)
+     - Measured by
+   * - Latency, last LLR to completion record, idle decoder
+     - 3,072
+     - 6,415
+     - ``make test`` (``top_latency_dci``, ``top_latency_uci``)
+   * - Decode cycles, first step to last leaf
+     - 3,002
+     - 6,279
+     - ``make test`` (``unit_core``)
+   * - Ingress, cycles per 16-LLR beat
+     - 1.00
+     - 1.76
+     - ``make test`` (``unit_ingress``)
+   * - Construction, build command to last leaf
+     - 44
+     - 46
+     - ``make test`` (``unit_codecon``)
