@@ -26,8 +26,8 @@ this release, and the row is listed in the known issues of
      - Three decoder code contexts, each released by the decision unit.
        Metrics, live flags and row pointers are captured per decision slot
        at decode end.
-     - ``top_back_to_back`` (decode jobs of different N). Blind search is
-       not yet built.
+     - ``top_back_to_back`` and ``top_random`` (decode jobs of different A,
+       E and N). Blind search is not yet built.
    * - R2
      - DCI K = 64: indices 508 to 511 are information bits inside a Rate-1 or
        SPC leaf, whose decisions are codeword bits, not u bits.
@@ -41,34 +41,34 @@ this release, and the row is listed in the known issues of
        descriptor read error, and their records overtake entry 7's.
      - medium
      - A job that fails early travels down the pipeline as an empty job.
-     - ``top_bus_errors``, ``jobq`` unit bench.
+     - ``top_bus_errors``, ``top_stream_faults``, ``unit_jobq``.
    * - R4
      - UCI A = 16, E = 216 in tail mode: the weight-matched PC bit lies in
        the tail and a wrong path passes CRC6.
      - medium
      - PC leaves take the PC register's value in every mode, and the
        decision unit reruns the PC register on every path.
-     - ``decision`` unit bench (PC violation). Tail mode is not yet built.
+     - ``unit_decision`` (PC violation). Tail mode is not yet built.
    * - R5
      - One 256-bit macro per path bank returns 32 LLRs, but a step needs 64.
      - medium
      - Two macros per path bank, one per half of the vector, with reads and
        writes alternating between two macro stages.
-     - ``array`` unit bench. Latency at L = 8 not yet measured.
+     - ``unit_array``. The latency with fast nodes is not yet measured.
    * - R6
      - Stream jobs 5 and 6: descriptor 5's fetch fails, so job 6 takes frame
        5 and every later job the previous frame.
      - high
      - Every beat carries the job's stream tag on TID, with the
        tag-difference rule, framing checks and a stream timeout.
-     - ``top_stream_faults``, ``ingress`` unit bench.
+     - ``top_stream_faults``, ``unit_ingress``.
    * - R7
      - Completion ring of 8: a record write returns SLVERR, the ring
        advances, and software reads a stale record as new.
      - high
      - Phase bit in every record. A record write error halts the ring with
        the record latched, and ERR_ACK retries it.
-     - ``top_cpl_write_error``, ``jobq`` unit bench.
+     - ``top_completion_error`` (first lap and after a wrap), ``unit_jobq``.
    * - R8
      - UCI A = 361, E = 1,089: block 2 gets 545 LLRs, N is computed from the
        job's E, and odd A has no filler.
@@ -88,22 +88,23 @@ this release, and the row is listed in the known issues of
      - medium
      - Construction starts at dispatch and the sequencer starts on the first
        leaf; budget rows added.
-     - Latency of both target codes at L = 2 in ``top_latency``. The L = 8
-       figures are not yet measured.
+     - ``top_latency_dci`` and ``top_latency_uci`` measure the latency of
+       both target codes. The targets assume fast nodes, which are not yet
+       built.
    * - R11
      - A 9-layer sorting network in three stages needs about 3.15 ns per
        stage.
      - medium
      - Pruned radix-2L selection in two stages.
-     - ``sorter`` unit bench, ``make formal`` (L = 4).
+     - ``unit_sorter``, ``make formal`` (L = 4). Sorter synthesis at L = 8
+       meets 3,125 ps with 1,814 ps of slack in its worst stage.
    * - R12
      - Decision memory in fakeregfile_64x64 stays in flops, and open-row
        copies compete with the decision unit's read port.
      - medium
      - Eight fakeregfile_128x64, open rows in flops, completed rows shared
        by pointer, read port for the decision unit alone.
-     - ``top_back_to_back``. The macro report of ``make synth`` is not yet
-       run.
+     - ``top_back_to_back``, ``unit_core``.
    * - R13
      - A segmented UCI takes both buffer halves, so the next job cannot load
        during its decode.
@@ -118,7 +119,8 @@ this release, and the row is listed in the known issues of
      - Stream tags run in ring order modulo 256. A frame ahead of the waiting
        job completes that job with MISSING_FRAME and is kept for the next
        stream job, and only a frame behind it is drained.
-     - ``top_stream_faults`` (frame_drop), ``ingress`` unit bench.
+     - ``top_stream_faults`` (a lost frame completes only its own job with
+       MISSING_FRAME), ``unit_ingress``.
    * - S2
      - The LLR read of blind candidate 10 of 64 fails. Read as a job error,
        entries 10 to 63 stay unwritten and software may take stale entries
@@ -127,5 +129,5 @@ this release, and the row is listed in the known issues of
      - An error affects only its candidate's entry. After a table read error
        every candidate not read gets a TABLE_ERR entry. The completion
        reports CAND_ERR.
-     - Stated in the interface specification. Blind search is not yet
-       built.
+     - Stated in the interface specification, and planned in the test
+       plan. Blind search is not yet built.
