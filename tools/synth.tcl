@@ -22,7 +22,8 @@ set out [dict get $settings out]
 file mkdir $out
 
 # LIBRARIES
-# The cell libraries go first because the first file sets the time unit, and the macros are in ns.
+# Cell libraries must come before the macros, because the first file sets the time unit and the
+# macros are in ns.
 set_thread_count [dict get $settings threads]
 read_liberty -dont_use $dont_use {*}$libs
 set_tie_cells -per_port
@@ -42,6 +43,7 @@ foreach line [split [read $list_file] \n] {
 }
 close $list_file
 read_rtl {*}$read_args {*}$sources
+# Registers keep the polarity of the source, so that the netlist can be proved against the RTL.
 set_design_rules -same_polarity -keep_macros
 if {[dict exists $settings memory_max_bits]} { set_memory_limit [dict get $settings memory_max_bits] }
 set_reset_inputs i_rst_n

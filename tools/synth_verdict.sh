@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Usage: synth_verdict.sh NAME DIR
 set -u
 name=$1
 dir=$2

@@ -6,8 +6,7 @@ RUN_TEST := tools/run_test.sh
 syn_lint = gatesyn lint --rules chip --no-latches --top $(1) $(2) \
   $(foreach model,$(3),--ours $(model) --empty-blackboxes) -f $(4)
 
-# $(call synth,NAME,TOP,PARAMS,OUT_DIR) runs one synthesis and prints PASS or FAIL
-# with the worst slack. PARAMS are NAME=VALUE words; a missing report fails.
+# $(call synth,NAME,TOP,PARAMS,OUT_DIR) with PARAMS as NAME=VALUE words
 synth = mkdir -p $(4) && \
   if gatesyn tools/synth.tcl top=$(2) out=$(4) list=$(RTL_LIST) sdc=$(SYNTH_SDC) \
     $(addprefix lib=,$(SYNTH_LIBS)) $(addprefix param=,$(3)) \
