@@ -13,7 +13,7 @@ CASE_DIR    := build/cases
 CASE_L      := 2
 PYTHON      ?= python3
 
-.PHONY: all lint test elab model cases mutants formal synth synth-units pnr clean
+.PHONY: all lint test elab model cases mutants formal budget fer tailsearch synth synth-units clean
 
 all: lint test elab
 
