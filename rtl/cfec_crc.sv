@@ -3,7 +3,8 @@ module cfec_crc
   import cfec_pkg::*;
 #(
     parameter int unsigned ROW_W   = DM_ROW_W,
-    parameter int unsigned INDEX_W = IL_W
+    parameter int unsigned INDEX_W = IL_W,
+    parameter int unsigned BLOCK_W = K_MAX_DL
 ) (
     // uplink row step
     input  crc_e                   i_kind,
@@ -11,9 +12,9 @@ module cfec_crc
     input  logic [$clog2(ROW_W):0] i_count,
     input  logic [      ROW_W-1:0] i_bits,
     output logic [           23:0] o_value,
-    // downlink contributions
-    input  logic [    INDEX_W-1:0] i_degree,
-    output logic [           23:0] o_power,
+    // downlink block
+    input  logic [    BLOCK_W-1:0] i_block,
+    output logic [           23:0] o_block,
     input  logic [    INDEX_W-1:0] i_length,
     output logic [           23:0] o_ones
 );
@@ -41,13 +42,14 @@ module cfec_crc
     return result;
   endfunction
 
-  // x^j mod g
-  function automatic logic [RANGE-1:0][DL_CRC_W-1:0] power_table();
-    logic [RANGE-1:0][DL_CRC_W-1:0] table_value;
+  // remainder bit b as a mask over the block, bit BLOCK_W-1-d carrying x^d
+  function automatic logic [DL_CRC_W-1:0][BLOCK_W-1:0] block_masks();
+    logic [DL_CRC_W-1:0][BLOCK_W-1:0] table_value;
     crc_word_t value;
+    table_value = '0;
     value = crc_word_t'(1);
-    for (int j = 0; j < int'(RANGE); j++) begin
-      table_value[j] = value;
+    for (int d = 0; d < int'(BLOCK_W); d++) begin
+      for (int b = 0; b < int'(DL_CRC_W); b++) table_value[b][BLOCK_W-1-d] = value[b];
       value = times_x(value, DL_CRC_W, POLY_24C);
     end
     return table_value;
@@ -94,7 +96,7 @@ module cfec_crc
     return table_value;
   endfunction
 
-  localparam logic [RANGE-1:0][DL_CRC_W-1:0] POWER_24C = power_table();
+  localparam logic [DL_CRC_W-1:0][BLOCK_W-1:0] BLOCK_24C = block_masks();
   localparam logic [RANGE-1:0][DL_CRC_W-1:0] ONES_24C = ones_table();
   localparam logic [STEP_STAGES-1:0][UL_CRC_W-1:0][DL_CRC_W-1:0] STEP_11 = step_table(
       UL_CRC_W, POLY_11
@@ -135,9 +137,12 @@ module cfec_crc
   end
 
   // ---------------------------------------------------------------------------
-  // DOWNLINK LOOKUPS
+  // DOWNLINK BLOCK
   // ---------------------------------------------------------------------------
-  assign o_power = POWER_24C[i_degree];
-  assign o_ones  = ONES_24C[i_length];
+  always_comb begin
+    for (int b = 0; b < int'(DL_CRC_W); b++) o_block[b] = ^(i_block & BLOCK_24C[b]);
+  end
+
+  assign o_ones = ONES_24C[i_length];
 
 endmodule

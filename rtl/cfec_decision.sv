@@ -53,6 +53,7 @@ module cfec_decision
   localparam int unsigned CNT_W = POS_W + 1;
   localparam int unsigned STAGE_W = K_MAX_DL;  // interleaved bits kept per path
   localparam int unsigned IL_RANGE = 1 << IL_W;  // tables cover every interleaver index
+  localparam int unsigned K_IL = K_MAX_DL;
   localparam int unsigned STAGE_SHIFT_W = $clog2(STAGE_W + ROW_W);
   localparam int unsigned BEAT_W = AXI_DATA_W;
   localparam int unsigned BEAT_SHIFT = $clog2(BEAT_W);
@@ -96,6 +97,119 @@ module cfec_decision
 
   localparam logic [ROWS-1:0][2:0] ROW_PHASE = phase_table();
 
+  // interleaver runs
+  function automatic int unsigned pattern(input logic [IL_W-1:0] m);
+    return int'(cfec_codecon_tables_pkg::INPUT_INTERLEAVER[m]);
+  endfunction
+
+  function automatic int unsigned run_count();
+    int unsigned count;
+    count = 1;
+    for (int unsigned m = 1; m < K_IL; m++) begin
+      if (pattern(IL_W'(m)) < pattern(IL_W'(m - 1))) count++;
+    end
+    return count;
+  endfunction
+
+  localparam int unsigned RUNS = run_count();
+
+  function automatic logic [RUNS-1:0][IL_W-1:0] run_first_table();
+    logic [RUNS-1:0][IL_W-1:0] table_value;
+    int unsigned run;
+    table_value = '0;
+    run = 0;
+    for (int unsigned m = 1; m < K_IL; m++) begin
+      if (pattern(IL_W'(m)) < pattern(IL_W'(m - 1))) begin
+        run++;
+        table_value[run] = IL_W'(m);
+      end
+    end
+    return table_value;
+  endfunction
+
+  localparam logic [RUNS-1:0][IL_W-1:0] RUN_FIRST = run_first_table();
+
+  function automatic int unsigned run_length(input int unsigned run);
+    return ((run + 1 < RUNS) ? int'(RUN_FIRST[run+1]) : K_IL) - int'(RUN_FIRST[run]);
+  endfunction
+
+  // first bit of c' in each run, offset by K_IL to stay positive
+  function automatic logic [IL_RANGE-1:0][RUNS-1:0][IL_W:0] window_start_table();
+    logic [IL_RANGE-1:0][RUNS-1:0][IL_W:0] table_value;
+    int unsigned skip;
+    int unsigned kept;
+    int unsigned run;
+    for (int unsigned length = 0; length < IL_RANGE; length++) begin
+      skip = (length < K_IL) ? K_IL - length : 0;
+      kept = 0;
+      run  = 0;
+      for (int unsigned m = 0; m < K_IL; m++) begin
+        if (pattern(IL_W'(m)) >= skip) kept++;
+        if ((m + 1 == K_IL) || (pattern(IL_W'(m + 1)) < pattern(IL_W'(m)))) begin
+          table_value[length][run] = (IL_W + 1)'(K_IL + kept - run_length(run));
+          run++;
+        end
+      end
+    end
+    return table_value;
+  endfunction
+
+  localparam logic [IL_RANGE-1:0][RUNS-1:0][IL_W:0] WINDOW_START = window_start_table();
+
+  function automatic logic [RUNS-1:0][IL_W:0] window_low_table();
+    logic [RUNS-1:0][IL_W:0] table_value;
+    table_value = WINDOW_START[0];
+    for (int unsigned length = 1; length < IL_RANGE; length++) begin
+      for (int unsigned run = 0; run < RUNS; run++) begin
+        if (WINDOW_START[length][run] < table_value[run])
+          table_value[run] = WINDOW_START[length][run];
+      end
+    end
+    return table_value;
+  endfunction
+
+  localparam logic [RUNS-1:0][IL_W:0] WINDOW_LOW = window_low_table();
+
+  function automatic logic [RUNS-1:0][IL_W:0] window_span_table();
+    logic [RUNS-1:0][IL_W:0] table_value;
+    table_value = '0;
+    for (int unsigned length = 0; length < IL_RANGE; length++) begin
+      for (int unsigned run = 0; run < RUNS; run++) begin
+        if (WINDOW_START[length][run] - WINDOW_LOW[run] + 1'b1 > table_value[run]) begin
+          table_value[run] = WINDOW_START[length][run] - WINDOW_LOW[run] + 1'b1;
+        end
+      end
+    end
+    return table_value;
+  endfunction
+
+  localparam logic [RUNS-1:0][IL_W:0] WINDOW_SPAN = window_span_table();
+
+  function automatic int unsigned window_floor();
+    int unsigned low;
+    low = int'(WINDOW_LOW[0]);
+    for (int unsigned run = 1; run < RUNS; run++) begin
+      if (int'(WINDOW_LOW[run]) < low) low = int'(WINDOW_LOW[run]);
+    end
+    return low;
+  endfunction
+
+  localparam int unsigned WINDOW_FLOOR = window_floor();  // K_IL less the longest run
+
+  // window offset of every run for every K
+
+  function automatic logic [IL_RANGE-1:0][RUNS-1:0][IL_W-1:0] window_shift_table();
+    logic [IL_RANGE-1:0][RUNS-1:0][IL_W-1:0] table_value;
+    for (int unsigned length = 0; length < IL_RANGE; length++) begin
+      for (int unsigned run = 0; run < RUNS; run++) begin
+        table_value[length][run] = IL_W'(WINDOW_START[length][run] - WINDOW_LOW[run]);
+      end
+    end
+    return table_value;
+  endfunction
+
+  localparam logic [IL_RANGE-1:0][RUNS-1:0][IL_W-1:0] WINDOW_SHIFT = window_shift_table();
+
   // ---------------------------------------------------------------------------
   // JOB STATE
   // ---------------------------------------------------------------------------
@@ -104,7 +218,7 @@ module cfec_decision
   link_e link_r;
   crc_e crc_kind_r;
   logic [A_W-1:0] payload_bits_r;
-  logic [K_W-1:0] info_bits_r;
+  logic [IL_W-1:0] block_bits_r;  // K of a downlink job
   logic [CTX_W-1:0] ctx_r;
   logic [DM_SLOT_W-1:0] dm_r;
   metric_t metric_r[L];
@@ -147,15 +261,19 @@ module cfec_decision
   logic pc_fail_r[L];
   logic pass_r[L];
   logic [2:0] rnti_idx_r[L];
-  offset_t avail_r;
 
-  // interleaver stream
+  // deinterleaver
+  logic [IL_W-1:0] skip_r;  // K_IL - K
+  logic [RUNS-1:0][IL_W-1:0] window_shift_r;
+  logic expand_valid_r;
+  path_t expand_path_r;
+  logic block_valid_r;
+  path_t block_path_r;
+  logic [K_IL-1:0] block_r;
+  logic expand_done_r;
   logic [IL_W-1:0] il_addr_r;
-  logic il_wait_r;
-  logic [IL_W-1:0] il_wait_k_r;
-  logic il_apply_r;
-  logic [IL_W-1:0] il_apply_k_r;
-  logic [IL_W-1:0] il_apply_pos_r;
+  logic il_check_r;
+  logic [IL_W-1:0] il_check_addr_r;
 
   // result and payload
   logic res_valid_r;
@@ -172,7 +290,6 @@ module cfec_decision
 
   logic is_dl;
   logic start_fire;
-  logic il_done;
   logic pipe_busy;
 
   assign is_dl = (link_r == LINK_DL);
@@ -183,12 +300,15 @@ module cfec_decision
   // Stage 1 sees the map row, stage 2 the decision row, stage 3 updates the path.
   logic                      issue_valid;
   logic                      issue_payload;
+  logic                      issue_last;
   logic                      s1_valid_r;
   logic                      s1_payload_r;
+  logic                      s1_last_r;
   path_t                     s1_path_r;
   row_idx_t                  s1_row_r;
   logic                      s2_valid_r;
   logic                      s2_payload_r;
+  logic                      s2_last_r;
   path_t                     s2_path_r;
   row_idx_t                  s2_row_r;
   logic     [     POS_W-1:0] s2_source_r   [ROW_W];
@@ -197,6 +317,7 @@ module cfec_decision
   row_t                      s2_check_r;
   logic                      s3_valid_r;
   logic                      s3_payload_r;
+  logic                      s3_last_r;
   path_t                     s3_path_r;
   row_idx_t                  s3_row_r;
   row_t                      s3_packed_r;
@@ -241,6 +362,7 @@ module cfec_decision
   // stage 1
   always_ff @(posedge i_clk) begin
     s1_payload_r <= issue_payload;
+    s1_last_r    <= issue_last;
     s1_path_r    <= issue_path_r;
     s1_row_r     <= issue_row_r;
   end
@@ -248,6 +370,7 @@ module cfec_decision
   // stage 2
   always_ff @(posedge i_clk) begin
     s2_payload_r <= s1_payload_r;
+    s2_last_r    <= s1_last_r;
     s2_path_r    <= s1_path_r;
     s2_row_r     <= s1_row_r;
     s2_pc_r      <= i_pc_row;
@@ -277,6 +400,7 @@ module cfec_decision
   // stage 3
   always_ff @(posedge i_clk) begin
     s3_payload_r <= s2_payload_r;
+    s3_last_r    <= s2_last_r;
     s3_path_r    <= s2_path_r;
     s3_row_r     <= s2_row_r;
     s3_packed_r  <= packed_nxt;
@@ -289,17 +413,16 @@ module cfec_decision
   // ---------------------------------------------------------------------------
   // PATH UPDATE
   // ---------------------------------------------------------------------------
-  count_t                        s3_count;
-  offset_t                       s3_first;
-  logic      [              2:0] row_phase;
-  logic      [              7:0] pc_wide;
-  logic      [   PC_CLASSES-1:0] pc_rotated;
-  logic      [   PC_CLASSES-1:0] pc_reg_nxt;
-  logic                          pc_fail_nxt;
+  count_t                      s3_count;
+  offset_t                     s3_first;
+  logic    [              2:0] row_phase;
+  logic    [              7:0] pc_wide;
+  logic    [   PC_CLASSES-1:0] pc_rotated;
+  logic    [   PC_CLASSES-1:0] pc_reg_nxt;
+  logic                        pc_fail_nxt;
   // verilator lint_off UNUSEDSIGNAL
-  logic      [STAGE_W+ROW_W-1:0] stage_shifted;  // low row falls outside the window
+  logic    [STAGE_W+ROW_W-1:0] stage_shifted;  // low row falls outside the window
   // verilator lint_on UNUSEDSIGNAL
-  crc_word_t                     crc_nxt;
 
   assign s3_count = row_count_r[s3_row_r];
   assign s3_first = row_first_r[s3_row_r];
@@ -335,58 +458,103 @@ module cfec_decision
   end
 
   // ---------------------------------------------------------------------------
-  // INTERLEAVER STREAM
+  // DEINTERLEAVER
   // ---------------------------------------------------------------------------
-  // The downlink check runs in interleaved order. Bit k of c' adds x^(K-1-Pi(k)) to the
-  // remainder of its path and is scattered to position Pi(k) of that path's payload. One
-  // interleaver entry per cycle serves every path, and no K-bit permutation network is built.
-  logic                 il_issue;
-  logic      [IL_W-1:0] il_degree;
-  crc_word_t            il_power;
-  crc_word_t            ones_start;
+  // The pattern of TS 38.212 Table 5.3.1.1-1 is RUNS increasing runs, and a shorter K keeps the
+  // tail of every run. Each run is thus one window of c' at an offset set by K alone, so a shifter
+  // per run rebuilds a whole path per cycle without the context's copy of the pattern. In natural
+  // order the CRC weight of every bit is then a constant.
+  localparam int unsigned PADDED_W = 2 * K_IL - WINDOW_FLOOR;
 
-  assign il_issue = is_dl && ((state_r == DS_SCAN) || (state_r == DS_DRAIN)) &&
-      (K_W'(il_addr_r) < info_bits_r) && (K_W'(il_addr_r) < avail_r);
-  assign il_done = (K_W'(il_addr_r) == info_bits_r) && !il_wait_r && !il_apply_r;
-  assign il_degree = IL_W'(info_bits_r) - IL_W'(1) - il_apply_pos_r;
+  logic      [PADDED_W-1:0] expand_source;
+  logic      [    K_IL-1:0] pattern_order;
+  logic      [    K_IL-1:0] natural_order;
+  logic      [    K_IL-1:0] natural_kept;
+  crc_word_t                block_crc;
+  crc_word_t                ones_start;
+  crc_word_t                crc_nxt;
+
+  assign expand_source = {stage_r[expand_path_r], (K_IL - WINDOW_FLOOR)'(0)};
+
+  for (genvar run = 0; run < int'(RUNS); run++) begin : g_run
+    localparam int unsigned FIRST = int'(RUN_FIRST[run]);
+    localparam int unsigned LENGTH = run_length(run);
+    localparam int unsigned LOW = int'(WINDOW_LOW[run]) - WINDOW_FLOOR;
+    localparam int unsigned SPAN = int'(WINDOW_SPAN[run]);
+
+    logic [LENGTH+SPAN-2:0] window;
+
+    assign window = expand_source[LOW+:LENGTH+SPAN-1];
+    assign pattern_order[FIRST+:LENGTH] = LENGTH'(window >> window_shift_r[run]);
+  end
+
+  always_comb begin
+    natural_order = '0;
+    for (int unsigned m = 0; m < K_IL; m++) natural_order[pattern(IL_W'(m))] = pattern_order[m];
+    for (int unsigned i = 0; i < K_IL; i++) begin
+      natural_kept[i] = natural_order[i] && (IL_W'(i) >= skip_r);
+    end
+  end
 
   cfec_crc #(
       .ROW_W  (ROW_W),
-      .INDEX_W(IL_W)
+      .INDEX_W(IL_W),
+      .BLOCK_W(K_IL)
   ) u_crc (
       .i_kind  (crc_kind_r),
       .i_value (crc_r[s3_path_r]),
       .i_count (s3_count),
       .i_bits  (s3_packed_r),
       .o_value (crc_nxt),
-      .i_degree(il_degree),
-      .o_power (il_power),
+      .i_block (block_r),
+      .o_block (block_crc),
       .i_length(i_start.code.k[IL_W-1:0]),
       .o_ones  (ones_start)
   );
-  logic [IL_RANGE-1:0] stage_wide[L];
 
-  always_comb begin
-    for (int p = 0; p < L; p++) stage_wide[p] = IL_RANGE'(stage_r[p]);
-  end
+  // The context's copy of the pattern is only walked for the table check among the assertions.
+  logic il_walk;
 
+  assign il_walk = is_dl && (state_r != DS_IDLE) && (state_r != DS_SEND) &&
+      (il_addr_r < block_bits_r);
   assign o_il_slot = ctx_r;
   assign o_il_addr = il_addr_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      il_wait_r  <= 1'b0;
-      il_apply_r <= 1'b0;
+      il_addr_r  <= '0;
+      il_check_r <= 1'b0;
     end else begin
-      il_wait_r  <= il_issue;
-      il_apply_r <= il_wait_r;
+      il_check_r <= il_walk;
+      if (start_fire) begin
+        il_addr_r <= '0;
+      end else if (il_walk) begin
+        il_addr_r <= il_addr_r + 1'b1;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    il_wait_k_r    <= il_addr_r;
-    il_apply_k_r   <= il_wait_k_r;
-    il_apply_pos_r <= i_il;
+    il_check_addr_r <= il_addr_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      expand_valid_r <= 1'b0;
+      block_valid_r  <= 1'b0;
+    end else begin
+      expand_valid_r <= s3_valid_r && !s3_payload_r && s3_last_r && is_dl;
+      block_valid_r  <= expand_valid_r;
+    end
+  end
+
+  // Each path is expanded the cycle after its last row is written.
+  always_ff @(posedge i_clk) begin
+    skip_r         <= IL_W'(K_IL) - block_bits_r;
+    window_shift_r <= WINDOW_SHIFT[block_bits_r];
+    expand_path_r  <= s3_path_r;
+    block_path_r   <= expand_path_r;
+    block_r        <= natural_kept;
   end
 
   // ---------------------------------------------------------------------------
@@ -434,6 +602,7 @@ module cfec_decision
 
   assign issue_valid = ((state_r == DS_SCAN) || ((state_r == DS_STAGE) && !is_dl)) && !issue_done_r;
   assign issue_payload = (state_r == DS_STAGE);
+  assign issue_last = (next_used == (ROW_IDX_W + 1)'(ROWS));
 
   // ---------------------------------------------------------------------------
   // SELECTION
@@ -556,8 +725,7 @@ module cfec_decision
       used_capture_r <= 1'b0;
       map_wait_r     <= 1'b0;
       issue_done_r   <= 1'b0;
-      il_addr_r      <= '0;
-      avail_r        <= '0;
+      expand_done_r  <= 1'b0;
       pay_wr_r       <= '0;
       pay_rd_r       <= '0;
       beats_total_r  <= '0;
@@ -568,8 +736,6 @@ module cfec_decision
       release_r  <= 1'b0;
       map_wait_r <= 1'b0;
 
-      if (il_issue) il_addr_r <= il_addr_r + 1'b1;
-
       if (o_res_valid && i_res_ready) begin
         res_valid_r <= 1'b0;
         res_done_r  <= 1'b1;
@@ -578,10 +744,7 @@ module cfec_decision
       if (o_pay_valid && i_pay_ready) pay_rd_r <= pay_rd_r + 1'b1;
       if (pay_push) pay_wr_r <= pay_wr_r + 1'b1;
 
-      // bits released to the interleaver stream once every path has the row
-      if (s3_valid_r && !s3_payload_r && (s3_path_r == path_t'(L - 1))) begin
-        avail_r <= s3_first + offset_t'(s3_count);
-      end
+      if (block_valid_r && (block_path_r == path_t'(L - 1))) expand_done_r <= 1'b1;
 
       // accumulator of uplink payload bits
       if (acc_append) begin
@@ -611,12 +774,11 @@ module cfec_decision
               release_r   <= 1'b1;
               state_r     <= DS_SEND;
             end else begin
-              map_wait_r   <= 1'b0;
-              il_addr_r    <= '0;
-              avail_r      <= '0;
-              issue_done_r <= 1'b0;
-              fill_r       <= '0;
-              state_r      <= DS_MAP;
+              map_wait_r    <= 1'b0;
+              issue_done_r  <= 1'b0;
+              expand_done_r <= 1'b0;
+              fill_r        <= '0;
+              state_r       <= DS_MAP;
             end
           end
         end
@@ -627,7 +789,8 @@ module cfec_decision
           end
           if (map_last) begin
             if (scan_first == (ROW_IDX_W + 1)'(ROWS)) begin
-              issue_done_r <= 1'b1;
+              issue_done_r  <= 1'b1;
+              expand_done_r <= 1'b1;
             end
             state_r <= DS_SCAN;
           end
@@ -642,7 +805,7 @@ module cfec_decision
         end
 
         DS_DRAIN: begin
-          if (!pipe_busy && (!is_dl || il_done)) begin
+          if (!pipe_busy && (!is_dl || expand_done_r)) begin
             state_r <= DS_CHECK;
           end
         end
@@ -705,7 +868,7 @@ module cfec_decision
       link_r <= i_start.code.link;
       crc_kind_r <= i_start.code.crc;
       payload_bits_r <= i_start.code.a;
-      info_bits_r <= i_start.code.k;
+      block_bits_r <= i_start.code.k[IL_W-1:0];
       ctx_r <= i_start.ctx;
       dm_r <= i_start.dm_slot;
       metric_r <= cap_metric_r[i_start.dm_slot];
@@ -775,13 +938,9 @@ module cfec_decision
       pc_fail_r[s3_path_r] <= pc_fail_nxt;
     end
 
-    if (il_apply_r) begin
-      for (int p = 0; p < L; p++) begin
-        if (stage_wide[p][il_apply_k_r]) begin
-          deint_r[p][il_apply_pos_r] <= 1'b1;
-          syndrome_r[p] <= syndrome_r[p] ^ il_power;
-        end
-      end
+    if (block_valid_r) begin
+      deint_r[block_path_r]    <= block_r >> skip_r;
+      syndrome_r[block_path_r] <= syndrome_r[block_path_r] ^ block_crc;
     end
 
     // checks and selection
@@ -869,6 +1028,34 @@ module cfec_decision
   stage_complete_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stage_done |-> (pay_wr_r == beats_total_r));
+
+  // entry of TS 38.212 Table 5.3.1.1-1 kept for K = length, counted from the start
+  function automatic logic [IL_W-1:0] pattern_entry(input logic [IL_W-1:0] length,
+                                                    input logic [IL_W-1:0] index);
+    int unsigned skip;
+    int unsigned kept;
+    logic [IL_W-1:0] entry;
+    skip  = K_IL - int'(length);
+    kept  = 0;
+    entry = '0;
+    for (int unsigned m = 0; m < K_IL; m++) begin
+      if (pattern(IL_W'(m)) >= skip) begin
+        if (kept == int'(index)) entry = IL_W'(pattern(IL_W'(m)) - skip);
+        kept++;
+      end
+    end
+    return entry;
+  endfunction
+
+  il_pattern_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) il_check_r |-> (i_il == pattern_entry(
+      block_bits_r, il_check_addr_r
+  )));
+
+  dl_length_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (start_fire && (i_start.status == ST_OK) && (i_start.code.link == LINK_DL)) |->
+      (i_start.code.k <= K_W'(K_IL)));
 
   initial begin
     assert (L >= 2)

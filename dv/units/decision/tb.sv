@@ -12,6 +12,9 @@ module tb;
   localparam logic [15:0] DCI_ROWS = 16'h00E8;
   localparam logic [15:0] UCI_ROWS = 16'hFEE8;
   localparam int VEC_W = 2048;
+  // decision budgets, result handshake to last payload beat
+  localparam int DCI_BUDGET = 60;
+  localparam int UCI_BUDGET = 150;
 
   typedef logic [VEC_W-1:0] vec_t;
 
@@ -891,6 +894,18 @@ module tb;
     build_job(LINK_DL, 40, 9, TOP_ROWS);
     run_job(ST_OK, "dl all pass");
 
+    // the slot of a finished job waits for its next capture
+    start = '0;
+    start.status = ST_OK;
+    start.dm_slot = DM_SLOT_W'(job_slot);
+    repeat (2) @(posedge clk);
+    #1;
+    if (start_ready) begin
+      $error("start ready on decision-memory slot %0d without a capture", job_slot);
+      errors++;
+    end
+    start = '0;
+
     // DCI, two passing paths with equal metrics, the lower slot wins
     next_slots();
     default_paths(0);
@@ -1052,6 +1067,29 @@ module tb;
     ul_cycles_worst = last_latency;
     ul_done = last_done - 20;
     ready_percent = 70;
+    if (dl_done > DCI_BUDGET) begin
+      $error("DCI decision done after %0d cycles, budget %0d", dl_done, DCI_BUDGET);
+      errors++;
+    end
+    if (ul_done > UCI_BUDGET) begin
+      $error("UCI decision done after %0d cycles, budget %0d", ul_done, UCI_BUDGET);
+      errors++;
+    end
+
+    // every downlink payload size, so that every K of the interleaver is decided
+    for (int a = A_MIN; a <= A_MAX_DL; a++) begin
+      int log2n;
+      next_slots();
+      default_paths(1023);
+      for (int p = 0; p < L; p++) begin
+        job_rnti_entry[p] = $urandom_range(RNTI_ENTRIES - 1);
+        if ($urandom_range(3) == 0) job_kind[p] = PATH_BAD_CRC;
+      end
+      log2n = 6;
+      while ((1 << log2n) < a + 24) log2n++;
+      build_job(LINK_DL, a, log2n + $urandom_range(9 - log2n), ALL_ROWS);
+      run_job(ST_OK, $sformatf("dl size %0d", a));
+    end
 
     // random jobs
     for (int index = 0; index < RANDOM_JOBS; index++) begin
