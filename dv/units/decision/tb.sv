@@ -277,6 +277,19 @@ module tb;
       .o_pay_data         (pay_data)
   );
 
+  // Cycle watchdog: a job must start or finish within this many cycles
+  localparam int unsigned WATCHDOG_CYCLES = 20000;
+  int unsigned idle_cycles = 0;
+
+  always @(posedge clk) begin
+    if ((start_valid && start_ready) || (res_valid && res_ready)) idle_cycles <= 0;
+    else idle_cycles <= idle_cycles + 1;
+    if (idle_cycles > WATCHDOG_CYCLES) begin
+      $display("TEST FAILED: watchdog, no start or result for %0d cycles", WATCHDOG_CYCLES);
+      $fatal(1, "watchdog");
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // DECISION MEMORY AND CODE CONTEXT MODELS
   // ---------------------------------------------------------------------------
@@ -829,7 +842,6 @@ module tb;
     last_done = cycle_count - start_cycle;
     jobs_run++;
   endtask
-
 
   // ---------------------------------------------------------------------------
   // SCENARIOS
