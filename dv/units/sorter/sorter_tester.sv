@@ -160,6 +160,14 @@ module sorter_tester
     while (!i_rst_n) @(posedge i_clk);
     #1;
 
+    // no survivor flagged between reset and the first set
+    for (int j = 0; j < L; j++) begin
+      if (surv_valid[j] !== 1'b0) begin
+        $error("survivor %0d valid after reset before any set", j);
+        o_errors = o_errors + 1;
+      end
+    end
+
     // exhaustive pair patterns
     if (EXHAUSTIVE) begin
       total = 1;
