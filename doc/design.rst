@@ -170,3 +170,22 @@ leaf type of this release.
      - 44
      - 46
      - ``make test`` (``unit_codecon``)
+
+Budget with fast nodes
+----------------------
+
+Before the decoder RTL was written, the model computed the leaf schedules of
+the two target codes with fast nodes and priced them with the budget table of
+the architecture (``make budget``, L = 8, tail mode off). Neither prediction
+is above 80% of its limit, so the microarchitecture was kept.
+
+====== ====== ======== ===== ============= ======= ======
+Code   Leaves Internal Forks Decode cycles Latency Limit
+====== ====== ======== ===== ============= ======= ======
+DCI    30     29       63    628           798     1,200
+UCI    71     70       165   1,627         1,887   3,500
+====== ====== ======== ===== ============= ======= ======
+
+The same run predicts the tail-mode saving with the T and S values of the
+model's greedy search (``make tailsearch``). It averages 3.2% over the code
+set, against a target of 10%.
