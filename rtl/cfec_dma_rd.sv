@@ -218,21 +218,22 @@ module cfec_dma_rd
   // CLIENT BUFFERS
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [AXI_DATA_W-1:0] data;
-    logic                  last;
-    logic                  err;
-  } beat_t;
+    logic last;
+    logic err;
+  } beat_flags_t;
 
   for (genvar client = 0; client < DMA_RD_CLIENTS; client++) begin : g_buffer
     localparam int unsigned DEPTH = (client == RD_LLR) ? LLR_BUF_BEATS : RD_BUF_BEATS;
 
-    logic  beat_here;
-    logic  flag_head;
-    logic  flags_empty;
-    logic  err_sticky_r;
-    logic  buffer_empty;
-    beat_t beat_in;
-    beat_t beat_out;
+    logic                         beat_here;
+    logic                         flag_head;
+    logic                         flags_empty;
+    logic                         err_sticky_r;
+    logic                         buffer_empty;
+    logic                         beat_flags_empty;
+    beat_flags_t                  beat_flags_in;
+    beat_flags_t                  beat_flags_out;
+    logic        [AXI_DATA_W-1:0] beat_data_out;
 
     assign beat_here = r_valid_r && (r_client_r == CLIENT_W'(client));
 
@@ -253,38 +254,54 @@ module cfec_dma_rd
     );
 
     // Error stays set to the end of the request
-    assign beat_in.data = r_data_r;
-    assign beat_in.last = r_last_r && flag_head;
-    assign beat_in.err  = r_err_r || err_sticky_r;
+    assign beat_flags_in.last = r_last_r && flag_head;
+    assign beat_flags_in.err  = r_err_r || err_sticky_r;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         err_sticky_r <= 1'b0;
       end else if (beat_here) begin
-        err_sticky_r <= beat_in.err && !beat_in.last;
+        err_sticky_r <= beat_flags_in.err && !beat_flags_in.last;
       end
     end
 
     // Beat buffer
+    // Data and flags sit in two queues moved together, because one 130-bit queue of 32 beats would
+    // pass the 4,096-bit limit of a flop array.
     cfec_fifo #(
-        .WIDTH($bits(beat_t)),
+        .WIDTH(AXI_DATA_W),
         .DEPTH(DEPTH)
     ) u_buffer (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
         .i_push     (beat_here),
-        .i_push_data(beat_in),
+        .i_push_data(r_data_r),
         .o_full     (),
         .i_pop      (buffer_pop[client]),
-        .o_pop_data (beat_out),
+        .o_pop_data (beat_data_out),
         .o_empty    (buffer_empty),
         .o_count    ()
     );
 
+    cfec_fifo #(
+        .WIDTH($bits(beat_flags_t)),
+        .DEPTH(DEPTH)
+    ) u_beat_flags (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_push     (beat_here),
+        .i_push_data(beat_flags_in),
+        .o_full     (),
+        .i_pop      (buffer_pop[client]),
+        .o_pop_data (beat_flags_out),
+        .o_empty    (beat_flags_empty),
+        .o_count    ()
+    );
+
     assign o_rd_data_valid[client] = !buffer_empty;
-    assign o_rd_data[client] = beat_out.data;
-    assign o_rd_data_last[client] = beat_out.last;
-    assign o_rd_data_err[client] = beat_out.err;
+    assign o_rd_data[client] = beat_data_out;
+    assign o_rd_data_last[client] = beat_flags_out.last;
+    assign o_rd_data_err[client] = beat_flags_out.err;
     assign buffer_pop[client] = !buffer_empty && i_rd_data_ready[client];
 
     // Credits are free beats not yet promised to a burst
@@ -312,6 +329,9 @@ module cfec_dma_rd
 
     a_credit_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r[client] <= CREDIT_W'(DEPTH));
+
+    a_buffers_in_step :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_flags_empty == buffer_empty);
 `endif
   end
 

@@ -117,13 +117,23 @@ module cfec_metric
     end
   end
 
+  // Smallest live metric
+  // A compare tree in heap order keeps this and the subtract inside one cycle at L = 8. Node n is
+  // the smaller of nodes 2n+1 and 2n+2, path p is leaf L-1+p, and a dead path enters as METRIC_MAX.
+  metric_t min_node[2*L-1];
+
   always_comb begin
-    forced_min = metric_t'(METRIC_MAX);
     for (int path = 0; path < L; path++) begin
-      if (live_r[path] && (forced_r[path] < forced_min)) begin
-        forced_min = forced_r[path];
+      min_node[L-1+path] = live_r[path] ? forced_r[path] : metric_t'(METRIC_MAX);
+    end
+    for (int node = L - 2; node >= 0; node--) begin
+      if (min_node[2*node+2] < min_node[2*node+1]) begin
+        min_node[node] = min_node[2*node+2];
+      end else begin
+        min_node[node] = min_node[2*node+1];
       end
     end
+    forced_min = min_node[0];
   end
 
   // ---------------------------------------------------------------------------
@@ -234,7 +244,8 @@ module cfec_metric
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  logic sorting_r;
+  logic         sorting_r;
+  logic [L-1:0] live_at_zero;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -264,6 +275,16 @@ module cfec_metric
   best_path_zero_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_sort_valid || norm_pending_r) |=> (live_r != '0));
+
+  // normalized metrics
+  always_comb begin
+    for (int path = 0; path < L; path++) begin
+      live_at_zero[path] = live_r[path] && (metric_r[path] == '0);
+    end
+  end
+
+  best_metric_zero_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) live_at_zero != '0);
 
   survivor_first_valid_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sort_valid |-> i_surv_valid[0]);
