@@ -83,7 +83,7 @@ def main():
     table = Path(args.table)
     existing = table.read_text().splitlines() if table.exists() else [
         "id\tunit\tkind\tfile\tline\told\tnew\ttest"]
-    next_id = len(existing)
+    next_id = 1 + max([int(row.split("\t")[0][1:]) for row in existing[1:]] or [0])
     taken = {(row.split("\t")[3], row.split("\t")[4]) for row in existing[1:]}
     checks = re.compile(r"^\s*// ASSERTIONS|^\s*`ifndef SYNTHESIS|^\s*// synopsys translate_off")
 
