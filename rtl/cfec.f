@@ -21,7 +21,6 @@ rtl/cfec_ingress_map.sv
 rtl/cfec_ingress_pipe.sv
 rtl/cfec_ingress.sv
 rtl/cfec_codecon_frozen.sv
-rtl/cfec_codecon_il.sv
 rtl/cfec_codecon_walk.sv
 rtl/cfec_codecon.sv
 rtl/cfec_sorter.sv

@@ -22,10 +22,7 @@ module cfec_codecon
     input  logic       [       CTX_W-1:0] i_map_slot,
     input  logic       [  ROW_ADDR_W-1:0] i_map_row,
     output logic       [       ROW_W-1:0] o_info_row,
-    output logic       [       ROW_W-1:0] o_pc_row,
-    input  logic       [       CTX_W-1:0] i_il_slot,
-    input  logic       [        IL_W-1:0] i_il_addr,
-    output logic       [        IL_W-1:0] o_il
+    output logic       [       ROW_W-1:0] o_pc_row
 );
 
   // ---------------------------------------------------------------------------
@@ -37,7 +34,6 @@ module cfec_codecon
   logic done_r;
   logic [CTX_W-1:0] slot_r;
   logic walk_done_r;
-  logic il_done_r;
   logic accept;
   logic finish;
 
@@ -52,14 +48,8 @@ module cfec_codecon
   logic [LEAF_COUNT_W-1:0] row_leaf_count;
   logic row_last;
 
-  logic il_write_valid;
-  logic [IL_W-1:0] il_write_base;
-  logic [IL_COUNT_W-1:0] il_write_count;
-  logic [IL_LANES-1:0][IL_W-1:0] il_write_data;
-  logic il_done;
-
   assign accept = i_build_valid && o_build_ready;
-  assign finish = (state_r == CC_BUILD) && walk_done_r && il_done_r;
+  assign finish = (state_r == CC_BUILD) && walk_done_r;
 
   always_comb begin
     state_nxt = state_r;
@@ -88,13 +78,11 @@ module cfec_codecon
       ready_r <= 1'b0;
       done_r <= 1'b0;
       walk_done_r <= 1'b0;
-      il_done_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       ready_r <= (state_nxt == CC_IDLE);
       done_r <= finish;
       walk_done_r <= !accept && !finish && (walk_done_r || (row_valid && row_last));
-      il_done_r <= !accept && !finish && (il_done_r || il_done);
     end
   end
 
@@ -139,18 +127,6 @@ module cfec_codecon
       .o_last      (row_last)
   );
 
-  cfec_codecon_il u_il (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_start      (accept),
-      .i_code       (i_build.code),
-      .o_write_valid(il_write_valid),
-      .o_write_base (il_write_base),
-      .o_write_count(il_write_count),
-      .o_write_data (il_write_data),
-      .o_done       (il_done)
-  );
-
   // ---------------------------------------------------------------------------
   // CONTEXT STATE
   // ---------------------------------------------------------------------------
@@ -193,7 +169,6 @@ module cfec_codecon
   // Each array stays under the macro threshold, so it is kept in flops.
   logic [ROW_W-1:0] info_r[DEC_CTX][ROWS];
   pc_set_t pc_r[DEC_CTX];
-  logic [IL_W-1:0] il_r[DEC_CTX][K_MAX_DL];
 
   always_ff @(posedge i_clk) begin
     if (row_valid) begin
@@ -204,19 +179,6 @@ module cfec_codecon
   always_ff @(posedge i_clk) begin
     if (frozen_done) begin
       pc_r[slot_r] <= pc_set;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (il_write_valid) begin
-      for (int position = 0; position < K_MAX_DL; position++) begin
-        for (int lane = 0; lane < IL_LANES; lane++) begin
-          if ((IL_COUNT_W'(lane) < il_write_count) &&
-              (il_write_base + IL_W'(lane) == IL_W'(position))) begin
-            il_r[slot_r][position] <= il_write_data[lane];
-          end
-        end
-      end
     end
   end
 
@@ -284,24 +246,6 @@ module cfec_codecon
   always_ff @(posedge i_clk) begin
     o_info_row <= map_info;
     o_pc_row   <= pc_row_bits(map_pc, i_map_row);
-  end
-
-  // Interleaver
-  logic [IL_W-1:0] il_slot_entry[K_MAX_DL];
-  logic [IL_W-1:0] il_entry;
-
-  always_comb begin
-    il_slot_entry = il_r[0];
-    for (int slot = 1; slot < DEC_CTX; slot++) begin
-      if (i_il_slot == CTX_W'(slot)) begin
-        il_slot_entry = il_r[slot];
-      end
-    end
-    il_entry = (i_il_addr < IL_W'(K_MAX_DL)) ? il_slot_entry[i_il_addr] : '0;
-  end
-
-  always_ff @(posedge i_clk) begin
-    o_il <= il_entry;
   end
 
   // ---------------------------------------------------------------------------

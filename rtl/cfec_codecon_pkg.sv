@@ -24,11 +24,6 @@ package cfec_codecon_pkg;
   localparam int unsigned SCAN_GROUPS = N_MAX / SCAN_LANES;
   localparam int unsigned GROUP_W = $clog2(SCAN_GROUPS);
 
-  // Input interleaver
-  localparam int unsigned IL_LANES = 4;
-  localparam int unsigned IL_GROUPS = (K_MAX_DL + IL_LANES - 1) / IL_LANES;
-  localparam int unsigned IL_COUNT_W = $clog2(IL_LANES + 1);
-
   // ---------------------------------------------------------------------------
   // TYPES
   // ---------------------------------------------------------------------------

@@ -26,9 +26,6 @@ module cfec_decision
     output logic        [           3:0] o_map_row,
     input  logic        [  DM_ROW_W-1:0] i_info_row,
     input  logic        [  DM_ROW_W-1:0] i_pc_row,
-    output logic        [     CTX_W-1:0] o_il_slot,
-    output logic        [      IL_W-1:0] o_il_addr,
-    input  logic        [      IL_W-1:0] i_il,
     // RNTI table
     input  logic        [          15:0] i_rnti             [RNTI_ENTRIES],
     input  logic                         i_rnti_en          [RNTI_ENTRIES],
@@ -239,6 +236,10 @@ module cfec_decision
   logic [ROW_IDX_W:0] map_row_r;
   logic map_wait_r;
   row_idx_t map_got_row_r;
+  logic map_held_r;
+  row_idx_t map_held_row_r;
+  row_t info_row_r;
+  row_t pc_row_r;
   logic [ROWS-1:0] row_used_r;
   logic [ROWS-1:0] row_info_r;
   logic [ROWS-1:0] row_pay_r;
@@ -248,6 +249,7 @@ module cfec_decision
 
   // row issue
   row_idx_t issue_row_r;
+  row_idx_t issue_row_nxt;
   path_t issue_path_r;
   logic issue_done_r;
   path_t select_r;
@@ -271,9 +273,6 @@ module cfec_decision
   path_t block_path_r;
   logic [K_IL-1:0] block_r;
   logic expand_done_r;
-  logic [IL_W-1:0] il_addr_r;
-  logic il_check_r;
-  logic [IL_W-1:0] il_check_addr_r;
 
   // result and payload
   logic res_valid_r;
@@ -311,8 +310,8 @@ module cfec_decision
   logic                      s2_last_r;
   path_t                     s2_path_r;
   row_idx_t                  s2_row_r;
-  logic     [     POS_W-1:0] s2_source_r   [ROW_W];
-  row_t                      s2_present_r;
+  row_t                      s2_info_r;
+  logic     [     POS_W-1:0] s2_distance_r [ROW_W];
   row_t                      s2_pc_r;
   row_t                      s2_check_r;
   logic                      s3_valid_r;
@@ -332,19 +331,31 @@ module cfec_decision
   assign o_dm_rd_path = SLOT_W'(issue_path_r);
   assign o_dm_rd_row = issue_row_r;
   assign o_map_slot = ctx_r;
-  assign o_map_row = (state_r == DS_MAP) ? map_row_r[ROW_IDX_W-1:0] : issue_row_r;
 
-  // The compaction control depends on the map only, so it is worked out one cycle before the
+  // The map is read one cycle ahead of the issue and registered as it arrives, so that the
+  // popcount and the compaction start from flops.
+  assign o_map_row = ((state_r == DS_MAP) && (map_row_r != rows_r)) ?
+      map_row_r[ROW_IDX_W-1:0] : issue_row_nxt;
+
+  always_ff @(posedge i_clk) begin
+    info_row_r <= i_info_row;
+    pc_row_r   <= i_pc_row;
+  end
+
+  // The compaction distances depend on the map only, so they are counted one cycle before the
   // decision row arrives.
-  logic [POS_W-1:0] compact_source  [ROW_W];
-  row_t             compact_present;
+  logic [POS_W-1:0] compact_distance[ROW_W];
+  row_t             packed_nxt;
 
   cfec_compact #(
       .ROW_W(ROW_W)
   ) u_compact (
-      .i_mask   (i_info_row),
-      .o_source (compact_source),
-      .o_present(compact_present)
+      .i_mask         (info_row_r),
+      .o_distance     (compact_distance),
+      .i_held_mask    (s2_info_r),
+      .i_held_distance(s2_distance_r),
+      .i_bits         (i_dm_rd_data),
+      .o_packed       (packed_nxt)
   );
 
   always_ff @(posedge i_clk) begin
@@ -369,27 +380,22 @@ module cfec_decision
 
   // stage 2
   always_ff @(posedge i_clk) begin
-    s2_payload_r <= s1_payload_r;
-    s2_last_r    <= s1_last_r;
-    s2_path_r    <= s1_path_r;
-    s2_row_r     <= s1_row_r;
-    s2_pc_r      <= i_pc_row;
-    s2_check_r   <= i_info_row | i_pc_row;
-    s2_source_r  <= compact_source;
-    s2_present_r <= compact_present;
+    s2_payload_r  <= s1_payload_r;
+    s2_last_r     <= s1_last_r;
+    s2_path_r     <= s1_path_r;
+    s2_row_r      <= s1_row_r;
+    s2_pc_r       <= pc_row_r;
+    s2_check_r    <= info_row_r | pc_row_r;
+    s2_info_r     <= info_row_r;
+    s2_distance_r <= compact_distance;
   end
 
   // Parity-check classes count bit positions mod 5 within the row, and stage 3 adds the
   // offset of the row.
-  row_t                  packed_nxt;
   row_t                  before_nxt;
   logic [PC_CLASSES-1:0] total_nxt;
 
   always_comb begin
-    for (int q = 0; q < int'(ROW_W); q++) begin
-      packed_nxt[q] = s2_present_r[q] && i_dm_rd_data[s2_source_r[q]];
-    end
-
     total_nxt = '0;
     for (int b = 0; b < int'(ROW_W); b++) begin
       before_nxt[b] = total_nxt[b%PC_CLASSES];
@@ -462,8 +468,8 @@ module cfec_decision
   // ---------------------------------------------------------------------------
   // The pattern of TS 38.212 Table 5.3.1.1-1 is RUNS increasing runs, and a shorter K keeps the
   // tail of every run. Each run is thus one window of c' at an offset set by K alone, so a shifter
-  // per run rebuilds a whole path per cycle without the context's copy of the pattern. In natural
-  // order the CRC weight of every bit is then a constant.
+  // per run rebuilds a whole path per cycle. In natural order the CRC weight of every bit is then
+  // a constant.
   localparam int unsigned PADDED_W = 2 * K_IL - WINDOW_FLOOR;
 
   logic      [PADDED_W-1:0] expand_source;
@@ -512,32 +518,6 @@ module cfec_decision
       .o_ones  (ones_start)
   );
 
-  // The context's copy of the pattern is only walked for the table check among the assertions.
-  logic il_walk;
-
-  assign il_walk = is_dl && (state_r != DS_IDLE) && (state_r != DS_SEND) &&
-      (il_addr_r < block_bits_r);
-  assign o_il_slot = ctx_r;
-  assign o_il_addr = il_addr_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      il_addr_r  <= '0;
-      il_check_r <= 1'b0;
-    end else begin
-      il_check_r <= il_walk;
-      if (start_fire) begin
-        il_addr_r <= '0;
-      end else if (il_walk) begin
-        il_addr_r <= il_addr_r + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    il_check_addr_r <= il_addr_r;
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       expand_valid_r <= 1'b0;
@@ -582,19 +562,19 @@ module cfec_decision
   always_comb begin
     arrive_count = '0;
     for (int b = 0; b < int'(ROW_W); b++) begin
-      arrive_count = arrive_count + count_t'(i_info_row[b]);
+      arrive_count = arrive_count + count_t'(info_row_r[b]);
     end
 
     row_used_now = row_used_r;
-    if (map_arrive) row_used_now[map_got_row_r] = |(i_info_row | i_pc_row);
+    if (map_arrive) row_used_now[map_held_row_r] = |(info_row_r | pc_row_r);
 
     for (int r = 0; r < int'(ROWS); r++) begin
       pay_rows[r] = row_info_r[r] && (row_first_r[r] < offset_t'(payload_bits_r));
     end
   end
 
-  assign map_arrive = map_wait_r;
-  assign map_last = map_wait_r && ((ROW_IDX_W + 1)'(map_got_row_r) + 1'b1 == rows_r);
+  assign map_arrive = map_held_r;
+  assign map_last = map_held_r && ((ROW_IDX_W + 1)'(map_held_row_r) + 1'b1 == rows_r);
   assign scan_first = first_row(row_used_now, 0);
   assign next_used = first_row(row_used_r, int'(issue_row_r) + 1);
   assign pay_first = first_row(pay_rows, 0);
@@ -604,13 +584,34 @@ module cfec_decision
   assign issue_payload = (state_r == DS_STAGE);
   assign issue_last = (next_used == (ROW_IDX_W + 1)'(ROWS));
 
+  // next issue row, also the map read
+  always_comb begin
+    issue_row_nxt = issue_row_r;
+    if (map_last) begin
+      issue_row_nxt = scan_first[ROW_IDX_W-1:0];
+    end else if ((state_r == DS_SCAN) && issue_valid && (issue_path_r == path_t'(L - 1))) begin
+      issue_row_nxt = next_used[ROW_IDX_W-1:0];
+    end else if (state_r == DS_SELECT) begin
+      issue_row_nxt = pay_first[ROW_IDX_W-1:0];
+    end else if ((state_r == DS_STAGE) && issue_valid) begin
+      issue_row_nxt = next_pay[ROW_IDX_W-1:0];
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // SELECTION
   // ---------------------------------------------------------------------------
-  logic        pass_nxt    [L];
-  logic  [2:0] rnti_idx_nxt[L];
-  logic        found_nxt;
-  path_t       select_nxt;
+  localparam int unsigned SELECT_LEVELS = $clog2(L);
+  localparam int unsigned SELECT_W = 1 << SELECT_LEVELS;
+
+  logic          pass_nxt      [              L];
+  logic    [2:0] rnti_idx_nxt  [              L];
+  logic          found_nxt;
+  path_t         select_nxt;
+  metric_t       select_metric;
+  logic          best_found    [SELECT_LEVELS+1] [SELECT_W];
+  metric_t       best_metric   [SELECT_LEVELS+1] [SELECT_W];
+  path_t         best_path     [SELECT_LEVELS+1] [SELECT_W];
 
   always_comb begin
     for (int p = 0; p < L; p++) begin
@@ -631,15 +632,45 @@ module cfec_decision
       end
       pass_nxt[p] = pass_nxt[p] && live_r[p];
     end
+  end
 
-    found_nxt  = 1'b0;
-    select_nxt = '0;
+  // Pairwise tree of passing paths. The upper entry of a pair wins only with a strictly smaller
+  // metric, so a tie keeps the lowest path.
+  always_comb begin
+    for (int p = 0; p < int'(SELECT_W); p++) begin
+      best_found[0][p]  = 1'b0;
+      best_metric[0][p] = '0;
+      best_path[0][p]   = path_t'(p);
+    end
     for (int p = 0; p < L; p++) begin
-      if (pass_r[p] && (!found_nxt || (metric_r[p] < metric_r[select_nxt]))) begin
-        found_nxt  = 1'b1;
-        select_nxt = path_t'(p);
+      best_found[0][p]  = pass_r[p];
+      best_metric[0][p] = metric_r[p];
+    end
+
+    for (int level = 0; level < int'(SELECT_LEVELS); level++) begin
+      for (int p = 0; p < int'(SELECT_W); p++) begin
+        best_found[level+1][p]  = 1'b0;
+        best_metric[level+1][p] = '0;
+        best_path[level+1][p]   = '0;
+      end
+      for (int pair = 0; pair < int'(SELECT_W >> (level + 1)); pair++) begin
+        if (best_found[level][2*pair+1] && (!best_found[level][2*pair] ||
+                                             (best_metric[level][2*pair+1] <
+                                              best_metric[level][2*pair]))) begin
+          best_found[level+1][pair]  = 1'b1;
+          best_metric[level+1][pair] = best_metric[level][2*pair+1];
+          best_path[level+1][pair]   = best_path[level][2*pair+1];
+        end else begin
+          best_found[level+1][pair]  = best_found[level][2*pair];
+          best_metric[level+1][pair] = best_metric[level][2*pair];
+          best_path[level+1][pair]   = best_path[level][2*pair];
+        end
       end
     end
+
+    found_nxt     = best_found[SELECT_LEVELS][0];
+    select_nxt    = best_path[SELECT_LEVELS][0];
+    select_metric = best_metric[SELECT_LEVELS][0];
   end
 
   // ---------------------------------------------------------------------------
@@ -724,6 +755,7 @@ module cfec_decision
       release_r      <= 1'b0;
       used_capture_r <= 1'b0;
       map_wait_r     <= 1'b0;
+      map_held_r     <= 1'b0;
       issue_done_r   <= 1'b0;
       expand_done_r  <= 1'b0;
       pay_wr_r       <= '0;
@@ -735,6 +767,7 @@ module cfec_decision
       awake_r    <= 1'b1;
       release_r  <= 1'b0;
       map_wait_r <= 1'b0;
+      map_held_r <= map_wait_r;
 
       if (o_res_valid && i_res_ready) begin
         res_valid_r <= 1'b0;
@@ -903,31 +936,28 @@ module cfec_decision
         map_got_row_r <= map_row_r[ROW_IDX_W-1:0];
       end
     end
+    map_held_row_r <= map_got_row_r;
     if (map_arrive) begin
-      row_count_r[map_got_row_r] <= arrive_count;
-      row_first_r[map_got_row_r] <= info_total_r;
-      row_used_r                 <= row_used_now;
-      row_info_r[map_got_row_r]  <= |i_info_row;
-      info_total_r               <= info_total_r + offset_t'(arrive_count);
+      row_count_r[map_held_row_r] <= arrive_count;
+      row_first_r[map_held_row_r] <= info_total_r;
+      row_used_r                  <= row_used_now;
+      row_info_r[map_held_row_r]  <= |info_row_r;
+      info_total_r                <= info_total_r + offset_t'(arrive_count);
     end
 
     // issue position
+    issue_row_r <= issue_row_nxt;
     if (map_last) begin
-      issue_row_r  <= scan_first[ROW_IDX_W-1:0];
       issue_path_r <= '0;
     end else if ((state_r == DS_SCAN) && issue_valid) begin
       if (issue_path_r == path_t'(L - 1)) begin
         issue_path_r <= '0;
-        issue_row_r  <= next_used[ROW_IDX_W-1:0];
       end else begin
         issue_path_r <= issue_path_r + 1'b1;
       end
     end else if (state_r == DS_SELECT) begin
-      issue_row_r  <= pay_first[ROW_IDX_W-1:0];
       issue_path_r <= select_nxt;
       row_pay_r    <= pay_rows;
-    end else if ((state_r == DS_STAGE) && issue_valid) begin
-      issue_row_r <= next_pay[ROW_IDX_W-1:0];
     end
 
     // path updates
@@ -953,7 +983,7 @@ module cfec_decision
       if (found_nxt) begin
         res_r.status   <= ST_OK;
         res_r.path     <= 3'(select_nxt);
-        res_r.metric   <= metric_r[select_nxt];
+        res_r.metric   <= select_metric;
         res_r.rnti_hit <= is_dl;
         res_r.rnti_idx <= is_dl ? rnti_idx_r[select_nxt] : 3'd0;
         res_r.rnti     <= is_dl ? rnti_r[rnti_idx_r[select_nxt]] : 16'd0;
@@ -1029,28 +1059,21 @@ module cfec_decision
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stage_done |-> (pay_wr_r == beats_total_r));
 
-  // entry of TS 38.212 Table 5.3.1.1-1 kept for K = length, counted from the start
-  function automatic logic [IL_W-1:0] pattern_entry(input logic [IL_W-1:0] length,
-                                                    input logic [IL_W-1:0] index);
-    int unsigned skip;
-    int unsigned kept;
-    logic [IL_W-1:0] entry;
-    skip  = K_IL - int'(length);
-    kept  = 0;
-    entry = '0;
-    for (int unsigned m = 0; m < K_IL; m++) begin
-      if (pattern(IL_W'(m)) >= skip) begin
-        if (kept == int'(index)) entry = IL_W'(pattern(IL_W'(m)) - skip);
-        kept++;
-      end
-    end
-    return entry;
-  endfunction
+  // map row read two cycles before it is used
+  logic [3:0] map_read_row_r[2];
 
-  il_pattern_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) il_check_r |-> (i_il == pattern_entry(
-      block_bits_r, il_check_addr_r
-  )));
+  always_ff @(posedge i_clk) begin
+    map_read_row_r[0] <= o_map_row;
+    map_read_row_r[1] <= map_read_row_r[0];
+  end
+
+  map_prescan_row_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      map_arrive |-> (map_read_row_r[1] == map_held_row_r));
+
+  map_issue_row_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_valid_r |-> (map_read_row_r[1] == s1_row_r));
 
   dl_length_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -430,9 +430,6 @@ module cfec_top
   logic [3:0] map_row;
   logic [DM_ROW_W-1:0] info_row;
   logic [DM_ROW_W-1:0] pc_row;
-  logic [CTX_W-1:0] il_slot;
-  logic [IL_W-1:0] il_addr;
-  logic [IL_W-1:0] il_entry;
 
   cfec_codecon u_codecon (
       .i_clk             (i_clk),
@@ -451,10 +448,7 @@ module cfec_top
       .i_map_slot        (map_slot),
       .i_map_row         (map_row),
       .o_info_row        (info_row),
-      .o_pc_row          (pc_row),
-      .i_il_slot         (il_slot),
-      .i_il_addr         (il_addr),
-      .o_il              (il_entry)
+      .o_pc_row          (pc_row)
   );
 
   // ---------------------------------------------------------------------------
@@ -533,9 +527,6 @@ module cfec_top
       .o_map_row          (map_row),
       .i_info_row         (info_row),
       .i_pc_row           (pc_row),
-      .o_il_slot          (il_slot),
-      .o_il_addr          (il_addr),
-      .i_il               (il_entry),
       .i_rnti             (rnti_table),
       .i_rnti_en          (rnti_enable),
       .o_ctx_release_valid(ctx_release_valid),

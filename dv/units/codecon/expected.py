@@ -12,7 +12,6 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 from cfec_model.code import LINK_DL, LINK_UL, MODE_REPEAT, code_params, construct  # noqa: E402
 
-K_IL_MAX = 164
 E_MAX = 8192
 
 FIXED = [
@@ -77,7 +76,6 @@ def main():
     rate_match = importlib.import_module("py3gpp.nrRateMatchPolar")
     tables = (
         ("reliability", helper.frozen_pos_table),
-        ("interleaver", helper.polar_precode_interleave(K_IL_MAX)),
         ("subblock", rate_match.subblock_interleaving(np.arange(32))),
     )
     with open(os.path.join(args.out, "tables.txt"), "w", encoding="ascii") as handle:
@@ -85,7 +83,7 @@ def main():
             write_list(handle, name, values)
 
     # The model gives every map. py3gpp ranks without rate-matching exclusions,
-    # so its set is written only for E >= N; its pattern for every downlink code.
+    # so its set is written only for E >= N.
     codes = FIXED + [random_code(rng) for _ in range(args.cases)]
     with open(os.path.join(args.out, "cases.txt"), "w", encoding="ascii") as handle:
         for link, a, e in codes:
@@ -99,10 +97,6 @@ def main():
             if params.mode == MODE_REPEAT:
                 _, selected = helper.generate_5g_ranking(params.k + params.n_pc, params.n)
             write_list(handle, "sel", selected)
-            pattern = None
-            if link == LINK_DL:
-                pattern = helper.polar_precode_interleave(params.k)
-            write_list(handle, "il", pattern)
         handle.write("end\n")
 
 

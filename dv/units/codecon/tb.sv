@@ -38,9 +38,6 @@ module tb;
   logic [ROW_ADDR_W-1:0] map_row = '0;
   logic [DM_ROW_W-1:0] info_row;
   logic [DM_ROW_W-1:0] pc_row;
-  logic [CTX_W-1:0] il_slot = '0;
-  logic [IL_W-1:0] il_addr = '0;
-  logic [IL_W-1:0] il;
 
   cfec_codecon u_dut (
       .i_clk             (clk),
@@ -59,10 +56,7 @@ module tb;
       .i_map_slot        (map_slot),
       .i_map_row         (map_row),
       .o_info_row        (info_row),
-      .o_pc_row          (pc_row),
-      .i_il_slot         (il_slot),
-      .i_il_addr         (il_addr),
-      .o_il              (il)
+      .o_pc_row          (pc_row)
   );
 
   // ---------------------------------------------------------------------------
@@ -95,7 +89,6 @@ module tb;
   // ---------------------------------------------------------------------------
   string expected_dir = "build/codecon";
   int reliability[N_MAX];
-  int interleaver[K_MAX_DL];
   int subblock[BLOCKS];
 
   task automatic read_table(input int file, input string name, input int length,
@@ -125,8 +118,6 @@ module tb;
     end
     read_table(file, "reliability", N_MAX, values);
     foreach (reliability[entry]) reliability[entry] = values[entry];
-    read_table(file, "interleaver", K_MAX_DL, values);
-    foreach (interleaver[entry]) interleaver[entry] = values[entry];
     read_table(file, "subblock", BLOCKS, values);
     foreach (subblock[entry]) subblock[entry] = values[entry];
     $fclose(file);
@@ -135,7 +126,7 @@ module tb;
   // ---------------------------------------------------------------------------
   // REFERENCE CONSTRUCTION
   // ---------------------------------------------------------------------------
-  // Written from TS 38.212 clauses 5.3.1.1, 5.3.1.2, 5.4.1.1 and 6.3.1.3.1.
+  // Written from TS 38.212 clauses 5.3.1.2, 5.4.1.1 and 6.3.1.3.1.
   function automatic int subblock_output(input int n, input int length);
     int block_size;
     block_size = length / BLOCKS;
@@ -151,8 +142,8 @@ module tb;
     return ones;
   endfunction
 
-  function automatic void reference(input code_t code, output bit info[N_MAX], output bit pc[N_MAX],
-                                    output int pattern[K_MAX_DL]);
+  function automatic void reference(input code_t code, output bit info[N_MAX],
+                                    output bit pc[N_MAX]);
     int length;
     int k;
     int e;
@@ -170,7 +161,6 @@ module tb;
       pc[index] = 1'b0;
       frozen_tmp[index] = 1'b0;
     end
-    foreach (pattern[entry]) pattern[entry] = 0;
 
     // Rate-matching exclusions
     if (e < length) begin
@@ -219,17 +209,6 @@ module tb;
     foreach (pc[index]) begin
       if (pc[index]) info[index] = 1'b0;
     end
-
-    // Input interleaver
-    if (code.link == LINK_DL) begin
-      low_count = 0;
-      for (int entry = 0; entry < K_MAX_DL; entry++) begin
-        if (interleaver[entry] >= K_MAX_DL - k) begin
-          pattern[low_count] = interleaver[entry] - (K_MAX_DL - k);
-          low_count++;
-        end
-      end
-    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -239,7 +218,6 @@ module tb;
   code_t slot_code[DEC_CTX];
   bit slot_info[DEC_CTX][N_MAX];
   bit slot_pc[DEC_CTX][N_MAX];
-  int slot_pattern[DEC_CTX][K_MAX_DL];
 
   function automatic int row_count(input code_t code);
     return (code.log2n > 6) ? (1 << (code.log2n - 6)) : 1;
@@ -292,7 +270,6 @@ module tb;
   int count_segmented = 0;
   int count_model = 0;
   int count_file_set = 0;
-  int count_file_pattern = 0;
   int count_overlap_reads = 0;
   bit after_reset = 1'b0;
 
@@ -305,14 +282,12 @@ module tb;
   endtask
 
   // One build into one slot, checking leaves as they appear and the other
-  // ready slots through the map and interleaver ports meanwhile.
+  // ready slots through the map port meanwhile.
   task automatic run_build(input int slot, input code_t code, input string name,
                            input bit has_model, input bit model_info[N_MAX],
-                           input bit model_pc[N_MAX], input bit has_set, input bit file_set[N_MAX],
-                           input bit has_pattern, input int file_pattern[K_MAX_DL]);
+                           input bit model_pc[N_MAX], input bit has_set, input bit file_set[N_MAX]);
     bit info[N_MAX];
     bit pc[N_MAX];
-    int pattern[K_MAX_DL];
     int length;
     int errors_before;
     int accept_cycle;
@@ -324,15 +299,13 @@ module tb;
     int other;
     int pending_map_slot;
     int pending_map_row;
-    int pending_il_slot;
-    int pending_il_addr;
     bit ready_seen;
     logic [IDX_W:0] count_seen;
     logic [IDX_W:0] count_read;
 
     errors_before = errors;
     length = 1 << code.log2n;
-    reference(code, info, pc, pattern);
+    reference(code, info, pc);
 
     // Own reference against the model and py3gpp
     if (has_model) begin
@@ -349,19 +322,11 @@ module tb;
       end
       count_file_set++;
     end
-    if (has_pattern) begin
-      for (int entry = 0; entry < int'(code.k); entry++) begin
-        check(pattern[entry] == file_pattern[entry], $sformatf(
-              "%s: reference pattern differs from py3gpp at %0d", name, entry));
-      end
-      count_file_pattern++;
-    end
 
     slot_ready[slot] = 1'b0;
     slot_code[slot] = code;
     slot_info[slot] = info;
     slot_pc[slot] = pc;
-    slot_pattern[slot] = pattern;
 
     // Command
     if (!after_reset) begin
@@ -386,7 +351,6 @@ module tb;
     next_leaf = 0;
     pending_leaf = -1;
     pending_map_slot = -1;
-    pending_il_slot = -1;
     count_seen = '0;
     count_read = '0;
 
@@ -402,10 +366,6 @@ module tb;
         check(pc_row == expected_row(pending_map_slot, pending_map_row, 1'b1), $sformatf(
               "%s: slot %0d pc row %0d changed", name, pending_map_slot, pending_map_row));
         count_overlap_reads++;
-      end
-      if (pending_il_slot >= 0) begin
-        check(int'(il) == slot_pattern[pending_il_slot][pending_il_addr], $sformatf(
-              "%s: slot %0d pattern %0d changed", name, pending_il_slot, pending_il_addr));
       end
 
       // Progress of the slot being built
@@ -446,19 +406,12 @@ module tb;
       end
 
       pending_map_slot = -1;
-      pending_il_slot = -1;
       other = $urandom_range(0, DEC_CTX - 1);
       if ((other != slot) && slot_ready[other]) begin
         pending_map_slot = other;
         pending_map_row = $urandom_range(0, row_count(slot_code[other]) - 1);
         map_slot = CTX_W'(other);
         map_row = ROW_ADDR_W'(pending_map_row);
-        if (slot_code[other].link == LINK_DL) begin
-          pending_il_slot = other;
-          pending_il_addr = $urandom_range(0, int'(slot_code[other].k) - 1);
-          il_slot = CTX_W'(other);
-          il_addr = IL_W'(pending_il_addr);
-        end
       end
       tick();
     end
@@ -466,7 +419,7 @@ module tb;
     check(first_leaf_cycle > 0, $sformatf("%s: no leaf seen", name));
     check(ctx_code[slot] == code, $sformatf("%s: context code", name));
 
-    // Full maps and pattern after the build
+    // Full maps after the build
     for (int row = 0; row < row_count(code); row++) begin
       map_slot = CTX_W'(slot);
       map_row  = ROW_ADDR_W'(row);
@@ -486,19 +439,6 @@ module tb;
         if (has_set) begin
           check((info_row[column] || pc_row[column]) == file_set[row*DM_ROW_W+column], $sformatf(
                 "%s: set differs from py3gpp at %0d", name, row * DM_ROW_W + column));
-        end
-      end
-    end
-    if (code.link == LINK_DL) begin
-      for (int entry = 0; entry < int'(code.k); entry++) begin
-        il_slot = CTX_W'(slot);
-        il_addr = IL_W'(entry);
-        tick();
-        check(int'(il) == pattern[entry], $sformatf(
-              "%s: pattern %0d reads %0d, expected %0d", name, entry, il, pattern[entry]));
-        if (has_pattern) begin
-          check(int'(il) == file_pattern[entry], $sformatf(
-                "%s: pattern differs from py3gpp at %0d", name, entry));
         end
       end
     end
@@ -551,12 +491,10 @@ module tb;
                             input string name);
     code_t code;
     bit no_set[N_MAX];
-    int no_pattern[K_MAX_DL];
     code = code_params(link, A_W'(a), E_W'(e));
     check(code.valid, $sformatf("%s: code A %0d E %0d not valid", name, a, e));
     foreach (no_set[index]) no_set[index] = 1'b0;
-    foreach (no_pattern[entry]) no_pattern[entry] = 0;
-    run_build(slot, code, name, 1'b0, no_set, no_set, 1'b0, no_set, 1'b0, no_pattern);
+    run_build(slot, code, name, 1'b0, no_set, no_set, 1'b0, no_set);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -597,8 +535,6 @@ module tb;
     bit model_pc[N_MAX];
     bit file_set[N_MAX];
     bit has_set;
-    int file_pattern[K_MAX_DL];
-    bit has_pattern;
 
     file = $fopen({expected_dir, "/cases.txt"}, "r");
     if (file == 0) begin
@@ -630,7 +566,6 @@ module tb;
         model_pc[index]   = 1'b0;
         file_set[index]   = 1'b0;
       end
-      foreach (file_pattern[entry]) file_pattern[entry] = 0;
 
       read_list(file, "info", count, values);
       check(count == k, $sformatf("case %0d: model information count", number));
@@ -641,13 +576,10 @@ module tb;
       read_list(file, "sel", count, values);
       has_set = (count >= 0);
       foreach (values[entry]) file_set[values[entry]] = 1'b1;
-      read_list(file, "il", count, values);
-      has_pattern = (count >= 0);
-      foreach (values[entry]) file_pattern[entry] = values[entry];
 
       if (code.valid) begin
         run_build($urandom_range(0, DEC_CTX - 1), code, $sformatf("file %0d", number), 1'b1,
-                  model_info, model_pc, has_set, file_set, has_pattern, file_pattern);
+                  model_info, model_pc, has_set, file_set);
       end
       number++;
     end
@@ -783,8 +715,7 @@ module tb;
     check(count_pc > 0 && count_pc_weight > 0 && count_pc > count_pc_weight,
           "parity-check codes with and without the weight-matched bit");
     check(count_segmented > 0, "segmented code");
-    check(count_model > 0 && count_file_set > 0 && count_file_pattern > 0,
-          "model and py3gpp comparisons");
+    check(count_model > 0 && count_file_set > 0, "model and py3gpp comparisons");
     check(count_overlap_reads > 0, "reads of other slots during builds");
     for (int log2n = LOG2_N_MIN; log2n <= LOG2_N_MAX; log2n++) begin
       check(builds_per_length[log2n] > 0, $sformatf("no code with N = %0d", 1 << log2n));
@@ -797,9 +728,8 @@ module tb;
                  last_leaf_min[log2n], last_leaf_max[log2n], done_max[log2n]);
       end
     end
-    $display(
-        "checks %0d, model cases %0d, py3gpp sets %0d, py3gpp patterns %0d, overlapped reads %0d",
-        checks, count_model, count_file_set, count_file_pattern, count_overlap_reads);
+    $display("checks %0d, model cases %0d, py3gpp sets %0d, overlapped reads %0d", checks,
+             count_model, count_file_set, count_overlap_reads);
     $display("codecon: %0d passed, %0d failed", cases_passed, cases_failed);
     if (errors != 0 || cases_failed != 0 || cases_passed == 0) begin
       $fatal(1, "TEST FAILED: %0d errors", errors);

@@ -223,9 +223,6 @@ module tb;
   logic        [           3:0] map_row;
   logic        [  DM_ROW_W-1:0] info_row;
   logic        [  DM_ROW_W-1:0] pc_row;
-  logic        [     CTX_W-1:0] il_slot;
-  logic        [      IL_W-1:0] il_addr;
-  logic        [      IL_W-1:0] il;
   logic        [          15:0] rnti              [RNTI_ENTRIES];
   logic                         rnti_en           [RNTI_ENTRIES];
   logic                         ctx_release_valid;
@@ -260,9 +257,6 @@ module tb;
       .o_map_row          (map_row),
       .i_info_row         (info_row),
       .i_pc_row           (pc_row),
-      .o_il_slot          (il_slot),
-      .o_il_addr          (il_addr),
-      .i_il               (il),
       .i_rnti             (rnti),
       .i_rnti_en          (rnti_en),
       .o_ctx_release_valid(ctx_release_valid),
@@ -305,7 +299,6 @@ module tb;
     dm_rd_data <= dm_stage_r;
     info_row   <= info_map[map_slot][map_row*DM_ROW_W+:DM_ROW_W];
     pc_row     <= pc_map[map_slot][map_row*DM_ROW_W+:DM_ROW_W];
-    il         <= IL_W'(pi_table[il_slot][il_addr]);
   end
 
   // ---------------------------------------------------------------------------
