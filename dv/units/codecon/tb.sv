@@ -658,6 +658,7 @@ module tb;
     rst_n = 1'b1;
     build_valid = 1'b0;
     build = '0;
+    #1;
     check(!build_ready, "build ready in the first cycle after reset");
     for (int slot = 0; slot < DEC_CTX; slot++) begin
       check(leaf_count[slot] == '0 && !sched_done[slot], "context state survived reset");
