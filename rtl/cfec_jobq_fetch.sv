@@ -61,7 +61,7 @@ module cfec_jobq_fetch
   // ---------------------------------------------------------------------------
   // RING STATE
   // ---------------------------------------------------------------------------
-  logic [REQ_RINGS-1:0][RING_IDX_W-1:0] mask;
+  logic [REQ_RINGS-1:0][RING_IDX_W-1:0] mask;  // registered ring_mask of SIZE
   logic [REQ_RINGS-1:0][RING_IDX_W-1:0] fetch_r;
   logic [REQ_RINGS-1:0][RING_IDX_W-1:0] fetch_nxt;
   logic [REQ_RINGS-1:0][RING_IDX_W-1:0] cons_r;
@@ -73,9 +73,16 @@ module cfec_jobq_fetch
   logic [REQ_RINGS-1:0]                 posted;
   logic [REQ_RINGS-1:0]                 job_pop;
 
+  // SIZE changes only while its ring is disabled, so the registered mask is
+  // settled before the ring can fetch again. It loads through reset too.
+  always_ff @(posedge i_clk) begin
+    for (int ring = 0; ring < REQ_RINGS; ring++) begin
+      mask[ring] <= ring_mask(i_cfg.ring_log2[ring]);
+    end
+  end
+
   always_comb begin
     for (int ring = 0; ring < REQ_RINGS; ring++) begin
-      mask[ring] = ring_mask(i_cfg.ring_log2[ring]);
       posted[ring] = i_cfg.ring_en[ring] && ((i_cfg.req_prod[ring] & mask[ring]) != fetch_r[ring]);
       eligible[ring] = posted[ring] && !i_cfg.ring_clear[ring] &&
           (held_r[ring] < HELD_W'(PREFETCH_DEPTH));
@@ -138,9 +145,32 @@ module cfec_jobq_fetch
     end
   end
 
+  // Descriptor address of each ring's next fetch, kept ahead of the pick so
+  // the request register only selects
+  logic [REQ_RINGS-1:0][AXI_ADDR_W-1:0] next_addr_r;
+  logic [REQ_RINGS-1:0]                 next_wraps;
+
+  always_comb begin
+    for (int ring = 0; ring < REQ_RINGS; ring++) begin
+      next_wraps[ring] = ((fetch_r[ring] + 1'b1) & mask[ring]) == '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int ring = 0; ring < REQ_RINGS; ring++) begin
+      if (i_rst_n && req_load && (pick == RING_SEL_W'(ring))) begin
+        next_addr_r[ring] <= next_wraps[ring] ? i_cfg.ring_base[ring] :
+            next_addr_r[ring] + AXI_ADDR_W'(DESC_BYTES);
+      end else begin
+        next_addr_r[ring] <= i_cfg.ring_base[ring] +
+            (AXI_ADDR_W'(i_rst_n ? fetch_r[ring] : '0) << DESC_SHIFT);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (req_load) begin
-      req_addr_r <= i_cfg.ring_base[pick] + (AXI_ADDR_W'(tag_push.index) << DESC_SHIFT);
+      req_addr_r <= next_addr_r[pick];
     end
   end
 
@@ -457,6 +487,19 @@ module cfec_jobq_fetch
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (queue_push & queue_full) == '0);
 
   for (genvar ring = 0; ring < REQ_RINGS; ring++) begin : g_ring_assert
+    a_next_addr :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(
+        i_cfg.ring_base[ring]
+    ) |->
+        (next_addr_r[ring] == i_cfg.ring_base[ring] + (AXI_ADDR_W'(fetch_r[ring]) << DESC_SHIFT)));
+
+    a_mask_settled :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(
+        i_cfg.ring_log2[ring]
+    ) |-> (mask[ring] == ring_mask(
+        i_cfg.ring_log2[ring]
+    )));
+
     a_held_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         held_r[ring] <= HELD_W'(PREFETCH_DEPTH));
