@@ -63,7 +63,7 @@ paths at once.
 
 | Quantity | DCI (A = 40, E = 432) | UCI (A = 200, E = 1,024) | Target | Measured by |
 |---|---|---|---|---|
-| Latency, last LLR to completion record | 3,072 cycles | 6,415 cycles | 1,200 / 3,500 | `make test` (`top_latency_dci`, `top_latency_uci`) |
+| Latency, last LLR to completion record | 3,073 cycles | 6,416 cycles | 1,200 / 3,500 | `make test` (`top_latency_dci`, `top_latency_uci`) |
 | Decode cycles | 3,002 | 6,279 | | `make test` (`unit_core`) |
 | Model fixed point against float CA-SCL at FER 1e-2, L = 8 | 0.02 dB | 0.00 dB | 0.25 dB | `make fer` (model only) |
 
