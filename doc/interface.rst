@@ -469,6 +469,15 @@ pass from then without the first beat of its frame, the job completes with
 TIMEOUT. The count goes on while stale frames are drained. ``o_llr_tready`` may also be low while
 no channel buffer half is free.
 
+The ingress writes one LLR per channel-buffer bank (codeword position
+modulo 32) per cycle and holds a beat until all its lanes are written. A beat
+whose 16 LLRs fall into 16 distinct banks is taken every cycle, which holds
+for the downlink with N of 512. The measured rates of the target codes are
+1.00 cycles per beat for the DCI (A = 40, E = 432) and 1.76 cycles per beat
+for the UCI (A = 200, E = 1,024), whose channel deinterleaving walks the
+triangle one column segment per cycle (``make test``, ``unit_ingress``).
+A load therefore ends well inside the decode of the previous job.
+
 LLR scaling
 -----------
 
