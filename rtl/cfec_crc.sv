@@ -22,7 +22,7 @@ module cfec_crc
   localparam int unsigned DL_CRC_W = 24;
   localparam int unsigned UL_CRC_W = 11;
   localparam int unsigned SHORT_CRC_W = 6;
-  localparam int unsigned STEP_STAGES = $clog2(ROW_W) + 1;
+  localparam int unsigned SHIFTS = 2 * ROW_W;  // every value of i_count
   localparam int unsigned RANGE = 1 << INDEX_W;
 
   localparam logic [DL_CRC_W-1:0] POLY_24C = 24'hB2B117;
@@ -67,17 +67,16 @@ module cfec_crc
     return table_value;
   endfunction
 
-  // column j of step matrix s is x^(j + 2^s) mod g
-  function automatic logic [STEP_STAGES-1:0][UL_CRC_W-1:0][DL_CRC_W-1:0] step_table(
+  // column j of shift matrix c is x^(j + c) mod g
+  function automatic logic [SHIFTS-1:0][UL_CRC_W-1:0][DL_CRC_W-1:0] shift_table(
       input int unsigned width, input crc_word_t poly);
-    logic [STEP_STAGES-1:0][UL_CRC_W-1:0][DL_CRC_W-1:0] table_value;
+    logic [SHIFTS-1:0][UL_CRC_W-1:0][DL_CRC_W-1:0] table_value;
     crc_word_t value;
-    table_value = '0;
-    for (int s = 0; s < int'(STEP_STAGES); s++) begin
-      for (int j = 0; j < int'(width); j++) begin
-        value = crc_word_t'(1) << j;
-        for (int t = 0; t < (1 << s); t++) value = times_x(value, width, poly);
-        table_value[s][j] = value;
+    for (int j = 0; j < int'(UL_CRC_W); j++) begin
+      value = (j < int'(width)) ? crc_word_t'(1) << j : '0;
+      for (int c = 0; c < int'(SHIFTS); c++) begin
+        table_value[c][j] = value;
+        value = times_x(value, width, poly);
       end
     end
     return table_value;
@@ -98,10 +97,10 @@ module cfec_crc
 
   localparam logic [DL_CRC_W-1:0][BLOCK_W-1:0] BLOCK_24C = block_masks();
   localparam logic [RANGE-1:0][DL_CRC_W-1:0] ONES_24C = ones_table();
-  localparam logic [STEP_STAGES-1:0][UL_CRC_W-1:0][DL_CRC_W-1:0] STEP_11 = step_table(
+  localparam logic [SHIFTS-1:0][UL_CRC_W-1:0][DL_CRC_W-1:0] SHIFT_11 = shift_table(
       UL_CRC_W, POLY_11
   );
-  localparam logic [STEP_STAGES-1:0][UL_CRC_W-1:0][DL_CRC_W-1:0] STEP_6 = step_table(
+  localparam logic [SHIFTS-1:0][UL_CRC_W-1:0][DL_CRC_W-1:0] SHIFT_6 = shift_table(
       SHORT_CRC_W, POLY_6
   );
   localparam logic [ROW_W-1:0][DL_CRC_W-1:0] FOLD_11 = fold_table(UL_CRC_W, POLY_11);
@@ -111,21 +110,18 @@ module cfec_crc
   // ROW STEP
   // ---------------------------------------------------------------------------
   // Remainder of value * x^count plus the row bits, which are high-aligned with the last
-  // bit of the row at the top, so bit ROW_W-1-d carries x^d.
-  crc_word_t step_value[STEP_STAGES+1];
-  crc_word_t product;
+  // bit of the row at the top, so bit ROW_W-1-d carries x^d. Every count has its own shift
+  // matrix in the table, so the value passes a single XOR tree.
+  logic [UL_CRC_W-1:0][DL_CRC_W-1:0] shift_matrix;
+  crc_word_t shifted;
   crc_word_t folded;
 
   always_comb begin
-    step_value[0] = i_value;
-    for (int s = 0; s < int'(STEP_STAGES); s++) begin
-      product = '0;
-      for (int j = 0; j < int'(UL_CRC_W); j++) begin
-        if (step_value[s][j]) begin
-          product = product ^ ((i_kind == CRC_6) ? STEP_6[s][j] : STEP_11[s][j]);
-        end
-      end
-      step_value[s+1] = i_count[s] ? product : step_value[s];
+    shift_matrix = (i_kind == CRC_6) ? SHIFT_6[i_count] : SHIFT_11[i_count];
+
+    shifted = '0;
+    for (int j = 0; j < int'(UL_CRC_W); j++) begin
+      if (i_value[j]) shifted = shifted ^ shift_matrix[j];
     end
 
     folded = '0;
@@ -133,7 +129,7 @@ module cfec_crc
       if (i_bits[ROW_W-1-d]) folded = folded ^ ((i_kind == CRC_6) ? FOLD_6[d] : FOLD_11[d]);
     end
 
-    o_value = step_value[STEP_STAGES] ^ folded;
+    o_value = shifted ^ folded;
   end
 
   // ---------------------------------------------------------------------------

@@ -297,33 +297,36 @@ module cfec_decision
   // READ PIPELINE
   // ---------------------------------------------------------------------------
   // Stage 1 sees the map row, stage 2 the decision row, stage 3 updates the path.
-  logic                      issue_valid;
-  logic                      issue_payload;
-  logic                      issue_last;
-  logic                      s1_valid_r;
-  logic                      s1_payload_r;
-  logic                      s1_last_r;
-  path_t                     s1_path_r;
-  row_idx_t                  s1_row_r;
-  logic                      s2_valid_r;
-  logic                      s2_payload_r;
-  logic                      s2_last_r;
-  path_t                     s2_path_r;
-  row_idx_t                  s2_row_r;
-  row_t                      s2_info_r;
-  logic     [     POS_W-1:0] s2_distance_r [ROW_W];
-  row_t                      s2_pc_r;
-  row_t                      s2_check_r;
-  logic                      s3_valid_r;
-  logic                      s3_payload_r;
-  logic                      s3_last_r;
-  path_t                     s3_path_r;
-  row_idx_t                  s3_row_r;
-  row_t                      s3_packed_r;
-  row_t                      s3_pc_r;
-  row_t                      s3_u_r;
-  row_t                      s3_before_r;
-  logic     [PC_CLASSES-1:0] s3_total_r;
+  logic                         issue_valid;
+  logic                         issue_payload;
+  logic                         issue_last;
+  logic                         s1_valid_r;
+  logic                         s1_payload_r;
+  logic                         s1_last_r;
+  path_t                        s1_path_r;
+  row_idx_t                     s1_row_r;
+  logic                         s2_valid_r;
+  logic                         s2_payload_r;
+  logic                         s2_last_r;
+  path_t                        s2_path_r;
+  row_idx_t                     s2_row_r;
+  row_t                         s2_info_r;
+  logic     [        POS_W-1:0] s2_distance_r [ROW_W];
+  row_t                         s2_pc_r;
+  row_t                         s2_check_r;
+  logic                         s3_valid_r;
+  logic                         s3_payload_r;
+  logic                         s3_last_r;
+  path_t                        s3_path_r;
+  row_idx_t                     s3_row_r;
+  row_t                         s3_packed_r;
+  row_t                         s3_pc_r;
+  row_t                         s3_u_r;
+  row_t                         s3_before_r;
+  logic     [   PC_CLASSES-1:0] s3_total_r;
+  count_t                       s3_count_r;
+  logic     [STAGE_SHIFT_W-1:0] s3_shift_r;
+  count_t                       s3_keep_r;
 
   assign pipe_busy = s1_valid_r || s2_valid_r || s3_valid_r;
 
@@ -403,6 +406,20 @@ module cfec_decision
     end
   end
 
+  // The row count and offset are looked up in stage 2 so that the row select stays out of the
+  // CRC and payload paths. The map is written in full before the first row issues.
+  count_t  s2_count;
+  offset_t s2_first;
+  offset_t s2_room;
+  count_t  s2_keep;
+
+  assign s2_count = row_count_r[s2_row_r];
+  assign s2_first = row_first_r[s2_row_r];
+
+  // uplink: keep only bits below A, the CRC bits follow them
+  assign s2_room  = offset_t'(payload_bits_r) - s2_first;
+  assign s2_keep  = (offset_t'(s2_count) < s2_room) ? s2_count : count_t'(s2_room);
+
   // stage 3
   always_ff @(posedge i_clk) begin
     s3_payload_r <= s2_payload_r;
@@ -414,24 +431,22 @@ module cfec_decision
     s3_u_r       <= i_dm_rd_data;
     s3_before_r  <= before_nxt;
     s3_total_r   <= total_nxt;
+    s3_count_r   <= s2_count;
+    s3_shift_r   <= STAGE_SHIFT_W'(s2_first) + STAGE_SHIFT_W'(s2_count);
+    s3_keep_r    <= s2_keep;
   end
 
   // ---------------------------------------------------------------------------
   // PATH UPDATE
   // ---------------------------------------------------------------------------
-  count_t                      s3_count;
-  offset_t                     s3_first;
-  logic    [              2:0] row_phase;
-  logic    [              7:0] pc_wide;
-  logic    [   PC_CLASSES-1:0] pc_rotated;
-  logic    [   PC_CLASSES-1:0] pc_reg_nxt;
-  logic                        pc_fail_nxt;
+  logic [              2:0] row_phase;
+  logic [              7:0] pc_wide;
+  logic [   PC_CLASSES-1:0] pc_rotated;
+  logic [   PC_CLASSES-1:0] pc_reg_nxt;
+  logic                     pc_fail_nxt;
   // verilator lint_off UNUSEDSIGNAL
-  logic    [STAGE_W+ROW_W-1:0] stage_shifted;  // low row falls outside the window
+  logic [STAGE_W+ROW_W-1:0] stage_shifted;  // low row falls outside the window
   // verilator lint_on UNUSEDSIGNAL
-
-  assign s3_count = row_count_r[s3_row_r];
-  assign s3_first = row_first_r[s3_row_r];
 
   function automatic logic [2:0] class_of(input logic [2:0] phase, input logic [2:0] offset);
     logic [3:0] sum;
@@ -458,8 +473,7 @@ module cfec_decision
       pc_reg_nxt[class_of(row_phase, 3'(c))] = pc_rotated[c] ^ s3_total_r[c];
     end
 
-    stage_shifted = (STAGE_W + ROW_W)'(s3_packed_r) << (STAGE_SHIFT_W'(s3_first) +
-                                                         STAGE_SHIFT_W'(s3_count));
+    stage_shifted = (STAGE_W + ROW_W)'(s3_packed_r) << s3_shift_r;
 
   end
 
@@ -509,12 +523,12 @@ module cfec_decision
   ) u_crc (
       .i_kind  (crc_kind_r),
       .i_value (crc_r[s3_path_r]),
-      .i_count (s3_count),
+      .i_count (s3_count_r),
       .i_bits  (s3_packed_r),
       .o_value (crc_nxt),
       .i_block (block_r),
       .o_block (block_crc),
-      .i_length(i_start.code.k[IL_W-1:0]),
+      .i_length(block_bits_r),
       .o_ones  (ones_start)
   );
 
@@ -676,23 +690,21 @@ module cfec_decision
   // ---------------------------------------------------------------------------
   // PAYLOAD STAGING
   // ---------------------------------------------------------------------------
-  logic    [    STAGE_W-1:0] chosen_bits;
-  logic    [   2*BEAT_W-1:0] chosen_wide;
-  logic    [     BEAT_W-1:0] dl_beat;
-  logic    [     BEAT_W-1:0] beat_mask;
-  logic    [          K_W:0] beat_left;
-  count_t                    pay_keep;
-  offset_t                   pay_room;
-  row_t                      pay_bits;
+  logic [    STAGE_W-1:0] chosen_bits;
+  logic [   2*BEAT_W-1:0] chosen_wide;
+  logic [     BEAT_W-1:0] dl_beat;
+  logic [     BEAT_W-1:0] beat_mask;
+  logic [          K_W:0] beat_left;
+  row_t                   pay_bits;
   // verilator lint_off UNUSEDSIGNAL
-  logic    [ACC_W+ROW_W-1:0] acc_shifted;  // low row falls outside the window
+  logic [ACC_W+ROW_W-1:0] acc_shifted;  // low row falls outside the window
   // verilator lint_on UNUSEDSIGNAL
-  logic    [      ACC_W-1:0] acc_merged;
-  logic    [            7:0] fill_merged;
-  logic                      acc_append;
-  logic                      acc_flush;
-  logic                      pay_push;
-  logic    [     BEAT_W-1:0] pay_push_data;
+  logic [      ACC_W-1:0] acc_merged;
+  logic [            7:0] fill_merged;
+  logic                   acc_append;
+  logic                   acc_flush;
+  logic                   pay_push;
+  logic [     BEAT_W-1:0] pay_push_data;
 
   always_comb begin
     chosen_bits = deint_r[select_r];
@@ -706,13 +718,10 @@ module cfec_decision
     end
     dl_beat = chosen_wide[pay_wr_r[0]*BEAT_W+:BEAT_W] & beat_mask;
 
-    // uplink: keep only bits below A, the CRC bits follow them
-    pay_room = offset_t'(payload_bits_r) - s3_first;
-    pay_keep = (offset_t'(s3_count) < pay_room) ? s3_count : count_t'(pay_room);
-    pay_bits = s3_packed_r & ~(row_t'('1) << (CNT_W'(ROW_W) - s3_count + pay_keep));
-    acc_shifted = (ACC_W + ROW_W)'(pay_bits) << (ACC_SHIFT_W'(fill_r) + ACC_SHIFT_W'(s3_count));
+    pay_bits = s3_packed_r & ~(row_t'('1) << (CNT_W'(ROW_W) - s3_count_r + s3_keep_r));
+    acc_shifted = (ACC_W + ROW_W)'(pay_bits) << (ACC_SHIFT_W'(fill_r) + ACC_SHIFT_W'(s3_count_r));
     acc_merged = acc_r | acc_shifted[ROW_W+:ACC_W];
-    fill_merged = fill_r + 8'(pay_keep);
+    fill_merged = fill_r + 8'(s3_keep_r);
 
     acc_append = s3_valid_r && s3_payload_r;
     acc_flush = (state_r == DS_STAGE) && !is_dl && issue_done_r && !pipe_busy && (fill_r != '0);
@@ -917,16 +926,21 @@ module cfec_decision
       row_used_r <= '0;
       row_info_r <= '0;
       for (int p = 0; p < L; p++) begin
-        stage_r[p]    <= '0;
-        deint_r[p]    <= '0;
-        syndrome_r[p] <= ones_start;
-        crc_r[p]      <= '0;
-        pc_reg_r[p]   <= '0;
-        pc_fail_r[p]  <= 1'b0;
+        stage_r[p]   <= '0;
+        deint_r[p]   <= '0;
+        crc_r[p]     <= '0;
+        pc_reg_r[p]  <= '0;
+        pc_fail_r[p] <= 1'b0;
       end
       res_r <= '0;
       res_r.job <= i_start.job;
       res_r.status <= (i_start.status != ST_OK) ? i_start.status : ST_UNSUPPORTED;
+    end
+
+    // The syndromes start during the map prescan, from the registered K, to keep the table of
+    // leading ones away from the start port.
+    if (state_r == DS_MAP) begin
+      for (int p = 0; p < L; p++) syndrome_r[p] <= ones_start;
     end
 
     // map prescan
