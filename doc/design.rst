@@ -197,3 +197,33 @@ UCI    71     70       165   1,627         1,887   3,500
 The same run predicts the tail-mode saving with the T and S values of the
 model's greedy search (``make tailsearch``). It averages 3.2% over the code
 set, against a target of 10%.
+
+Synthesis
+---------
+
+Synthesis maps the design to the ASAP7 RVT cells at the slow corner with the
+``fakeram7_64x256`` and ``fakeregfile_128x64`` macros, at 3,125 ps. The whole
+top at L = 8 does not fit in the memory of our machines, so the product size
+is synthesized unit by unit. A unit run puts the top level's port delays (30%
+of the period) on the unit's own ports, so paths that start at a unit input
+are pessimistic there.
+
+============================== ======== ========= ========== ==========================
+Run                            Cells    Registers Worst slack Measured by
+============================== ======== ========= ========== ==========================
+whole top, L = 2               231,760  45,082    +131 ps    ``make synth SYNTH_SIZES=2``
+``cfec_dec_core``, L = 8       192,447  23,581    +32 ps     ``make synth-units``
+``cfec_decision``, L = 8       34,302   6,603     +534 ps    ``make synth-units``
+``cfec_ingress``               97,594   18,031    +32 ps     ``make synth-units``
+``cfec_codecon``               27,845   5,423     +427 ps    ``make synth-units``
+``cfec_dma``                   45,186   12,248    +707 ps    ``make synth-units``
+``cfec_regs``                  7,769    1,533     +806 ps    ``make synth-units``
+``cfec_jobq``                  9,043    2,356     -81 ps     ``make synth-units``
+============================== ======== ========= ========== ==========================
+
+The whole top at L = 2 holds 4 ``fakeram7_64x256`` and 2 ``fakeregfile_128x64``
+macros, and ``cfec_dec_core`` at L = 8 holds 16 and 8. The misses of
+``cfec_jobq`` run from its register-file inputs, which are flops at the top,
+where the same paths pass. The ``cfec_dec_core`` and ``cfec_decision`` rows
+at L = 8 were taken before the last edits of other units, and layout has not
+been run.
