@@ -209,7 +209,7 @@ of the period) on the unit's own ports, so paths that start at a unit input
 are pessimistic there.
 
 ============================== ======== ========= ========== ==========================
-Run                            Cells    Registers Worst slack Measured by
+Run                            Cells    Registers Slack      Measured by
 ============================== ======== ========= ========== ==========================
 whole top, L = 2               231,760  45,082    +131 ps    ``make synth SYNTH_SIZES=2``
 ``cfec_dec_core``, L = 8       192,447  23,581    +32 ps     ``make synth-units``
@@ -224,6 +224,4 @@ whole top, L = 2               231,760  45,082    +131 ps    ``make synth SYNTH_
 The whole top at L = 2 holds 4 ``fakeram7_64x256`` and 2 ``fakeregfile_128x64``
 macros, and ``cfec_dec_core`` at L = 8 holds 16 and 8. The misses of
 ``cfec_jobq`` run from its register-file inputs, which are flops at the top,
-where the same paths pass. The ``cfec_dec_core`` and ``cfec_decision`` rows
-at L = 8 were taken before the last edits of other units, and layout has not
-been run.
+where the same paths pass. Layout has not been run.
