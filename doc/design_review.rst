@@ -96,8 +96,8 @@ this release, and the row is listed in the known issues of
        stage.
      - medium
      - Pruned radix-2L selection in two stages.
-     - ``unit_sorter``, ``make formal`` (L = 4). Sorter synthesis at L = 8
-       meets 3,125 ps with 1,814 ps of slack in its worst stage.
+     - ``unit_sorter``, ``make formal`` (L = 4). The sorter alone at L = 8
+       meets 3,125 ps with 1,118 ps of slack (``make synth-units``).
    * - R12
      - Decision memory in fakeregfile_64x64 stays in flops, and open-row
        copies compete with the decision unit's read port.
