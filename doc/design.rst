@@ -212,7 +212,7 @@ are pessimistic there.
 Run                            Cells    Registers Slack      Measured by
 ============================== ======== ========= ========== ==========================
 whole top, L = 2               231,760  45,082    +131 ps    ``make synth SYNTH_SIZES=2``
-``cfec_dec_core``, L = 8       192,447  23,581    +32 ps     ``make synth-units``
+``cfec_dec_core``, L = 8       192,321  23,581    +32 ps     ``make synth-units``
 ``cfec_decision``, L = 8       34,293   6,521     +534 ps    ``make synth-units``
 ``cfec_ingress``               97,594   18,031    +32 ps     ``make synth-units``
 ``cfec_codecon``               27,845   5,423     +427 ps    ``make synth-units``
