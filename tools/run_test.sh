@@ -1,8 +1,4 @@
 #!/usr/bin/env bash
-# Runs one simulation test: run_test.sh NAME FILELIST TOP SEED [ARGS...]
-# Prints "PASS NAME" or "FAIL NAME (REASON ...)" with REASON one of
-# checks, build, time-limit, no-verdict. An argument random_state=MODULE
-# starts that module's flops from random values.
 set -u
 name=$1; list=$2; top=$3; seed=$4; shift 4
 args=()

@@ -1,5 +1,3 @@
-# Tool commands for simulation, synthesis lint, synthesis and layout.
-
 RUN_TEST := tools/run_test.sh
 
 # $(call syn_lint,TOP,PARAMS,MACRO_MODELS,FILELIST)
