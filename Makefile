@@ -1,5 +1,3 @@
-# Colonsay-FEC build and verification targets
-
 include tools/tools.mk
 
 RTL_LIST    := rtl/cfec.f

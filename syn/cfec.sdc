@@ -1,5 +1,3 @@
-# Timing constraints of the polar codec subsystem, one clock.
-
 set clock_period 3125
 set io_max [expr {$clock_period * 0.30}]
 set io_min [expr {$clock_period * 0.05}]

@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Replaces the drawn text of one mutant row in a copy of a source file."""
-
 import sys
 
 

@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Draws one-line RTL faults for the mutant table and appends them as new rows."""
-
 import argparse
 import re
 import subprocess

@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Runs every mutant row of the active units and prints one verdict per row.
 set -u
 table=$1
 active=dv/mutants/active_units.txt

@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Runs one mutant row (tab-separated) against its test in a copy of rtl/.
 set -u
 IFS=$'\t' read -r id unit kind file line old new test <<<"$1"
 root=$(pwd)

@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Runs every test of a list and prints the closing count.
 set -u
 list=$1
 known=dv/tests/known_failures.txt

@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Writes decoder-core test cases (leaf list, channel LLRs, expected paths) from the model."""
 import argparse
 import os
 import sys
