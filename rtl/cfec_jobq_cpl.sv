@@ -75,12 +75,6 @@ module cfec_jobq_cpl
     REC_RETRY = 2'd3
   } rec_state_e;
 
-  function automatic logic [RING_IDX_W-1:0] ring_mask(input logic [3:0] log2_size);
-    logic [3:0] log2_clamped;
-    log2_clamped = (log2_size > 4'(RING_LOG2_MAX)) ? 4'(RING_LOG2_MAX) : log2_size;
-    return RING_IDX_W'(({1'b0, {RING_IDX_W{1'b1}}} >> (RING_IDX_W - 32'(log2_clamped))));
-  endfunction
-
   logic                  cpl_en;
   logic                  rec_issue;
   logic [RING_IDX_W-1:0] prod_r;

@@ -109,6 +109,14 @@ package cfec_pkg;
   localparam int unsigned TAIL_S_MAX = 4;
   localparam int unsigned PREFETCH_DEPTH = 2;
 
+  // Index mask of a ring of 2^log2_size entries, SIZE above the largest ring
+  // taken as the largest
+  function automatic logic [RING_IDX_W-1:0] ring_mask(input logic [3:0] log2_size);
+    logic [3:0] log2_clamped;
+    log2_clamped = (log2_size > 4'(RING_LOG2_MAX)) ? 4'(RING_LOG2_MAX) : log2_size;
+    return RING_IDX_W'(({1'b0, {RING_IDX_W{1'b1}}} >> (RING_IDX_W - 32'(log2_clamped))));
+  endfunction
+
   typedef enum logic [1:0] {
     RING_DEC   = 2'd0,
     RING_BLIND = 2'd1,
@@ -189,22 +197,22 @@ package cfec_pkg;
   // COMPLETION RECORD, 16 bytes
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [24:0]           rsvd3;        // w3 [31:7]
-    logic [6:0]            cand_pass;    // w3 [6:0], blind search
-    logic [15:0]           cycles;       // w2 [31:16], decode cycles, saturating
-    logic [15:0]           rnti;         // w2 [15:0], matched RNTI
-    logic [5:0]            rsvd1;        // w1 [31:26]
-    metric_t               metric;       // w1 [25:16]
-    logic                  rsvd1b;       // w1 [15]
-    logic [2:0]            path;         // w1 [14:12], selected path slot
-    logic                  rnti_hit;     // w1 [11]
-    logic [2:0]            rnti_idx;     // w1 [10:8]
-    status_e               status;       // w1 [7:0]
-    logic                  phase;        // w0 [31]
-    logic                  rsvd0;        // w0 [30]
-    ring_e                 ring;         // w0 [29:28]
-    logic [RING_IDX_W-1:0] index;        // w0 [27:16]
-    logic [15:0]           tag;          // w0 [15:0]
+    logic [24:0]           rsvd3;      // w3 [31:7]
+    logic [6:0]            cand_pass;  // w3 [6:0], blind search
+    logic [15:0]           cycles;     // w2 [31:16], decode cycles, saturating
+    logic [15:0]           rnti;       // w2 [15:0], matched RNTI
+    logic [5:0]            rsvd1;      // w1 [31:26]
+    metric_t               metric;     // w1 [25:16]
+    logic                  rsvd1b;     // w1 [15]
+    logic [2:0]            path;       // w1 [14:12], selected path slot
+    logic                  rnti_hit;   // w1 [11]
+    logic [2:0]            rnti_idx;   // w1 [10:8]
+    status_e               status;     // w1 [7:0]
+    logic                  phase;      // w0 [31]
+    logic                  rsvd0;      // w0 [30]
+    ring_e                 ring;       // w0 [29:28]
+    logic [RING_IDX_W-1:0] index;      // w0 [27:16]
+    logic [15:0]           tag;        // w0 [15:0]
   } cpl_t;
 
   // ---------------------------------------------------------------------------
@@ -214,15 +222,15 @@ package cfec_pkg;
     ring_e                   ring;
     logic [RING_IDX_W-1:0]   index;
     logic [15:0]             tag;
-    status_e                 status;       // not ST_OK: empty job carrying its error
+    status_e                 status;      // not ST_OK: empty job carrying its error
     link_e                   link;
     logic                    src_stream;
     logic [STREAM_TAG_W-1:0] stream_tag;
     logic                    tail_en;
     logic [3:0]              tail_idx;
     logic [7:0]              rnti_mask;
-    logic [15:0]             rnti;         // encode jobs
-    logic [SCALE_W-1:0]      factor;       // resolved: descriptor or default
+    logic [15:0]             rnti;        // encode jobs
+    logic [SCALE_W-1:0]      factor;      // resolved: descriptor or default
     logic [SHIFT_W-1:0]      shift;
     logic [A_W-1:0]          a;
     logic [E_W-1:0]          e;
@@ -246,17 +254,17 @@ package cfec_pkg;
   } crc_e;
 
   typedef struct packed {
-    logic              valid;        // descriptor fields in range
-    logic              segmented;    // two code blocks
+    logic              valid;      // descriptor fields in range
+    logic              segmented;  // two code blocks
     link_e             link;
     crc_e              crc;
-    logic [1:0]        n_pc;         // parity-check bits, 0 or 3
-    logic              n_wm;         // one of them weight-matched
+    logic [1:0]        n_pc;       // parity-check bits, 0 or 3
+    logic              n_wm;       // one of them weight-matched
     rm_mode_e          mode;
     logic [LOG2_W-1:0] log2n;
-    logic [A_W-1:0]    a;            // payload bits of the job
-    logic [K_W-1:0]    k;            // per block, payload + CRC (+ filler)
-    logic [E_W-1:0]    e;            // per block
+    logic [A_W-1:0]    a;          // payload bits of the job
+    logic [K_W-1:0]    k;          // per block, payload + CRC (+ filler)
+    logic [E_W-1:0]    e;          // per block
   } code_t;
 
   function automatic logic [LOG2_W:0] ceil_log2(input logic [E_W:0] value);
@@ -273,21 +281,21 @@ package cfec_pkg;
   // N selection and rate-matching mode for one code block
   function automatic code_t code_params(input link_e link, input logic [A_W-1:0] a,
                                         input logic [E_W-1:0] e);
-    code_t             code;
-    logic [A_W-1:0]    a_block;
-    logic [4:0]        crc_len;
-    logic [K_W+4:0]    k16;
-    logic [E_W+4:0]    e9;
-    logic [E_W+4:0]    e7;
-    logic [LOG2_W:0]   e_log;
-    logic [LOG2_W:0]   n1;
-    logic [LOG2_W:0]   n2;
-    logic [LOG2_W:0]   n_max;
-    logic [LOG2_W:0]   n;
-    logic [E_W+4:0]    e8;
-    logic [E_W+4:0]    half_pow9;
-    logic [E_W-1:0]    e_block;
-    logic [K_W+1:0]    k_pc;
+    code_t            code;
+    logic  [ A_W-1:0] a_block;
+    logic  [     4:0] crc_len;
+    logic  [ K_W+4:0] k16;
+    logic  [ E_W+4:0] e9;
+    logic  [ E_W+4:0] e7;
+    logic  [LOG2_W:0] e_log;
+    logic  [LOG2_W:0] n1;
+    logic  [LOG2_W:0] n2;
+    logic  [LOG2_W:0] n_max;
+    logic  [LOG2_W:0] n;
+    logic  [ E_W+4:0] e8;
+    logic  [ E_W+4:0] half_pow9;
+    logic  [ E_W-1:0] e_block;
+    logic  [ K_W+1:0] k_pc;
 
     code = '0;
     code.link = link;
@@ -296,14 +304,14 @@ package cfec_pkg;
     // CRC and parity-check bits
     if (link == LINK_DL) begin
       code.crc = CRC_24C;
-      crc_len = 5'd24;
+      crc_len  = 5'd24;
     end else if (a < A_W'(20)) begin
-      code.crc = CRC_6;
-      crc_len = 5'd6;
+      code.crc  = CRC_6;
+      crc_len   = 5'd6;
       code.n_pc = 2'd3;
     end else begin
       code.crc = CRC_11;
-      crc_len = 5'd11;
+      crc_len  = 5'd11;
     end
 
     // Segmentation, TS 38.212 clause 6.3.1.2.1
@@ -368,8 +376,8 @@ package cfec_pkg;
   typedef struct packed {
     leaf_type_e        kind;
     logic [LOG2_W-1:0] log2size;
-    logic [IDX_W-1:0]  first;  // index of the first bit of the leaf
-    logic              tail;   // decided in tail mode
+    logic [IDX_W-1:0]  first;     // index of the first bit of the leaf
+    logic              tail;      // decided in tail mode
   } leaf_t;
 
   // Tail-table entry as sampled at construction start
@@ -398,19 +406,19 @@ package cfec_pkg;
   localparam int unsigned IRQ_JOB_ERR = 3;
 
   typedef struct packed {
-    logic [RINGS-1:0]                         ring_en;
-    logic [RINGS-1:0][AXI_ADDR_W-1:0]         ring_base;
-    logic [RINGS-1:0][3:0]                    ring_log2;
-    logic [RINGS-1:0]                         ring_clear;  // pulse: indices to 0
-    logic [REQ_RINGS-1:0][RING_IDX_W-1:0]     req_prod;
-    logic [RING_IDX_W-1:0]                    cpl_cons;
-    logic [SCALE_W-1:0]                       scale_factor;
-    logic [SHIFT_W-1:0]                       scale_shift;
-    logic [31:0]                              stream_timeout;
-    logic [RNTI_ENTRIES-1:0][15:0]            rnti;
-    logic [RNTI_ENTRIES-1:0]                  rnti_en;
+    logic [RINGS-1:0]                                 ring_en;
+    logic [RINGS-1:0][AXI_ADDR_W-1:0]                 ring_base;
+    logic [RINGS-1:0][3:0]                            ring_log2;
+    logic [RINGS-1:0]                                 ring_clear;      // pulse: indices to 0
+    logic [REQ_RINGS-1:0][RING_IDX_W-1:0]             req_prod;
+    logic [RING_IDX_W-1:0]                            cpl_cons;
+    logic [SCALE_W-1:0]                               scale_factor;
+    logic [SHIFT_W-1:0]                               scale_shift;
+    logic [31:0]                                      stream_timeout;
+    logic [RNTI_ENTRIES-1:0][15:0]                    rnti;
+    logic [RNTI_ENTRIES-1:0]                          rnti_en;
     logic [TAIL_ENTRIES-1:0][$bits(tail_entry_t)-1:0] tail;
-    logic                                     err_ack;  // pulse
+    logic                                             err_ack;         // pulse
   } regs_cfg_t;
 
   typedef struct packed {
@@ -422,7 +430,7 @@ package cfec_pkg;
     logic                                 idle;
     cpl_t                                 err_rec;
     logic [RING_IDX_W-1:0]                err_slot;
-    logic                                 stat_job;         // pulses
+    logic                                 stat_job;          // pulses
     logic                                 stat_crc_fail;
     logic                                 stat_stream_drop;
     logic                                 stat_error;
@@ -436,10 +444,10 @@ package cfec_pkg;
 
   // Ingress load of one code block into a channel-buffer half
   typedef struct packed {
-    job_t                job;
-    code_t               code;
-    logic [HALF_W-1:0]   half;
-    logic                drain_only;  // consume the stream frame, load nothing
+    job_t              job;
+    code_t             code;
+    logic [HALF_W-1:0] half;
+    logic              drain_only;  // consume the stream frame, load nothing
   } load_cmd_t;
 
   typedef struct packed {
@@ -474,14 +482,14 @@ package cfec_pkg;
 
   // Result of one job, handed to write-back; the payload follows as beats
   typedef struct packed {
-    job_t          job;
-    status_e       status;
-    logic          rnti_hit;
-    logic [2:0]    rnti_idx;
-    logic [15:0]   rnti;
-    logic [2:0]    path;
-    metric_t       metric;
-    logic [15:0]   cycles;
+    job_t        job;
+    status_e     status;
+    logic        rnti_hit;
+    logic [2:0]  rnti_idx;
+    logic [15:0] rnti;
+    logic [2:0]  path;
+    metric_t     metric;
+    logic [15:0] cycles;
   } dec_result_t;
 
 endpackage
