@@ -395,6 +395,16 @@ package cfec_pkg;
   localparam int unsigned SORT_LAT = 2;  // sorter pipeline stages
 
   // ---------------------------------------------------------------------------
+  // FAST LEAVES
+  // ---------------------------------------------------------------------------
+  localparam int unsigned LEAF_MAX = 1 << MAX_FAST_LOG2;  // bits of the largest leaf
+  localparam int unsigned LEAF_OFFSET_W = MAX_FAST_LOG2;
+  localparam int unsigned LEAF_MAG_W = LLR_W - 1;
+  localparam int unsigned ORDER_LAT = 3;  // least-reliable search pipeline stages
+
+  typedef logic [LEAF_MAX-1:0] leaf_bits_t;  // bit i is leaf offset i
+
+  // ---------------------------------------------------------------------------
   // REGISTER FILE TO UNITS
   // ---------------------------------------------------------------------------
   localparam int unsigned RINGS = 4;  // decode, blind, encode, completion
