@@ -80,12 +80,26 @@ DMA
 
 ``cfec_dma`` has four read clients and two write clients, each with its own
 AXI ID. ``cfec_dma_split`` cuts each request into INCR bursts of at most 16
-beats that never cross 4 KB. The read side issues a burst only when the
-client's buffer has room for every beat still in flight, arbitrates round
-robin, and holds at most 16 reads in flight. An error response marks that
-beat and every later beat of the same request, and every beat is still
-delivered so the client can drain. The write side issues AW and W in the same
-order and pulses done for a request once its last B has arrived.
+beats that never cross 4 KB. On each side ``cfec_dma_addr`` picks the next
+burst round robin and holds the AR or AW register. The read side issues a
+burst only when the client's buffer has room for every beat still in flight,
+and holds at most 16 reads in flight. An error response marks that beat and
+every later beat of the same request, and every beat is still delivered so the
+client can drain. The write side issues AW and W in the same order and pulses
+done for a request once its last B has arrived.
+
+``cfec_dma_buffer`` holds the read data of one client. The descriptor, table
+and payload clients have 16-beat flop queues. The LLR client holds 256 beats,
+room for 16 bursts of 16 beats, in two one-port 64 x 256 SRAM macros. Two
+beats share a word, and consecutive words alternate between the macros, so one
+beat in and one beat out per cycle costs each side one access every other
+cycle. A write always takes its macro because RREADY is never lowered, and a
+read of the same macro waits one cycle. A burst that ends on the low half of a
+word leaves the high half empty, which is why the LLR credits count words. A
+four-word flop queue behind the macros covers the read latency and those
+waits. With 150 cycles of memory latency the LLR client keeps 16 reads in
+flight and takes one beat per cycle (``unit_dma_long_latency`` in
+``make test``).
 
 LLR ingress and rate recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -216,12 +230,13 @@ whole top, L = 2               231,760  45,082    +131 ps    ``make synth SYNTH_
 ``cfec_decision``, L = 8       34,293   6,521     +534 ps    ``make synth-units``
 ``cfec_ingress``               97,594   18,031    +32 ps     ``make synth-units``
 ``cfec_codecon``               27,845   5,423     +427 ps    ``make synth-units``
-``cfec_dma``                   45,186   12,248    +707 ps    ``make synth-units``
+``cfec_dma``                   37,997   9,929     +767 ps    ``make synth-units``
 ``cfec_regs``                  7,769    1,533     +806 ps    ``make synth-units``
 ``cfec_jobq``                  9,043    2,356     -81 ps     ``make synth-units``
 ============================== ======== ========= ========== ==========================
 
-The whole top at L = 2 holds 4 ``fakeram7_64x256`` and 2 ``fakeregfile_128x64``
-macros, and ``cfec_dec_core`` at L = 8 holds 16 and 8. The misses of
-``cfec_jobq`` run from its register-file inputs, which are flops at the top,
-where the same paths pass. Layout has not been run.
+The whole top at L = 2 held 4 ``fakeram7_64x256`` and 2 ``fakeregfile_128x64``
+macros when it was synthesized. The LLR read buffer of the DMA has since
+added 2 ``fakeram7_64x256``, and ``cfec_dec_core`` at L = 8 holds 16 and 8.
+The misses of ``cfec_jobq`` run from its register-file inputs, which are
+flops at the top, where the same paths pass. Layout has not been run.

@@ -8,6 +8,8 @@ rtl/cfec_ram_1r1w.sv
 rtl/cfec_regs.sv
 rtl/cfec_irq.sv
 rtl/cfec_dma_split.sv
+rtl/cfec_dma_addr.sv
+rtl/cfec_dma_buffer.sv
 rtl/cfec_dma_rd.sv
 rtl/cfec_dma_wr.sv
 rtl/cfec_dma.sv

@@ -2,7 +2,7 @@
 module cfec_dma
   import cfec_pkg::*;
 #(
-    parameter int unsigned LLR_BUF_BEATS = 32,
+    parameter int unsigned LLR_BUF_BEATS = 256,
     parameter int unsigned RD_BUF_BEATS  = 16,
     parameter int unsigned WR_MAX_BURSTS = 16
 ) (

@@ -2,13 +2,10 @@
 module cfec_dma_rd
   import cfec_pkg::*;
 #(
-    parameter int unsigned LLR_BUF_BEATS = 32,
+    parameter int unsigned LLR_BUF_BEATS = 256,
     parameter int unsigned RD_BUF_BEATS = 16,
-    localparam int unsigned PAGE_BYTES = 4096,
     localparam int unsigned BURST_W = $clog2(AXI_MAX_BURST + 1),
     localparam int unsigned CLIENT_W = $clog2(DMA_RD_CLIENTS),
-    localparam int unsigned BUF_MAX = (LLR_BUF_BEATS > RD_BUF_BEATS) ? LLR_BUF_BEATS : RD_BUF_BEATS,
-    localparam int unsigned CREDIT_W = $clog2(BUF_MAX + 1),
     localparam int unsigned INFLIGHT_W = $clog2(AXI_MAX_READS + 1)
 ) (
     input  logic                  i_clk,
@@ -53,18 +50,17 @@ module cfec_dma_rd
   endfunction
 
   // ---------------------------------------------------------------------------
-  // SPLITTERS AND CREDITS
+  // SPLITTERS
   // ---------------------------------------------------------------------------
   logic                  burst_valid[DMA_RD_CLIENTS];
   logic [AXI_ADDR_W-1:0] burst_addr [DMA_RD_CLIENTS];
   logic [   BURST_W-1:0] burst_beats[DMA_RD_CLIENTS];
   logic                  burst_last [DMA_RD_CLIENTS];
   logic                  burst_take [DMA_RD_CLIENTS];
-  logic [  CREDIT_W-1:0] credit_r   [DMA_RD_CLIENTS];
-  logic [  CREDIT_W-1:0] credit_nxt [DMA_RD_CLIENTS];
+  logic                  room       [DMA_RD_CLIENTS];
   logic                  eligible   [DMA_RD_CLIENTS];
   logic                  flags_full [DMA_RD_CLIENTS];
-  logic                  buffer_pop [DMA_RD_CLIENTS];
+  logic [  AXI_ID_W-1:0] burst_id   [DMA_RD_CLIENTS];
 
   for (genvar client = 0; client < DMA_RD_CLIENTS; client++) begin : g_split
     cfec_dma_split u_split (
@@ -83,73 +79,43 @@ module cfec_dma_rd
         .i_burst_take (burst_take[client])
     );
 
-    assign eligible[client] = burst_valid[client] && !flags_full[client] &&
-        (credit_r[client] >= CREDIT_W'(burst_beats[client]));
+    assign eligible[client] = burst_valid[client] && !flags_full[client] && room[client];
+    assign burst_id[client] = client_id(client);
   end
 
   // ---------------------------------------------------------------------------
-  // ARBITRATION
+  // ARBITRATION AND ADDRESS CHANNEL
   // ---------------------------------------------------------------------------
-  logic [  CLIENT_W-1:0] last_grant_r;
-  logic [  CLIENT_W-1:0] grant_client;
-  logic                  grant_found;
   logic                  issue;
+  logic                  inflight_room;
   logic [INFLIGHT_W-1:0] inflight_r;
   logic [INFLIGHT_W-1:0] inflight_nxt;
   logic                  read_retired;
 
-  always_comb begin
-    grant_found  = 1'b0;
-    grant_client = last_grant_r;
-    for (int step = 1; step <= DMA_RD_CLIENTS; step++) begin
-      if (!grant_found && eligible[CLIENT_W'(last_grant_r+CLIENT_W'(step))]) begin
-        grant_found  = 1'b1;
-        grant_client = CLIENT_W'(last_grant_r + CLIENT_W'(step));
-      end
-    end
-  end
+  assign inflight_room = inflight_r < INFLIGHT_W'(AXI_MAX_READS);
 
-  assign issue = i_run && grant_found && (!o_axi_arvalid || i_axi_arready) &&
-      (inflight_r < INFLIGHT_W'(AXI_MAX_READS));
-
-  for (genvar client = 0; client < DMA_RD_CLIENTS; client++) begin : g_take
-    assign burst_take[client] = issue && (grant_client == CLIENT_W'(client));
-  end
-
-  // ---------------------------------------------------------------------------
-  // ADDRESS CHANNEL
-  // ---------------------------------------------------------------------------
-  logic                  arvalid_r;
-  logic [  AXI_ID_W-1:0] arid_r;
-  logic [AXI_ADDR_W-1:0] araddr_r;
-  logic [ AXI_LEN_W-1:0] arlen_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      arvalid_r <= 1'b0;
-      arid_r <= '0;
-      araddr_r <= '0;
-      arlen_r <= '0;
-      last_grant_r <= '0;
-    end else begin
-      if (issue) begin
-        arvalid_r <= 1'b1;
-        arid_r <= client_id(32'(grant_client));
-        araddr_r <= burst_addr[grant_client];
-        arlen_r <= AXI_LEN_W'(burst_beats[grant_client] - 1'b1);
-        last_grant_r <= grant_client;
-      end else if (i_axi_arready) begin
-        arvalid_r <= 1'b0;
-      end
-    end
-  end
-
-  assign o_axi_arvalid = arvalid_r;
-  assign o_axi_arid = arid_r;
-  assign o_axi_araddr = araddr_r;
-  assign o_axi_arlen = arlen_r;
-  assign o_axi_arsize = 3'd4;
-  assign o_axi_arburst = 2'b01;
+  cfec_dma_addr #(
+      .CLIENTS(DMA_RD_CLIENTS)
+  ) u_addr (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_run        (i_run),
+      .i_eligible   (eligible),
+      .i_client_id  (burst_id),
+      .i_burst_addr (burst_addr),
+      .i_burst_beats(burst_beats),
+      .i_allow      (inflight_room),
+      .o_issue      (issue),
+      .o_grant      (),
+      .o_take       (burst_take),
+      .o_axi_axvalid(o_axi_arvalid),
+      .i_axi_axready(i_axi_arready),
+      .o_axi_axid   (o_axi_arid),
+      .o_axi_axaddr (o_axi_araddr),
+      .o_axi_axlen  (o_axi_arlen),
+      .o_axi_axsize (o_axi_arsize),
+      .o_axi_axburst(o_axi_arburst)
+  );
 
   // ---------------------------------------------------------------------------
   // READS IN FLIGHT
@@ -217,23 +183,15 @@ module cfec_dma_rd
   // ---------------------------------------------------------------------------
   // CLIENT BUFFERS
   // ---------------------------------------------------------------------------
-  typedef struct packed {
-    logic last;
-    logic err;
-  } beat_flags_t;
-
   for (genvar client = 0; client < DMA_RD_CLIENTS; client++) begin : g_buffer
     localparam int unsigned DEPTH = (client == RD_LLR) ? LLR_BUF_BEATS : RD_BUF_BEATS;
 
-    logic                         beat_here;
-    logic                         flag_head;
-    logic                         flags_empty;
-    logic                         err_sticky_r;
-    logic                         buffer_empty;
-    logic                         beat_flags_empty;
-    beat_flags_t                  beat_flags_in;
-    beat_flags_t                  beat_flags_out;
-    logic        [AXI_DATA_W-1:0] beat_data_out;
+    logic beat_here;
+    logic flag_head;
+    logic flags_empty;
+    logic err_sticky_r;
+    logic beat_last;
+    logic beat_err;
 
     assign beat_here = r_valid_r && (r_client_r == CLIENT_W'(client));
 
@@ -254,84 +212,40 @@ module cfec_dma_rd
     );
 
     // Error stays set to the end of the request
-    assign beat_flags_in.last = r_last_r && flag_head;
-    assign beat_flags_in.err  = r_err_r || err_sticky_r;
+    assign beat_last = r_last_r && flag_head;
+    assign beat_err  = r_err_r || err_sticky_r;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         err_sticky_r <= 1'b0;
       end else if (beat_here) begin
-        err_sticky_r <= beat_flags_in.err && !beat_flags_in.last;
+        err_sticky_r <= beat_err && !beat_last;
       end
     end
 
-    // Beat buffer
-    // Data and flags sit in two queues moved together, because one 130-bit queue of 32 beats would
-    // pass the 4,096-bit limit of a flop array.
-    cfec_fifo #(
-        .WIDTH(AXI_DATA_W),
+    cfec_dma_buffer #(
         .DEPTH(DEPTH)
     ) u_buffer (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_push     (beat_here),
-        .i_push_data(r_data_r),
-        .o_full     (),
-        .i_pop      (buffer_pop[client]),
-        .o_pop_data (beat_data_out),
-        .o_empty    (buffer_empty),
-        .o_count    ()
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_burst_beats   (burst_beats[client]),
+        .o_room          (room[client]),
+        .i_reserve       (burst_take[client]),
+        .i_push          (beat_here),
+        .i_push_data     (r_data_r),
+        .i_push_last     (beat_last),
+        .i_push_err      (beat_err),
+        .i_push_burst_end(r_last_r),
+        .o_valid         (o_rd_data_valid[client]),
+        .i_ready         (i_rd_data_ready[client]),
+        .o_data          (o_rd_data[client]),
+        .o_last          (o_rd_data_last[client]),
+        .o_err           (o_rd_data_err[client])
     );
-
-    cfec_fifo #(
-        .WIDTH($bits(beat_flags_t)),
-        .DEPTH(DEPTH)
-    ) u_beat_flags (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_push     (beat_here),
-        .i_push_data(beat_flags_in),
-        .o_full     (),
-        .i_pop      (buffer_pop[client]),
-        .o_pop_data (beat_flags_out),
-        .o_empty    (beat_flags_empty),
-        .o_count    ()
-    );
-
-    assign o_rd_data_valid[client] = !buffer_empty;
-    assign o_rd_data[client] = beat_data_out;
-    assign o_rd_data_last[client] = beat_flags_out.last;
-    assign o_rd_data_err[client] = beat_flags_out.err;
-    assign buffer_pop[client] = !buffer_empty && i_rd_data_ready[client];
-
-    // Credits are free beats not yet promised to a burst
-    always_comb begin
-      credit_nxt[client] = credit_r[client];
-      if (burst_take[client]) begin
-        credit_nxt[client] = credit_nxt[client] - CREDIT_W'(burst_beats[client]);
-      end
-      if (buffer_pop[client]) begin
-        credit_nxt[client] = credit_nxt[client] + 1'b1;
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        credit_r[client] <= CREDIT_W'(DEPTH);
-      end else begin
-        credit_r[client] <= credit_nxt[client];
-      end
-    end
 
 `ifndef SYNTHESIS
     a_beat_expected :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_here |-> !flags_empty);
-
-    a_credit_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r[client] <= CREDIT_W'(DEPTH));
-
-    a_buffers_in_step :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_flags_empty == buffer_empty);
 `endif
   end
 
@@ -339,24 +253,6 @@ module cfec_dma_rd
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_ar_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
-      o_axi_arid
-  ) && $stable(
-      o_axi_araddr
-  ) && $stable(
-      o_axi_arlen
-  ));
-
-  a_ar_in_page :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axi_arvalid |-> (int'(o_axi_araddr[11:0]) + BYTES_PER_BEAT * (int'(o_axi_arlen) + 1) <= PAGE_BYTES));
-
-  a_ar_len :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axi_arvalid |-> o_axi_arlen < AXI_LEN_W'(AXI_MAX_BURST));
-
   a_inflight_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       inflight_r <= INFLIGHT_W'(AXI_MAX_READS));

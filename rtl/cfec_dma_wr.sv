@@ -4,7 +4,6 @@ module cfec_dma_wr
 #(
     parameter int unsigned WR_MAX_BURSTS = 16,  // bursts awaiting B
     parameter int unsigned ORDER_DEPTH = 4,
-    localparam int unsigned PAGE_BYTES = 4096,
     localparam int unsigned BURST_W = $clog2(AXI_MAX_BURST + 1),
     localparam int unsigned CLIENT_W = (DMA_WR_CLIENTS > 1) ? $clog2(DMA_WR_CLIENTS) : 1,
     localparam int unsigned OUTSTANDING_W = $clog2(WR_MAX_BURSTS + 1)
@@ -62,6 +61,7 @@ module cfec_dma_wr
   logic                  burst_take [DMA_WR_CLIENTS];
   logic                  flags_full [DMA_WR_CLIENTS];
   logic                  eligible   [DMA_WR_CLIENTS];
+  logic [  AXI_ID_W-1:0] burst_id   [DMA_WR_CLIENTS];
 
   for (genvar client = 0; client < DMA_WR_CLIENTS; client++) begin : g_split
     cfec_dma_split u_split (
@@ -81,72 +81,44 @@ module cfec_dma_wr
     );
 
     assign eligible[client] = burst_valid[client] && !flags_full[client];
+    assign burst_id[client] = client_id(client);
   end
 
   // ---------------------------------------------------------------------------
-  // ARBITRATION
+  // ARBITRATION AND ADDRESS CHANNEL
   // ---------------------------------------------------------------------------
-  logic [     CLIENT_W-1:0] last_grant_r;
   logic [     CLIENT_W-1:0] grant_client;
-  logic                     grant_found;
   logic                     issue;
+  logic                     issue_room;
   logic                     order_full;
   logic [OUTSTANDING_W-1:0] outstanding_r;
   logic [OUTSTANDING_W-1:0] outstanding_nxt;
   logic                     b_valid_r;
 
-  always_comb begin
-    grant_found  = 1'b0;
-    grant_client = last_grant_r;
-    for (int step = 1; step <= DMA_WR_CLIENTS; step++) begin
-      if (!grant_found && eligible[(int'(last_grant_r)+step)%DMA_WR_CLIENTS]) begin
-        grant_found  = 1'b1;
-        grant_client = CLIENT_W'((int'(last_grant_r) + step) % DMA_WR_CLIENTS);
-      end
-    end
-  end
+  assign issue_room = !order_full && (outstanding_r < OUTSTANDING_W'(WR_MAX_BURSTS));
 
-  assign issue = i_run && grant_found && !order_full && (!o_axi_awvalid || i_axi_awready) &&
-      (outstanding_r < OUTSTANDING_W'(WR_MAX_BURSTS));
-
-  for (genvar client = 0; client < DMA_WR_CLIENTS; client++) begin : g_take
-    assign burst_take[client] = issue && (grant_client == CLIENT_W'(client));
-  end
-
-  // ---------------------------------------------------------------------------
-  // ADDRESS CHANNEL
-  // ---------------------------------------------------------------------------
-  logic                  awvalid_r;
-  logic [  AXI_ID_W-1:0] awid_r;
-  logic [AXI_ADDR_W-1:0] awaddr_r;
-  logic [ AXI_LEN_W-1:0] awlen_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      awvalid_r <= 1'b0;
-      awid_r <= '0;
-      awaddr_r <= '0;
-      awlen_r <= '0;
-      last_grant_r <= '0;
-    end else begin
-      if (issue) begin
-        awvalid_r <= 1'b1;
-        awid_r <= client_id(32'(grant_client));
-        awaddr_r <= burst_addr[grant_client];
-        awlen_r <= AXI_LEN_W'(burst_beats[grant_client] - 1'b1);
-        last_grant_r <= grant_client;
-      end else if (i_axi_awready) begin
-        awvalid_r <= 1'b0;
-      end
-    end
-  end
-
-  assign o_axi_awvalid = awvalid_r;
-  assign o_axi_awid = awid_r;
-  assign o_axi_awaddr = awaddr_r;
-  assign o_axi_awlen = awlen_r;
-  assign o_axi_awsize = 3'd4;
-  assign o_axi_awburst = 2'b01;
+  cfec_dma_addr #(
+      .CLIENTS(DMA_WR_CLIENTS)
+  ) u_addr (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_run        (i_run),
+      .i_eligible   (eligible),
+      .i_client_id  (burst_id),
+      .i_burst_addr (burst_addr),
+      .i_burst_beats(burst_beats),
+      .i_allow      (issue_room),
+      .o_issue      (issue),
+      .o_grant      (grant_client),
+      .o_take       (burst_take),
+      .o_axi_axvalid(o_axi_awvalid),
+      .i_axi_axready(i_axi_awready),
+      .o_axi_axid   (o_axi_awid),
+      .o_axi_axaddr (o_axi_awaddr),
+      .o_axi_axlen  (o_axi_awlen),
+      .o_axi_axsize (o_axi_awsize),
+      .o_axi_axburst(o_axi_awburst)
+  );
 
   // ---------------------------------------------------------------------------
   // BURSTS AWAITING B
@@ -400,16 +372,6 @@ module cfec_dma_wr
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_aw_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && $stable(
-      o_axi_awid
-  ) && $stable(
-      o_axi_awaddr
-  ) && $stable(
-      o_axi_awlen
-  ));
-
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid && $stable(
@@ -419,10 +381,6 @@ module cfec_dma_wr
   ) && $stable(
       o_axi_wlast
   ));
-
-  a_aw_in_page :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axi_awvalid |-> (int'(o_axi_awaddr[11:0]) + BYTES_PER_BEAT * (int'(o_axi_awlen) + 1) <= PAGE_BYTES));
 
   a_outstanding_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

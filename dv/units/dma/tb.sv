@@ -6,7 +6,7 @@ module tb;
   // ---------------------------------------------------------------------------
   // CONFIGURATION
   // ---------------------------------------------------------------------------
-  localparam int unsigned LLR_BUF_BEATS = 32;
+  localparam int unsigned LLR_BUF_BEATS = 256;
   localparam int unsigned RD_BUF_BEATS = 16;
   localparam int unsigned WR_MAX_BURSTS = 16;
   localparam int unsigned IDS = 1 << AXI_ID_W;
@@ -14,6 +14,10 @@ module tb;
   localparam logic [39:0] WRITE_REGION_STEP = 40'h01_0000_0000;
   localparam int unsigned PHASE_CYCLE_LIMIT = 400000;
   localparam int unsigned STALL_LIMIT = 20000;
+  localparam int unsigned SLOW_LATENCY = 150;
+  localparam int unsigned SLOW_REQUESTS = 4;
+  localparam int unsigned SLOW_BYTES = 65520;  // 4,095 beats per request
+  localparam int unsigned SLOW_SKIP_BEATS = 1024;  // pipe filling, left out of the rate
 
   typedef struct packed {
     logic [39:0] addr;
@@ -307,6 +311,11 @@ module tb;
   longint probe_w_first;
   longint probe_w_last;
   int probe_w_beats;
+  bit probe_llr_on;
+  int probe_llr_beats;
+  longint probe_llr_start;  // cycle of the first beat inside the window
+  longint probe_llr_end;
+  longint probe_inflight_sum;
 
   bit quiet_check;
   bit ask_in_reset;
@@ -655,6 +664,11 @@ module tb;
         if (rd_data_valid[c] && rd_data_ready[c]) begin
           progress++;
           rd_taken_beats[c] <= rd_taken_beats[c] + 1;
+          if (probe_llr_on && c == RD_LLR) begin
+            probe_llr_beats++;
+            if (probe_llr_beats == SLOW_SKIP_BEATS + 1) probe_llr_start = longint'(cycle);
+            probe_llr_end = longint'(cycle);
+          end
           if (rd_expect[c].size() == 0) begin
             fail($sformatf("client %0d read beat without a request", c));
           end else begin
@@ -1054,8 +1068,69 @@ module tb;
   // ---------------------------------------------------------------------------
   // TEST SEQUENCE
   // ---------------------------------------------------------------------------
+  task automatic finish_test(bit expect_errors);
+    $display("reads: %0d requests, %0d beats, %0d flagged; writes: %0d requests, %0d flagged",
+             rd_requests_done, rd_beats_checked, rd_errors_seen, wr_requests_done, wr_errors_seen);
+    $display("most reads in flight: %0d", max_reads_in_flight);
+    if (expect_errors && (rd_errors_seen == 0 || wr_errors_seen == 0))
+      fail("no error was injected");
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  endtask
+
+  // LLR stream at long memory latency, consumer always ready
+  task automatic long_latency_stream();
+    int peak_before;
+    longint window;
+    int window_beats;
+    peak_before = max_reads_in_flight;
+    max_reads_in_flight = 0;
+    bus_ready_pct = 100;
+    r_gap_pct = 0;
+    sink_ready_pct = 100;
+    request_gap_pct = 0;
+    fault_permille = 0;
+    latency_min = SLOW_LATENCY;
+    latency_max = SLOW_LATENCY;
+    probe_llr_beats = 0;
+    probe_inflight_sum = 0;
+    probe_llr_on = 1'b1;
+    for (int n = 0; n < SLOW_REQUESTS; n++) begin
+      add_read(RD_LLR, 40'h00_0100_0000 + 40'(n * SLOW_BYTES), 16'(SLOW_BYTES));
+    end
+    wait_done("long latency");
+    probe_llr_on = 1'b0;
+    window = probe_llr_end - probe_llr_start + 1;
+    window_beats = probe_llr_beats - SLOW_SKIP_BEATS;
+    $display(
+        "long latency: %0d reads in flight at most, %0d beats in %0d cycles, %0.2f reads in flight on average",
+        max_reads_in_flight, window_beats, window, real'(probe_inflight_sum) / real'(window));
+    if (max_reads_in_flight != AXI_MAX_READS) begin
+      fail($sformatf(
+           "long latency: %0d reads in flight at most, expected %0d",
+           max_reads_in_flight,
+           AXI_MAX_READS
+           ));
+    end
+    if (probe_llr_beats != SLOW_REQUESTS * beats_of(16'(SLOW_BYTES))) begin
+      fail($sformatf("long latency: %0d LLR beats taken", probe_llr_beats));
+    end else if (longint'(window_beats) != window) begin
+      fail(
+          $sformatf(
+          "long latency: %0d beats in %0d cycles, expected one beat per cycle", window_beats, window
+          ));
+    end
+    if (peak_before > max_reads_in_flight) max_reads_in_flight = peak_before;
+  endtask
+
   initial begin
     int unsigned seed;
+    string test_name;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "all";
     if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
     if (seed == 0) seed = 1;
     rng_state = seed;
@@ -1071,6 +1146,7 @@ module tb;
     wr_errors_seen = 0;
     max_reads_in_flight = 0;
     probe_on = 1'b0;
+    probe_llr_on = 1'b0;
     quiet_check = 1'b0;
     fault_salt = {rand32(), rand32()};
     for (int c = 0; c < DMA_WR_CLIENTS; c++) begin
@@ -1086,6 +1162,14 @@ module tb;
     @(posedge clk);
     reset_with_traffic(4, 2, 2);
     wait_done("start");
+
+    if (test_name == "long_latency") begin
+      long_latency_stream();
+      finish_test(1'b0);
+    end else if (test_name != "all") begin
+      fail($sformatf("unknown test %s", test_name));
+      finish_test(1'b0);
+    end
 
     // Directed bursts at 4 KB boundaries
     fault_permille = 0;
@@ -1155,6 +1239,8 @@ module tb;
       $display("write stream: 512 beats in 512 cycles");
     end
 
+    long_latency_stream();
+
     // Reset in mid-traffic, then traffic from the first cycle after it
     set_random_bus();
     fault_permille = 20;
@@ -1163,16 +1249,13 @@ module tb;
     reset_with_traffic(4, 10, 10);
     wait_done("after reset");
 
-    $display("reads: %0d requests, %0d beats, %0d flagged; writes: %0d requests, %0d flagged",
-             rd_requests_done, rd_beats_checked, rd_errors_seen, wr_requests_done, wr_errors_seen);
-    $display("most reads in flight: %0d", max_reads_in_flight);
-    if (rd_errors_seen == 0 || wr_errors_seen == 0) fail("no error was injected");
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
+    finish_test(1'b1);
+  end
+
+  always @(posedge clk) begin
+    if (probe_llr_on && probe_llr_beats > SLOW_SKIP_BEATS) begin
+      probe_inflight_sum += longint'(reads_in_flight);
     end
-    $finish;
   end
 
   always @(posedge clk) begin
