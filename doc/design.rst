@@ -139,6 +139,14 @@ with the maps of the code context, checks the CRC (with RNTI recovery on the
 downlink) and the parity-check bits (on the uplink), and selects the passing
 path of lowest metric. The payload leaves as 128-bit beats for the write-back.
 
+The unit is split by stage, and ``cfec_decision`` only connects the parts.
+``cfec_decision_ctl`` sequences the job and holds the decode-end capture and
+the result. ``cfec_decision_extract`` issues the row reads, compacts the
+information bits of each row and rebuilds every downlink path in natural
+order. ``cfec_decision_check`` keeps the CRC, syndrome and PC state of every
+path and gives a pass flag per path. ``cfec_decision_select`` chooses the path
+and stages its payload.
+
 The downlink input interleaver is undone without reading a pattern. The
 164-entry table of TS 38.212 is eight increasing runs, and for any K the
 entries kept from a run are its tail, so each run is filled from one window
@@ -213,7 +221,7 @@ Run                            Cells    Registers Slack      Measured by
 ============================== ======== ========= ========== ==========================
 whole top, L = 2               231,760  45,082    +131 ps    ``make synth SYNTH_SIZES=2``
 ``cfec_dec_core``, L = 8       192,321  23,581    +32 ps     ``make synth-units``
-``cfec_decision``, L = 8       34,293   6,521     +534 ps    ``make synth-units``
+``cfec_decision``, L = 8       34,266   6,521     +617 ps    ``make synth-units``
 ``cfec_ingress``               97,594   18,031    +32 ps     ``make synth-units``
 ``cfec_codecon``               27,845   5,423     +427 ps    ``make synth-units``
 ``cfec_dma``                   45,186   12,248    +707 ps    ``make synth-units``

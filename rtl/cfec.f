@@ -2,6 +2,7 @@ rtl/cfec_pkg.sv
 rtl/cfec_tables_pkg.sv
 rtl/cfec_codecon_tables_pkg.sv
 rtl/cfec_codecon_pkg.sv
+rtl/cfec_decision_pkg.sv
 rtl/cfec_fifo.sv
 rtl/cfec_ram_1p.sv
 rtl/cfec_ram_1r1w.sv
@@ -33,5 +34,9 @@ rtl/cfec_seq.sv
 rtl/cfec_dec_core.sv
 rtl/cfec_crc.sv
 rtl/cfec_compact.sv
+rtl/cfec_decision_extract.sv
+rtl/cfec_decision_check.sv
+rtl/cfec_decision_select.sv
+rtl/cfec_decision_ctl.sv
 rtl/cfec_decision.sv
 rtl/cfec_top.sv

@@ -1,0 +1,279 @@
+// Job sequencing, decode-end capture and result register of the decision unit.
+module cfec_decision_ctl
+  import cfec_pkg::*;
+  import cfec_decision_pkg::*;
+#(
+    parameter int unsigned L = L_MAX
+) (
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    // job start
+    input  logic                            i_start_valid,
+    output logic                            o_start_ready,
+    input  dcs_start_t                      i_start,
+    // decode-end capture
+    input  logic                            i_end_valid,
+    input  logic            [DM_SLOT_W-1:0] i_end_dm_slot,
+    input  metric_t                         i_end_metric   [           L],
+    input  logic                            i_end_live     [           L],
+    input  logic            [         15:0] i_end_cycles,
+    // RNTI table
+    input  logic            [         15:0] i_rnti         [RNTI_ENTRIES],
+    input  logic                            i_rnti_en      [RNTI_ENTRIES],
+    // job
+    output decision_state_e                 o_state,
+    output logic                            o_job_start,
+    output logic                            o_dl,
+    output crc_e                            o_crc_kind,
+    output logic            [      A_W-1:0] o_payload_bits,
+    output logic            [     IL_W-1:0] o_block_bits,
+    output logic            [    CTX_W-1:0] o_ctx,
+    output logic            [DM_SLOT_W-1:0] o_dm,
+    output metric_t                         o_metric       [           L],
+    output logic                            o_live         [           L],
+    output logic            [          7:0] o_rnti_mask,
+    output logic            [         15:0] o_rnti         [RNTI_ENTRIES],
+    output logic                            o_rnti_en      [RNTI_ENTRIES],
+    // stage status
+    input  logic                            i_map_last,
+    input  logic                            i_scan_done,
+    input  logic                            i_pipe_busy,
+    input  logic                            i_expand_done,
+    input  logic                            i_found,
+    input  logic            [$clog2(L)-1:0] i_select,
+    input  metric_t                         i_select_metric,
+    input  logic            [          2:0] i_rnti_idx     [           L],
+    input  logic                            i_stage_done,
+    input  logic                            i_pay_sent,
+    // release and result
+    output logic                            o_release,
+    output logic                            o_res_valid,
+    input  logic                            i_res_ready,
+    output dec_result_t                     o_res,
+    output logic                            o_res_done
+);
+
+  // ---------------------------------------------------------------------------
+  // JOB STATE
+  // ---------------------------------------------------------------------------
+  decision_state_e state_r;
+  logic [7:0] rnti_mask_r;
+  link_e link_r;
+  crc_e crc_kind_r;
+  logic [A_W-1:0] payload_bits_r;
+  logic [IL_W-1:0] block_bits_r;  // K of a downlink job
+  logic [CTX_W-1:0] ctx_r;
+  logic [DM_SLOT_W-1:0] dm_r;
+  metric_t metric_r[L];
+  logic live_r[L];
+  logic [15:0] cycles_r;
+  logic [15:0] rnti_r[RNTI_ENTRIES];
+  logic rnti_en_r[RNTI_ENTRIES];
+  logic used_capture_r;
+
+  // decode-end capture per decision-memory slot
+  metric_t cap_metric_r[DM_JOBS][L];
+  logic cap_live_r[DM_JOBS][L];
+  logic [15:0] cap_cycles_r[DM_JOBS];
+  logic cap_valid_r[DM_JOBS];
+
+  // result
+  logic res_valid_r;
+  logic res_done_r;
+  dec_result_t res_r;
+  logic release_r;
+  logic awake_r;  // low in reset and in the first cycle after it
+
+  logic is_dl;
+  logic start_fire;
+
+  assign is_dl = (link_r == LINK_DL);
+
+  // ---------------------------------------------------------------------------
+  // CONTROL
+  // ---------------------------------------------------------------------------
+  assign start_fire = i_start_valid && o_start_ready;
+  assign o_start_ready = awake_r && (state_r == DS_IDLE) &&
+      ((i_start.status != ST_OK) || cap_valid_r[i_start.dm_slot]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      awake_r        <= 1'b0;
+      state_r        <= DS_IDLE;
+      res_valid_r    <= 1'b0;
+      res_done_r     <= 1'b0;
+      release_r      <= 1'b0;
+      used_capture_r <= 1'b0;
+      for (int j = 0; j < int'(DM_JOBS); j++) cap_valid_r[j] <= 1'b0;
+    end else begin
+      awake_r   <= 1'b1;
+      release_r <= 1'b0;
+
+      if (o_res_valid && i_res_ready) begin
+        res_valid_r <= 1'b0;
+        res_done_r  <= 1'b1;
+      end
+
+      unique case (state_r)
+        DS_IDLE: begin
+          if (start_fire) begin
+            res_done_r     <= 1'b0;
+            used_capture_r <= (i_start.status == ST_OK);
+            if (i_start.status != ST_OK) begin
+              res_valid_r <= 1'b1;
+              release_r   <= 1'b1;
+              state_r     <= DS_SEND;
+            end else if (i_start.code.segmented) begin
+              res_valid_r <= 1'b1;
+              release_r   <= 1'b1;
+              state_r     <= DS_SEND;
+            end else begin
+              state_r <= DS_MAP;
+            end
+          end
+        end
+
+        DS_MAP: begin
+          if (i_map_last) state_r <= DS_SCAN;
+        end
+
+        DS_SCAN: begin
+          if (i_scan_done) state_r <= DS_DRAIN;
+        end
+
+        DS_DRAIN: begin
+          if (!i_pipe_busy && (!is_dl || i_expand_done)) begin
+            state_r <= DS_CHECK;
+          end
+        end
+
+        DS_CHECK: begin
+          state_r <= DS_SELECT;
+        end
+
+        DS_SELECT: begin
+          res_valid_r <= 1'b1;
+          if (i_found) begin
+            state_r <= DS_STAGE;
+          end else begin
+            release_r <= 1'b1;
+            state_r   <= DS_SEND;
+          end
+        end
+
+        DS_STAGE: begin
+          if (i_stage_done) begin
+            release_r <= 1'b1;
+            state_r   <= DS_SEND;
+          end
+        end
+
+        DS_SEND: begin
+          if ((res_done_r || (o_res_valid && i_res_ready)) && i_pay_sent) begin
+            state_r <= DS_IDLE;
+          end
+        end
+
+        default: state_r <= DS_IDLE;
+      endcase
+
+      // capture last so that a new capture wins over the release of the same slot
+      if (release_r && used_capture_r) cap_valid_r[dm_r] <= 1'b0;
+      if (i_end_valid) cap_valid_r[i_end_dm_slot] <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DATAPATH REGISTERS
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    // capture
+    if (i_end_valid) begin
+      cap_metric_r[i_end_dm_slot] <= i_end_metric;
+      cap_live_r[i_end_dm_slot]   <= i_end_live;
+      cap_cycles_r[i_end_dm_slot] <= i_end_cycles;
+    end
+
+    // job start
+    if (start_fire) begin
+      rnti_mask_r <= i_start.job.rnti_mask;
+      link_r <= i_start.code.link;
+      crc_kind_r <= i_start.code.crc;
+      payload_bits_r <= i_start.code.a;
+      block_bits_r <= i_start.code.k[IL_W-1:0];
+      ctx_r <= i_start.ctx;
+      dm_r <= i_start.dm_slot;
+      metric_r <= cap_metric_r[i_start.dm_slot];
+      live_r <= cap_live_r[i_start.dm_slot];
+      cycles_r <= cap_cycles_r[i_start.dm_slot];
+      rnti_r <= i_rnti;
+      rnti_en_r <= i_rnti_en;
+      res_r <= '0;
+      res_r.job <= i_start.job;
+      res_r.status <= (i_start.status != ST_OK) ? i_start.status : ST_UNSUPPORTED;
+    end
+
+    // result of the selection
+    if (state_r == DS_SELECT) begin
+      if (i_found) begin
+        res_r.status   <= ST_OK;
+        res_r.path     <= 3'(i_select);
+        res_r.metric   <= i_select_metric;
+        res_r.rnti_hit <= is_dl;
+        res_r.rnti_idx <= is_dl ? i_rnti_idx[i_select] : 3'd0;
+        res_r.rnti     <= is_dl ? rnti_r[i_rnti_idx[i_select]] : 16'd0;
+      end else begin
+        res_r.status <= ST_CRC_FAIL;
+      end
+      res_r.cycles <= cycles_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // OUTPUTS
+  // ---------------------------------------------------------------------------
+  assign o_state = state_r;
+  assign o_job_start = start_fire;
+  assign o_dl = is_dl;
+  assign o_crc_kind = crc_kind_r;
+  assign o_payload_bits = payload_bits_r;
+  assign o_block_bits = block_bits_r;
+  assign o_ctx = ctx_r;
+  assign o_dm = dm_r;
+  assign o_metric = metric_r;
+  assign o_live = live_r;
+  assign o_rnti_mask = rnti_mask_r;
+  assign o_rnti = rnti_r;
+  assign o_rnti_en = rnti_en_r;
+  assign o_release = release_r;
+  assign o_res_valid = res_valid_r;
+  assign o_res = res_r;
+  assign o_res_done = res_done_r;
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  res_stable_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_res_valid && !i_res_ready) |=> (o_res_valid && $stable(
+      o_res
+  )));
+
+  release_pulse_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release |=> !o_release);
+
+  start_when_idle_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_fire |-> (state_r == DS_IDLE));
+
+  capture_present_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (start_fire && (i_start.status == ST_OK)) |-> cap_valid_r[i_start.dm_slot]);
+
+  dl_length_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (start_fire && (i_start.status == ST_OK) && (i_start.code.link == LINK_DL)) |->
+      (i_start.code.k <= K_W'(K_IL)));
+`endif
+
+endmodule
