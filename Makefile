@@ -47,6 +47,7 @@ cases:
 	$(PYTHON) dv/model/gen_cases.py --L 8 $(CASE_DIR)/l8 --case dci_noisy --case uci_noisy --case equal_metric_tie --case random
 	$(PYTHON) dv/units/core/gen_core_cases.py --out $(CASE_DIR)/core_cases.txt --count 20 --seed 7
 	$(PYTHON) dv/units/codecon/expected.py --seed 1 --out $(CASE_DIR)/codecon
+	$(PYTHON) dv/units/encoder/gen_vectors.py --out $(CASE_DIR)/encoder
 
 # SIMULATION TESTS
 test: cases

@@ -34,4 +34,10 @@ rtl/cfec_dec_core.sv
 rtl/cfec_crc.sv
 rtl/cfec_compact.sv
 rtl/cfec_decision.sv
+rtl/cfec_enc_load.sv
+rtl/cfec_enc_info.sv
+rtl/cfec_enc_place.sv
+rtl/cfec_enc_transform.sv
+rtl/cfec_enc_ratematch.sv
+rtl/cfec_encoder.sv
 rtl/cfec_top.sv

@@ -502,4 +502,29 @@ package cfec_pkg;
     logic [15:0] cycles;
   } dec_result_t;
 
+  // ---------------------------------------------------------------------------
+  // ENCODER
+  // ---------------------------------------------------------------------------
+  localparam int unsigned ENC_LANES = 32;  // rate-matched bits per cycle
+  localparam int unsigned ENC_IL_LANES = 16;  // interleaver entries per context read
+  localparam int unsigned ENC_CTX_ADDR_W = 5;  // bitmap row or interleaver group
+  localparam int unsigned ENC_PAY_BEATS = (A_MAX_UL + AXI_DATA_W - 1) / AXI_DATA_W;
+  localparam int unsigned ENC_PAY_W = ENC_PAY_BEATS * AXI_DATA_W;
+
+  // Encode descriptor fields of one job
+  typedef struct packed {
+    logic [15:0]           tag;
+    link_e                 link;
+    logic [A_W-1:0]        a;
+    logic [E_W-1:0]        e;
+    logic [15:0]           rnti;
+    logic [AXI_ADDR_W-1:0] in_addr;
+    logic [AXI_ADDR_W-1:0] out_addr;
+  } enc_job_t;
+
+  typedef struct packed {
+    logic [15:0] tag;
+    status_e     status;  // ST_OK, ST_LLR_READ_ERR or ST_WRITE_ERR
+  } enc_done_t;
+
 endpackage
