@@ -41,4 +41,10 @@ rtl/cfec_decision_check.sv
 rtl/cfec_decision_select.sv
 rtl/cfec_decision_ctl.sv
 rtl/cfec_decision.sv
+rtl/cfec_enc_load.sv
+rtl/cfec_enc_info.sv
+rtl/cfec_enc_place.sv
+rtl/cfec_enc_transform.sv
+rtl/cfec_enc_ratematch.sv
+rtl/cfec_encoder.sv
 rtl/cfec_top.sv
