@@ -101,7 +101,7 @@ synth:
 	done; done; exit $$status
 
 # Units alone, each with the port delays of the top-level constraints
-SYNTH_UNITS := cfec_dec_core:L=8 cfec_sorter:L=8 cfec_decision:L=8 cfec_ingress cfec_codecon cfec_dma cfec_jobq cfec_regs
+SYNTH_UNITS := cfec_dec_core:L=8 cfec_metric:L=8 cfec_sorter:L=8 cfec_decision:L=8 cfec_ingress cfec_codecon cfec_dma cfec_jobq cfec_regs cfec_encoder
 
 synth-units:
 	@status=0; for unit in $(SYNTH_UNITS); do \

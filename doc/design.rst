@@ -171,6 +171,46 @@ longer depends on K, so the CRC is a set of XOR trees over constant masks.
 The decision of a DCI at L = 8 ends 53 cycles after its start, within the
 budget of 60 (``unit_decision_l8``).
 
+Encoder
+~~~~~~~
+
+``cfec_encoder`` is built and tested as a unit (``unit_encoder``) and is not
+yet connected at the top, so encode descriptors still complete as
+unsupported. It takes one encode job at a time, reads the payload into a flop
+buffer over the DMA, asks code construction for the job's code, and writes
+the E rate-matched bits with one write request. A segmented uplink job runs
+its two code blocks one after the other into the same write.
+
+Each block passes through four steps. ``cfec_enc_info`` attaches the CRC
+(CRC24C over 24 ones with the RNTI on the last 16 bits on the downlink, a
+64-bit row per cycle for CRC11 and CRC6 on the uplink) and, on the downlink,
+applies the input interleaver with 16 entries per context read. It keeps the
+bits in a 192-bit window in placement order. ``cfec_enc_place`` reads the
+information and parity-check rows of the context and deposits the window bits
+into the information positions of each 64-bit row of u. The parity-check bits
+take the value of the 5-bit cyclic register, kept as five class parities
+across rows. ``cfec_enc_transform`` applies the 32-point transform to each
+32-bit chunk and adds it into every output chunk whose index is a subset of
+the chunk's index, so x is complete one cycle after the last chunk.
+``cfec_enc_ratematch`` then produces 32 rate-matched bits per cycle. Each lane
+computes its index (a column piece of the triangular interleaver on the
+uplink), maps it through bit selection and the sub-block interleaver, and
+gathers its bit from x. The packer forms 128-bit beats with zeros beyond E.
+
+The job completes with WRITE_ERR when its write reports an error, and with
+LLR_READ_ERR, without writing, when a payload beat carries a read error.
+
+================== ======= =================== ================================
+Code               Cycles  Output rate         Measured by
+================== ======= =================== ================================
+DCI (40, 432)      58      32 bits per cycle   ``make test``, ``unit_encoder``
+UCI (200, 1,024)   91      27.7 bits per cycle ``make test``, ``unit_encoder``
+================== ======= =================== ================================
+
+Cycles run from the job handshake to the completion, with every ready high,
+no read latency and a one-cycle code build. Jobs do not overlap, so the next
+payload read waits for the previous write.
+
 Measured figures
 ----------------
 
@@ -239,6 +279,7 @@ whole top, L = 2               231,760  45,082    +131 ps    ``make synth SYNTH_
 ``cfec_ingress``               97,594   18,031    +32 ps     ``make synth-units``
 ``cfec_codecon``               27,845   5,423     +427 ps    ``make synth-units``
 ``cfec_dma``                   37,997   9,929     +767 ps    ``make synth-units``
+``cfec_encoder``               62,304   6,154     +218 ps    ``make synth-units``
 ``cfec_regs``                  7,769    1,533     +806 ps    ``make synth-units``
 ``cfec_jobq``                  9,043    2,356     -81 ps     ``make synth-units``
 ============================== ======== ========= ========== ==========================
