@@ -12,7 +12,7 @@ module cfec_decmem
     // SURVIVOR UPDATE
     input  logic                       i_upd_valid,
     input  logic       [$clog2(L)-1:0] i_upd_parent  [L],
-    input  logic       [        L-1:0] i_upd_bit,
+    input  leaf_bits_t                 i_upd_beta    [L],
     input  logic       [        L-1:0] i_upd_live,
     input  logic       [    IDX_W-1:0] i_upd_first,
     input  logic       [   LOG2_W-1:0] i_upd_log2size,
@@ -41,6 +41,32 @@ module cfec_decmem
   typedef logic [DM_ROW_W-1:0] row_t;
 
   // ---------------------------------------------------------------------------
+  // LEAF U BITS
+  // ---------------------------------------------------------------------------
+  // One 64-bit network serves every leaf size, because the transform of a zero-extended
+  // leaf is the zero-extended transform of the leaf.
+  function automatic leaf_bits_t polar_transform(input leaf_bits_t bits);
+    leaf_bits_t x;
+    x = bits;
+    for (int span = 1; span < LEAF_MAX; span = span * 2) begin
+      for (int index = 0; index < LEAF_MAX; index++) begin
+        if ((index & span) == 0) begin
+          x[index] = x[index] ^ x[index+span];
+        end
+      end
+    end
+    return x;
+  endfunction
+
+  leaf_bits_t leaf_u[L];
+
+  always_comb begin
+    for (int path = 0; path < L; path++) begin
+      leaf_u[path] = polar_transform(i_upd_beta[path]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // OPEN ROWS AND ROW POINTERS
   // ---------------------------------------------------------------------------
   row_t                    open_r      [L];
@@ -51,20 +77,29 @@ module cfec_decmem
   logic                    row_done;
   logic  [ROW_INDEX_W-1:0] upd_row;
   logic  [   OFFSET_W-1:0] upd_offset;
+  logic  [   OFFSET_W-1:0] leaf_span;
+  row_t                    leaf_mask;
   logic                    write_r;
   logic  [ROW_INDEX_W-1:0] write_row_r;
 
   assign upd_row    = i_upd_first[IDX_W-1-:ROW_INDEX_W];
   assign upd_offset = i_upd_first[OFFSET_W-1:0];
-  assign row_done   = i_upd_last || (upd_offset == '1);
+  assign leaf_span  = OFFSET_W'((1 << i_upd_log2size) - 1);
+  assign row_done   = i_upd_last || (&(upd_offset | leaf_span));
+
+  always_comb begin
+    for (int index = 0; index < DM_ROW_W; index++) begin
+      leaf_mask[index] = ((OFFSET_W'(index) | leaf_span) == (upd_offset | leaf_span));
+    end
+  end
 
   always_comb begin
     open_nxt   = open_r;
     rowptr_nxt = rowptr_r;
     if (i_upd_valid) begin
       for (int path = 0; path < L; path++) begin
-        open_nxt[path] = open_r[i_upd_parent[path]];
-        open_nxt[path][upd_offset] = i_upd_bit[path];
+        open_nxt[path] = (open_r[i_upd_parent[path]] & ~leaf_mask) |
+            ((row_t'(leaf_u[path]) << upd_offset) & leaf_mask);
         rowptr_nxt[path] = rowptr_r[i_upd_parent[path]];
         if (row_done) begin
           rowptr_nxt[path][upd_row] = path_t'(path);
@@ -102,8 +137,57 @@ module cfec_decmem
   // ---------------------------------------------------------------------------
   // PARITY-CHECK REGISTERS
   // ---------------------------------------------------------------------------
-  // The register rotates before every index; only information bits are fed back.
-  logic [PC_REG_W-1:0] pc_r[L];
+  // A leaf of S indices rotates the register S times in one cycle. The u bits of offsets
+  // that are equal mod 5 land in one position, so the register takes the parity of each
+  // class and then rotates by S mod 5. Frozen u bits of a valid leaf are zero and need no mask.
+  typedef logic [PC_REG_W-1:0] pc_reg_t;
+
+  function automatic logic [PC_REG_W-1:0][LEAF_MAX-1:0] class_mask_table();
+    logic [PC_REG_W-1:0][LEAF_MAX-1:0] table_value;
+    table_value = '0;
+    for (int index = 0; index < LEAF_MAX; index++) begin
+      table_value[index%PC_REG_W][index] = 1'b1;
+    end
+    return table_value;
+  endfunction
+
+  localparam logic [PC_REG_W-1:0][LEAF_MAX-1:0] CLASS_MASK = class_mask_table();
+
+  // bit j of the result is bit j + places of the value
+  function automatic pc_reg_t rotate(input pc_reg_t value, input logic [2:0] places);
+    pc_reg_t result;
+    result = value;
+    for (int step = 1; step < PC_REG_W; step++) begin
+      if (places == 3'(step)) begin
+        result = (value >> step) | (value << (PC_REG_W - step));
+      end
+    end
+    return result;
+  endfunction
+
+  pc_reg_t       pc_r       [L];
+  pc_reg_t       leaf_parity[L];
+  logic    [2:0] leaf_turn;
+  logic          feed;
+
+  assign feed = (i_upd_kind != LEAF_PC);
+
+  always_comb begin
+    leaf_turn = 3'd1;
+    for (int size = 0; size <= MAX_FAST_LOG2; size++) begin
+      if (i_upd_log2size == LOG2_W'(size)) begin
+        leaf_turn = 3'((1 << size) % PC_REG_W);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int path = 0; path < L; path++) begin
+      for (int class_index = 0; class_index < PC_REG_W; class_index++) begin
+        leaf_parity[path][class_index] = feed && (^(leaf_u[path] & CLASS_MASK[class_index]));
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_init) begin
@@ -112,12 +196,10 @@ module cfec_decmem
       end
     end else if (i_upd_valid) begin
       for (int path = 0; path < L; path++) begin
-        logic [PC_REG_W-1:0] rotated;
-        rotated = {pc_r[i_upd_parent[path]][0], pc_r[i_upd_parent[path]][PC_REG_W-1:1]};
-        if (i_upd_kind == LEAF_INFO) begin
-          rotated[0] = rotated[0] ^ i_upd_bit[path];
-        end
-        pc_r[path] <= rotated;
+        pc_reg_t fed;
+        fed = pc_r[i_upd_parent[path]] ^
+            {leaf_parity[path][PC_REG_W-2:0], leaf_parity[path][PC_REG_W-1]};
+        pc_r[path] <= rotate(fed, leaf_turn);
       end
     end
   end
@@ -204,8 +286,35 @@ module cfec_decmem
   capture_after_write_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_capture |-> !write_r && !i_upd_valid);
 
-  single_bit_leaf_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd_valid |-> (i_upd_log2size == '0));
+  leaf_size_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_upd_valid |-> (i_upd_log2size <= LOG2_W'(MAX_FAST_LOG2)));
+
+  leaf_aligned_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_upd_valid |-> ((upd_offset & leaf_span) == '0));
+
+  // u bits at the frozen positions of every live leaf are zero
+  for (genvar path = 0; path < L; path++) begin : g_frozen_check
+    leaf_bits_t leaf_ones;
+    leaf_bits_t frozen;
+
+    always_comb begin
+      for (int index = 0; index < LEAF_MAX; index++) begin
+        leaf_ones[index] = (index <= int'(leaf_span));
+      end
+      unique case (i_upd_kind)
+        LEAF_RATE0: frozen = '1;
+        LEAF_REP:   frozen = leaf_ones >> 1;
+        LEAF_SPC:   frozen = leaf_bits_t'(1);
+        default:    frozen = '0;
+      endcase
+    end
+
+    frozen_u_zero_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_upd_valid && i_upd_live[path]) |-> ((leaf_u[path] & frozen) == '0));
+  end
 `endif
 
 endmodule
