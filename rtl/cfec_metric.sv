@@ -1,4 +1,4 @@
-// Path metrics, leaf penalties, fork candidates and the survivor map.
+// Path metrics, the fork steps of every leaf kind and the survivor map of the leaf.
 module cfec_metric
   import cfec_pkg::*;
 #(
@@ -15,7 +15,7 @@ module cfec_metric
     input logic       [LOG2_W-1:0] i_leaf_log2size,
     input logic                    i_leaf_to_slot,
     input logic                    i_leaf_last,
-    input llr_t                    i_llr          [L],
+    input llr_t                    i_llr          [L][LEAF_MAX],
     input logic       [     L-1:0] i_pc_bit,
 
     // SORTER
@@ -27,10 +27,10 @@ module cfec_metric
     input  logic    [$clog2(2*L)-1:0] i_surv_cand      [  L],
     input  metric_t                   i_surv_metric    [  L],
 
-    // SURVIVOR UPDATE
+    // LEAF UPDATE
     output logic                       o_upd_valid,
     output logic       [$clog2(L)-1:0] o_upd_parent  [L],
-    output logic       [        L-1:0] o_upd_bit,
+    output leaf_bits_t                 o_upd_beta    [L],
     output logic       [        L-1:0] o_upd_live,
     output logic       [    IDX_W-1:0] o_upd_first,
     output logic       [   LOG2_W-1:0] o_upd_log2size,
@@ -44,83 +44,293 @@ module cfec_metric
 );
 
   localparam int unsigned PATH_W = $clog2(L);
-  localparam int unsigned MAG_W = LLR_W - 1;
+  localparam int unsigned LIST = L - 1;  // fork steps a path can still take
+  localparam int unsigned NEXT = (LIST > 1) ? 1 : 0;  // list entry of the step after the head
+  localparam int unsigned PART_LANES = 16;
+  localparam int unsigned PARTS = LEAF_MAX / PART_LANES;
+  localparam int unsigned PART_W = LEAF_MAG_W + $clog2(PART_LANES);
+  localparam int unsigned SUM_W = LEAF_MAG_W + LEAF_OFFSET_W;
 
   typedef logic [PATH_W-1:0] path_t;
+  typedef logic [LEAF_MAG_W-1:0] magnitude_t;
+  typedef logic [LEAF_OFFSET_W-1:0] offset_t;
+  typedef logic [PART_W-1:0] part_t;
+  typedef logic [SUM_W-1:0] sum_t;
 
-  function automatic metric_t add_saturate(input metric_t metric, input logic [MAG_W-1:0] penalty);
-    logic [METRIC_W:0] total;
-    total = (METRIC_W + 1)'(metric) + (METRIC_W + 1)'(penalty);
-    return (total > (METRIC_W + 1)'(METRIC_MAX)) ? metric_t'(METRIC_MAX) : metric_t'(total);
+  typedef struct packed {
+    offset_t    offset;
+    magnitude_t magnitude;
+  } entry_t;
+
+  function automatic metric_t add_saturate(input metric_t metric, input sum_t penalty);
+    logic [SUM_W:0] total;
+    total = (SUM_W + 1)'(metric) + (SUM_W + 1)'(penalty);
+    return (total > (SUM_W + 1)'(METRIC_MAX)) ? metric_t'(METRIC_MAX) : metric_t'(total);
+  endfunction
+
+  function automatic leaf_bits_t size_mask(input logic [LOG2_W-1:0] log2size);
+    leaf_bits_t mask;
+    for (int lane = 0; lane < LEAF_MAX; lane++) begin
+      mask[lane] = (32'(log2size) >= MAX_FAST_LOG2) || (lane < (1 << log2size));
+    end
+    return mask;
+  endfunction
+
+  function automatic leaf_bits_t lane_bit(input offset_t offset);
+    return leaf_bits_t'(1) << offset;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // PENALTIES
+  // LEAF START
   // ---------------------------------------------------------------------------
-  metric_t             metric_r                                         [L];
-  logic    [    L-1:0] live_r;
-  logic    [    L-1:0] hard;
-  logic    [    L-1:0] forced_bit;  // frozen and parity-check decisions
-  logic    [MAG_W-1:0] magnitude                                        [L];
-  metric_t             forced_metric                                    [L];
-  metric_t             cand_low                                         [L];
-  metric_t             cand_high                                        [L];
-  logic    [    L-1:0] cand_swap;
+  logic       leaf_start;
+  logic       single_leaf;  // frozen or parity-check bit, decided in place
+  logic       info_leaf;
+  logic       sum_leaf;  // repetition and Rate-0 of two bits or more
+  logic       order_leaf;  // Rate-1 and SPC
+  leaf_bits_t lane_used;
+
+  assign leaf_start  = i_leaf_valid && !i_init;
+  assign single_leaf = leaf_start && ((i_leaf_kind == LEAF_PC) ||
+                                      ((i_leaf_kind == LEAF_RATE0) && (i_leaf_log2size == '0)));
+  assign info_leaf   = leaf_start && (i_leaf_kind == LEAF_INFO);
+  assign sum_leaf    = leaf_start && ((i_leaf_kind == LEAF_REP) ||
+                                      ((i_leaf_kind == LEAF_RATE0) && (i_leaf_log2size != '0)));
+  assign order_leaf  = leaf_start && ((i_leaf_kind == LEAF_RATE1) || (i_leaf_kind == LEAF_SPC));
+  assign lane_used   = size_mask(i_leaf_log2size);
+
+  // ---------------------------------------------------------------------------
+  // LANES
+  // ---------------------------------------------------------------------------
+  metric_t    metric_r       [L];
+  logic       [L-1:0] live_r;
+  leaf_bits_t hard           [L];
+  magnitude_t lane_magnitude [L][LEAF_MAX];
+  magnitude_t against_zero   [L][LEAF_MAX];
+  magnitude_t against_one    [L][LEAF_MAX];
+  logic       [L-1:0] parity;
+
+  // Dead paths read as zero, so their contents never matter. The size mask is applied after the
+  // magnitude, which keeps the late leaf size off the path into the least-reliable search.
+  always_comb begin
+    for (int path = 0; path < L; path++) begin
+      for (int lane = 0; lane < LEAF_MAX; lane++) begin
+        llr_t value;
+        value = live_r[path] ? i_llr[path][lane] : '0;
+        lane_magnitude[path][lane] = value[LLR_W-1] ? LEAF_MAG_W'(-value) : LEAF_MAG_W'(value);
+        hard[path][lane] = value[LLR_W-1] && lane_used[lane];
+        against_zero[path][lane] = hard[path][lane] ? lane_magnitude[path][lane] : '0;
+        against_one[path][lane] = (!value[LLR_W-1] && lane_used[lane]) ? lane_magnitude[path][lane] : '0;
+      end
+      parity[path] = ^hard[path];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // LANE SUMS
+  // ---------------------------------------------------------------------------
+  // Sixteen-lane partial sums are registered in the leaf cycle and finished in the next one.
+  part_t part_zero_nxt[L][PARTS];
+  part_t part_one_nxt [L][PARTS];
+  part_t part_zero_r  [L][PARTS];
+  part_t part_one_r   [L][PARTS];
+  sum_t  sum_zero     [L];
+  sum_t  sum_one      [L];
 
   always_comb begin
     for (int path = 0; path < L; path++) begin
-      llr_t value;
-      value = live_r[path] ? i_llr[path] : '0;
-      hard[path] = value[LLR_W-1];
-      magnitude[path] = value[LLR_W-1] ? MAG_W'(-value) : MAG_W'(value);
-      forced_bit[path] = (i_leaf_kind == LEAF_PC) && i_pc_bit[path];
-      forced_metric[path] =
-          add_saturate(metric_r[path], (forced_bit[path] != hard[path]) ? magnitude[path] : '0);
-
-      // The two candidates of a path go to the sorter in (metric, bit) order.
-      begin
-        metric_t metric_zero;
-        metric_t metric_one;
-        metric_zero     = add_saturate(metric_r[path], hard[path] ? magnitude[path] : '0);
-        metric_one      = add_saturate(metric_r[path], hard[path] ? '0 : magnitude[path]);
-        cand_swap[path] = (metric_one < metric_zero);
-        cand_low[path]  = cand_swap[path] ? metric_one : metric_zero;
-        cand_high[path] = cand_swap[path] ? metric_zero : metric_one;
+      for (int part = 0; part < PARTS; part++) begin
+        part_t tree_zero[PART_LANES];
+        part_t tree_one [PART_LANES];
+        for (int lane = 0; lane < PART_LANES; lane++) begin
+          tree_zero[lane] = PART_W'(against_zero[path][part*PART_LANES+lane]);
+          tree_one[lane]  = PART_W'(against_one[path][part*PART_LANES+lane]);
+        end
+        for (int width = PART_LANES / 2; width >= 1; width = width / 2) begin
+          for (int i = 0; i < width; i++) begin
+            tree_zero[i] = tree_zero[2*i] + tree_zero[2*i+1];
+            tree_one[i]  = tree_one[2*i] + tree_one[2*i+1];
+          end
+        end
+        part_zero_nxt[path][part] = tree_zero[0];
+        part_one_nxt[path][part]  = tree_one[0];
       end
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // FORCED LEAVES
-  // ---------------------------------------------------------------------------
-  // Frozen and parity-check leaves update every path in place, then normalize a cycle later.
-  logic    info_leaf;
-  logic    forced_leaf;
-  logic    norm_pending_r;
-  metric_t forced_r [L];
-  metric_t forced_min;
+  always_ff @(posedge i_clk) begin
+    if (sum_leaf) begin
+      part_zero_r <= part_zero_nxt;
+      part_one_r  <= part_one_nxt;
+    end
+  end
 
-  assign info_leaf   = i_leaf_valid && (i_leaf_kind == LEAF_INFO);
-  assign forced_leaf = i_leaf_valid && (i_leaf_kind != LEAF_INFO);
+  always_comb begin
+    for (int path = 0; path < L; path++) begin
+      sum_t tree_zero[PARTS];
+      sum_t tree_one [PARTS];
+      for (int part = 0; part < PARTS; part++) begin
+        tree_zero[part] = SUM_W'(part_zero_r[path][part]);
+        tree_one[part]  = SUM_W'(part_one_r[path][part]);
+      end
+      for (int width = PARTS / 2; width >= 1; width = width / 2) begin
+        for (int i = 0; i < width; i++) begin
+          tree_zero[i] = tree_zero[2*i] + tree_zero[2*i+1];
+          tree_one[i]  = tree_one[2*i] + tree_one[2*i+1];
+        end
+      end
+      sum_zero[path] = tree_zero[0];
+      sum_one[path]  = tree_one[0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // LEAST-RELIABLE SEARCH
+  // ---------------------------------------------------------------------------
+  logic    order_valid;
+  offset_t order_offset   [L][L];
+  magnitude_t order_magnitude[L][L];
+
+  cfec_leaf_order #(
+      .L(L)
+  ) u_leaf_order (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (order_leaf),
+      .i_log2size (i_leaf_log2size),
+      .i_magnitude(lane_magnitude),
+      .o_valid    (order_valid),
+      .o_offset   (order_offset),
+      .o_magnitude(order_magnitude)
+  );
+
+  // ---------------------------------------------------------------------------
+  // LEAF CONTROL
+  // ---------------------------------------------------------------------------
+  leaf_type_e              leaf_kind_r;
+  logic       [ IDX_W-1:0] leaf_first_r;
+  logic       [LOG2_W-1:0] leaf_log2size_r;
+  logic                    leaf_to_slot_r;
+  logic                    leaf_last_r;
+  leaf_bits_t              leaf_mask_r;
+  logic       [     L-1:0] parity_r;
+  logic                    leaf_open_r;  // a leaf past its first cycle
+  logic                    sum_wait_r;
+  logic                    order_wait_r;
+  logic                    norm_pending_r;
+  logic                    fork_wait_r;
+  path_t                   forks_r;  // fork steps not yet sent to the sorter
+  path_t                   leaf_forks;
+  logic                    sum_ready;
+  logic                    order_ready;
+  logic                    survivors;
+  logic                    fork_launch;  // next step of a Rate-1 or SPC leaf
+  logic                    sort_launch;
+  logic                    leaf_done;
+
+  always_comb begin
+    unique case (i_leaf_kind)
+      LEAF_RATE1: leaf_forks = (i_leaf_log2size >= LOG2_W'(PATH_W)) ? path_t'(L - 1) :
+                               path_t'(1 << i_leaf_log2size);
+      LEAF_SPC:   leaf_forks = (i_leaf_log2size >= LOG2_W'(PATH_W)) ? path_t'(L - 1) :
+                               path_t'((1 << i_leaf_log2size) - 1);
+      LEAF_REP, LEAF_INFO: leaf_forks = path_t'(1);
+      default:    leaf_forks = '0;
+    endcase
+  end
+
+  assign sum_ready   = sum_wait_r;
+  assign order_ready = order_wait_r && order_valid;
+  assign survivors   = fork_wait_r && i_sort_valid;
+  assign sort_launch = info_leaf || (sum_ready && (leaf_kind_r == LEAF_REP)) || fork_launch;
+
+  always_comb begin
+    fork_launch = 1'b0;
+    leaf_done   = 1'b0;
+    if (survivors) begin
+      fork_launch = (forks_r != '0);
+      leaf_done   = (forks_r == '0);
+    end else if (norm_pending_r && leaf_open_r) begin
+      fork_launch = (leaf_kind_r == LEAF_SPC) && (forks_r != '0);
+      leaf_done   = !fork_launch;
+    end else if (order_ready) begin
+      fork_launch = (leaf_kind_r == LEAF_RATE1) && (forks_r != '0);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_init) begin
+      leaf_kind_r    <= LEAF_RATE0;
+      leaf_open_r    <= 1'b0;
+      sum_wait_r     <= 1'b0;
+      order_wait_r   <= 1'b0;
       norm_pending_r <= 1'b0;
+      fork_wait_r    <= 1'b0;
+      forks_r        <= '0;
     end else begin
-      norm_pending_r <= forced_leaf && !i_init;
+      if (leaf_start) begin
+        leaf_kind_r <= i_leaf_kind;
+        leaf_open_r <= !single_leaf;
+        forks_r     <= info_leaf ? '0 : leaf_forks;
+      end else begin
+        if (leaf_done) begin
+          leaf_open_r <= 1'b0;
+        end
+        if (sort_launch) begin
+          forks_r <= forks_r - path_t'(1);
+        end
+      end
+
+      sum_wait_r     <= sum_leaf;
+      order_wait_r   <= order_leaf || (order_wait_r && !order_valid);
+      norm_pending_r <= single_leaf || (sum_ready && (leaf_kind_r == LEAF_RATE0)) ||
+                        (order_ready && (leaf_kind_r == LEAF_SPC));
+      fork_wait_r    <= sort_launch || (fork_wait_r && !i_sort_valid);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (forced_leaf) begin
-      forced_r <= forced_metric;
+    if (leaf_start) begin
+      leaf_first_r    <= i_leaf_first;
+      leaf_log2size_r <= i_leaf_log2size;
+      leaf_to_slot_r  <= i_leaf_to_slot;
+      leaf_last_r     <= i_leaf_last;
+      leaf_mask_r     <= lane_used;
+      parity_r        <= parity;
     end
   end
 
-  // Smallest live metric
+  // ---------------------------------------------------------------------------
+  // PATH STATE
+  // ---------------------------------------------------------------------------
+  // Every slot carries its decided bits, the lanes it can still flip (list, head first), the least
+  // reliable lane of an SPC leaf with its flip flag, and the slot it came from at the leaf start.
+  leaf_bits_t bits_r    [L];
+  entry_t     list_r    [L][LIST];
+  entry_t     least_r   [L];
+  logic       [L-1:0] flag_r;
+  path_t      origin_r  [L];
+  metric_t    forced_r  [L];
+
+  metric_t    metric_nxt[L];
+  logic       [L-1:0] live_nxt;
+  leaf_bits_t bits_nxt  [L];
+  entry_t     list_nxt  [L][LIST];
+  entry_t     least_nxt [L];
+  logic       [L-1:0] flag_nxt;
+  path_t      origin_nxt[L];
+  metric_t    forced_nxt[L];
+
+  logic       [L-1:0] forced_bit;
+  path_t      parent    [L];
+  logic       [L-1:0] decided;
+  logic       [L-1:0] swap_r;
+  metric_t    forced_min;
+
+  // Smallest live metric after a one-candidate step
   // A compare tree in heap order keeps this and the subtract inside one cycle at L = 8. Node n is
   // the smaller of nodes 2n+1 and 2n+2, path p is leaf L-1+p, and a dead path enters as METRIC_MAX.
-  metric_t min_node[2*L-1];
+  metric_t    min_node  [2*L-1];
 
   always_comb begin
     for (int path = 0; path < L; path++) begin
@@ -136,39 +346,230 @@ module cfec_metric
     forced_min = min_node[0];
   end
 
+  assign forced_bit = (i_leaf_kind == LEAF_PC) ? i_pc_bit : '0;
+
+  // Survivor parents and decisions
+  always_comb begin
+    for (int slot = 0; slot < L; slot++) begin
+      parent[slot]  = i_surv_valid[slot] ? path_t'(i_surv_cand[slot] >> 1) : path_t'(slot);
+      decided[slot] = i_surv_valid[slot] && (i_surv_cand[slot][0] ^ swap_r[parent[slot]]);
+    end
+  end
+
+  always_comb begin
+    metric_nxt = metric_r;
+    live_nxt   = live_r;
+    bits_nxt   = bits_r;
+    list_nxt   = list_r;
+    least_nxt  = least_r;
+    flag_nxt   = flag_r;
+    origin_nxt = origin_r;
+    forced_nxt = forced_r;
+
+    if (survivors) begin
+      // fork step
+      live_nxt = '0;
+      for (int slot = 0; slot < L; slot++) begin
+        leaf_bits_t flip;
+        unique case (leaf_kind_r)
+          LEAF_RATE1: flip = lane_bit(list_r[parent[slot]][0].offset);
+          LEAF_SPC:
+          flip = lane_bit(list_r[parent[slot]][0].offset) | lane_bit(least_r[parent[slot]].offset);
+          default: flip = leaf_mask_r;
+        endcase
+        live_nxt[slot]   = i_surv_valid[slot];
+        metric_nxt[slot] = i_surv_valid[slot] ? i_surv_metric[slot] - i_surv_metric[0] : '0;
+        bits_nxt[slot]   = bits_r[parent[slot]] ^ (decided[slot] ? flip : '0);
+        for (int k = 0; k + 1 < LIST; k++) begin
+          list_nxt[slot][k] = list_r[parent[slot]][k+1];
+        end
+        list_nxt[slot][LIST-1] = '0;
+        least_nxt[slot]        = least_r[parent[slot]];
+        flag_nxt[slot]         = flag_r[parent[slot]] ^ decided[slot];
+        origin_nxt[slot]       = origin_r[parent[slot]];
+      end
+    end else if (norm_pending_r) begin
+      // subtract the minimum after a one-candidate step
+      for (int path = 0; path < L; path++) begin
+        metric_nxt[path] = live_r[path] ? forced_r[path] - forced_min : '0;
+      end
+    end else if (order_ready) begin
+      // reliability order in, SPC parity step
+      for (int path = 0; path < L; path++) begin
+        logic flip_least;
+        flip_least = (leaf_kind_r == LEAF_SPC) && parity_r[path];
+        for (int k = 0; k < LIST; k++) begin
+          if (leaf_kind_r == LEAF_SPC) begin
+            list_nxt[path][k] = '{offset: order_offset[path][k+1], magnitude: order_magnitude[path][k+1]};
+          end else begin
+            list_nxt[path][k] = '{offset: order_offset[path][k], magnitude: order_magnitude[path][k]};
+          end
+        end
+        least_nxt[path] = '{offset: order_offset[path][0], magnitude: order_magnitude[path][0]};
+        flag_nxt[path] = flip_least;
+        bits_nxt[path] = bits_r[path] ^ (flip_least ? lane_bit(order_offset[path][0]) : '0);
+        forced_nxt[path] = add_saturate(metric_r[path],
+                                        flip_least ? SUM_W'(order_magnitude[path][0]) : '0);
+      end
+    end else if (sum_ready) begin
+      // Rate-0 step
+      for (int path = 0; path < L; path++) begin
+        forced_nxt[path] = add_saturate(metric_r[path], sum_zero[path]);
+      end
+    end else if (leaf_start) begin
+      for (int path = 0; path < L; path++) begin
+        origin_nxt[path] = path_t'(path);
+        if (single_leaf) begin
+          bits_nxt[path] = leaf_bits_t'(forced_bit[path]);
+          forced_nxt[path] = add_saturate(
+              metric_r[path], (forced_bit[path] != hard[path][0]) ? SUM_W'(lane_magnitude[path][0]) : '0
+          );
+        end else if (order_leaf) begin
+          bits_nxt[path] = hard[path];
+        end else begin
+          bits_nxt[path] = '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_init) begin
+      live_r <= L'(1);
+      for (int path = 0; path < L; path++) begin
+        metric_r[path] <= '0;
+      end
+    end else begin
+      live_r   <= live_nxt;
+      metric_r <= metric_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    bits_r   <= bits_nxt;
+    list_r   <= list_nxt;
+    least_r  <= least_nxt;
+    flag_r   <= flag_nxt;
+    origin_r <= origin_nxt;
+    forced_r <= forced_nxt;
+  end
+
+  assign o_metric = metric_r;
+  assign o_live   = live_r;
+
   // ---------------------------------------------------------------------------
   // FORK CANDIDATES
   // ---------------------------------------------------------------------------
-  logic                 sort_valid_r;
-  metric_t              sort_metric_r    [2*L];
-  logic                 sort_cand_valid_r[2*L];
-  logic    [     L-1:0] swap_r;
-  logic    [ IDX_W-1:0] info_first_r;
-  logic    [LOG2_W-1:0] info_log2size_r;
-  logic                 info_to_slot_r;
-  logic                 info_last_r;
+  // Both candidates of a path go to the sorter in (metric, bit) order, and the swap is undone on
+  // the survivors. Rate-1 and SPC candidates never swap because d1 is never below d0 = 0.
+  sum_t            step_cost    [L];  // flip cost of the step after the current one
+  sum_t            step_cost_add[L];
+  sum_t            step_cost_sub[L];
+  sum_t            flip_cost    [L];
+  logic   [L-1:0]  pair_live;
+  sum_t            pair_penalty0[L];
+  sum_t            pair_penalty1[L];
+  metric_t         pair_zero    [L];
+  metric_t         pair_one     [L];
+  logic   [L-1:0]  pair_swap;
+  logic   [L-1:0]  cand_live;
+  metric_t         cand_low     [L];
+  metric_t         cand_high    [L];
+  logic   [L-1:0]  cand_swap;
+
+  // Flip costs
+  // On survivors the costs of the next step are formed on every path before the parent select, so
+  // no adder sits between the sorter outputs and the candidate add.
+  always_comb begin
+    for (int path = 0; path < L; path++) begin
+      sum_t head;
+      sum_t least;
+      head                = SUM_W'(list_r[path][NEXT].magnitude);
+      least               = SUM_W'(least_r[path].magnitude);
+      step_cost[path]     = head;
+      step_cost_add[path] = head + least;
+      step_cost_sub[path] = head - least;
+    end
+
+    for (int slot = 0; slot < L; slot++) begin
+      sum_t head;
+      sum_t least;
+      head  = SUM_W'(list_nxt[slot][0].magnitude);
+      least = SUM_W'(least_nxt[slot].magnitude);
+      if (survivors) begin
+        if (leaf_kind_r != LEAF_SPC) begin
+          flip_cost[slot] = step_cost[parent[slot]];
+        end else if (flag_nxt[slot]) begin
+          flip_cost[slot] = step_cost_sub[parent[slot]];
+        end else begin
+          flip_cost[slot] = step_cost_add[parent[slot]];
+        end
+      end else begin
+        if (leaf_kind_r != LEAF_SPC) begin
+          flip_cost[slot] = head;
+        end else if (flag_nxt[slot]) begin
+          flip_cost[slot] = head - least;
+        end else begin
+          flip_cost[slot] = head + least;
+        end
+      end
+    end
+  end
+
+  // Information bit and repetition
+  always_comb begin
+    for (int path = 0; path < L; path++) begin
+      if (info_leaf) begin
+        pair_penalty0[path] = SUM_W'(against_zero[path][0]);
+        pair_penalty1[path] = SUM_W'(against_one[path][0]);
+      end else begin
+        pair_penalty0[path] = sum_zero[path];
+        pair_penalty1[path] = sum_one[path];
+      end
+      pair_live[path] = live_r[path];
+      pair_zero[path] = add_saturate(metric_r[path], pair_penalty0[path]);
+      pair_one[path]  = add_saturate(metric_r[path], pair_penalty1[path]);
+      pair_swap[path] = (pair_one[path] < pair_zero[path]);
+    end
+  end
+
+  always_comb begin
+    for (int path = 0; path < L; path++) begin
+      if (fork_launch) begin
+        cand_live[path] = live_nxt[path];
+        cand_swap[path] = 1'b0;
+        cand_low[path]  = metric_nxt[path];
+        cand_high[path] = add_saturate(metric_nxt[path], flip_cost[path]);
+      end else begin
+        cand_live[path] = pair_live[path];
+        cand_swap[path] = pair_swap[path];
+        cand_low[path]  = pair_swap[path] ? pair_one[path] : pair_zero[path];
+        cand_high[path] = pair_swap[path] ? pair_zero[path] : pair_one[path];
+      end
+    end
+  end
+
+  logic    sort_valid_r;
+  metric_t sort_metric_r    [2*L];
+  logic    sort_cand_valid_r[2*L];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sort_valid_r <= 1'b0;
     end else begin
-      sort_valid_r <= info_leaf && !i_init;
+      sort_valid_r <= sort_launch;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (info_leaf) begin
+    if (sort_launch) begin
       for (int path = 0; path < L; path++) begin
-        sort_metric_r[2*path]       <= live_r[path] ? cand_low[path] : '0;
-        sort_metric_r[2*path+1]     <= live_r[path] ? cand_high[path] : '0;
-        sort_cand_valid_r[2*path]   <= live_r[path];
-        sort_cand_valid_r[2*path+1] <= live_r[path];
+        sort_metric_r[2*path]       <= cand_live[path] ? cand_low[path] : '0;
+        sort_metric_r[2*path+1]     <= cand_live[path] ? cand_high[path] : '0;
+        sort_cand_valid_r[2*path]   <= cand_live[path];
+        sort_cand_valid_r[2*path+1] <= cand_live[path];
       end
-      swap_r          <= cand_swap;
-      info_first_r    <= i_leaf_first;
-      info_log2size_r <= i_leaf_log2size;
-      info_to_slot_r  <= i_leaf_to_slot;
-      info_last_r     <= i_leaf_last;
+      swap_r <= cand_swap;
     end
   end
 
@@ -177,84 +578,42 @@ module cfec_metric
   assign o_sort_cand_valid = sort_cand_valid_r;
 
   // ---------------------------------------------------------------------------
-  // SURVIVOR MAP
+  // LEAF UPDATE
   // ---------------------------------------------------------------------------
-  logic [L-1:0] surv_live;
-
   always_comb begin
+    o_upd_valid = single_leaf || leaf_done;
+    o_upd_live  = live_nxt;
     for (int slot = 0; slot < L; slot++) begin
-      surv_live[slot] = i_surv_valid[slot];
+      o_upd_parent[slot] = origin_nxt[slot];
+      o_upd_beta[slot]   = live_nxt[slot] ? bits_nxt[slot] : '0;
     end
-
-    o_upd_valid = forced_leaf || i_sort_valid;
-    for (int slot = 0; slot < L; slot++) begin
-      o_upd_parent[slot] = path_t'(slot);
-      o_upd_bit[slot]    = forced_bit[slot];
-    end
-    if (i_sort_valid) begin
-      o_upd_live     = surv_live;
-      o_upd_first    = info_first_r;
-      o_upd_log2size = info_log2size_r;
-      o_upd_to_slot  = info_to_slot_r;
-      o_upd_last     = info_last_r;
-      o_upd_kind     = LEAF_INFO;
-      for (int slot = 0; slot < L; slot++) begin
-        if (surv_live[slot]) begin
-          o_upd_parent[slot] = path_t'(i_surv_cand[slot] >> 1);
-          o_upd_bit[slot]    = i_surv_cand[slot][0] ^ swap_r[o_upd_parent[slot]];
-        end else begin
-          o_upd_bit[slot] = 1'b0;
-        end
-      end
-    end else begin
-      o_upd_live     = live_r;
+    if (single_leaf) begin
       o_upd_first    = i_leaf_first;
       o_upd_log2size = i_leaf_log2size;
       o_upd_to_slot  = i_leaf_to_slot;
       o_upd_last     = i_leaf_last;
       o_upd_kind     = i_leaf_kind;
+    end else begin
+      o_upd_first    = leaf_first_r;
+      o_upd_log2size = leaf_log2size_r;
+      o_upd_to_slot  = leaf_to_slot_r;
+      o_upd_last     = leaf_last_r;
+      o_upd_kind     = leaf_kind_r;
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // METRICS
-  // ---------------------------------------------------------------------------
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_init) begin
-      live_r <= L'(1);
-      for (int path = 0; path < L; path++) begin
-        metric_r[path] <= '0;
-      end
-    end else if (i_sort_valid) begin
-      live_r <= surv_live;
-      for (int slot = 0; slot < L; slot++) begin
-        metric_r[slot] <= surv_live[slot] ? i_surv_metric[slot] - i_surv_metric[0] : '0;
-      end
-    end else if (norm_pending_r) begin
-      for (int path = 0; path < L; path++) begin
-        metric_r[path] <= live_r[path] ? forced_r[path] - forced_min : '0;
-      end
-    end
-  end
-
-  assign o_metric = metric_r;
-  assign o_live   = live_r;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  logic         sorting_r;
   logic [L-1:0] live_at_zero;
+  logic [  2:0] events;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sorting_r <= 1'b0;
-    end else if (info_leaf) begin
-      sorting_r <= 1'b1;
-    end else if (i_sort_valid) begin
-      sorting_r <= 1'b0;
+  always_comb begin
+    for (int path = 0; path < L; path++) begin
+      live_at_zero[path] = live_r[path] && (metric_r[path] == '0);
     end
+    events = 3'(leaf_start) + 3'(survivors) + 3'(norm_pending_r) + 3'(order_ready) + 3'(sum_ready);
   end
 
   // best survivor first, so subtracting its metric never goes negative
@@ -270,18 +629,28 @@ module cfec_metric
     dead_metric_zero_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !live_r[slot] |-> (metric_r[slot] == '0));
+
+    // the least reliable lane comes first, so taking its flip back never goes negative
+    spc_cost_no_wrap_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (fork_launch && (leaf_kind_r == LEAF_SPC) && live_nxt[slot] && flag_nxt[slot]) |->
+        (list_nxt[slot][0].magnitude >= least_nxt[slot].magnitude));
+
+    beta_inside_leaf_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_upd_valid |-> ((o_upd_beta[slot] & ~size_mask(o_upd_log2size)) == '0));
+
+    for (genvar lane = 0; lane < LEAF_MAX; lane++) begin : g_lane_check
+      llr_in_range_a :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (leaf_start && live_r[slot] && lane_used[lane]) |->
+          (i_llr[slot][lane] != llr_t'(-LLR_MAX - 1)));
+    end
   end
 
   best_path_zero_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_sort_valid || norm_pending_r) |=> (live_r != '0));
-
-  // normalized metrics
-  always_comb begin
-    for (int path = 0; path < L; path++) begin
-      live_at_zero[path] = live_r[path] && (metric_r[path] == '0);
-    end
-  end
+      (survivors || norm_pending_r) |=> (live_r != '0));
 
   best_metric_zero_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) live_at_zero != '0);
@@ -289,17 +658,29 @@ module cfec_metric
   survivor_first_valid_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sort_valid |-> i_surv_valid[0]);
 
-  one_update_source_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(forced_leaf && i_sort_valid));
+  one_event_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) events <= 3'd1);
 
-  // a leaf finds the metrics of the previous one settled
+  // a leaf finds the previous one finished and its metrics settled
   leaf_after_settle_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_leaf_valid |-> !norm_pending_r && !sorting_r);
+      i_leaf_valid |-> !leaf_open_r && !norm_pending_r && !fork_wait_r);
 
   sorter_latency_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
       o_sort_valid |-> ##SORT_LAT i_sort_valid);
+
+  order_latency_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+      order_leaf |-> ##ORDER_LAT order_ready);
+
+  update_inside_leaf_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_upd_valid |-> (single_leaf || leaf_open_r));
+
+  known_update_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_upd_valid |-> !$isunknown(o_upd_live) && !$isunknown(o_upd_beta[0]));
 `endif
 
 endmodule

@@ -400,7 +400,7 @@ package cfec_pkg;
   localparam int unsigned LEAF_MAX = 1 << MAX_FAST_LOG2;  // bits of the largest leaf
   localparam int unsigned LEAF_OFFSET_W = MAX_FAST_LOG2;
   localparam int unsigned LEAF_MAG_W = LLR_W - 1;
-  localparam int unsigned ORDER_LAT = 3;  // least-reliable search pipeline stages
+  localparam int unsigned ORDER_LAT = 5;  // least-reliable search pipeline stages
 
   typedef logic [LEAF_MAX-1:0] leaf_bits_t;  // bit i is leaf offset i
 
