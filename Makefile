@@ -46,7 +46,12 @@ cases:
 	$(PYTHON) dv/model/gen_cases.py --L $(CASE_L) $(CASE_DIR)
 	$(PYTHON) dv/model/gen_cases.py --L 8 $(CASE_DIR)/l8 --case dci_noisy --case uci_noisy --case equal_metric_tie --case random
 	$(PYTHON) dv/units/core/gen_core_cases.py --out $(CASE_DIR)/core_cases.txt --count 20 --seed 7
+	$(PYTHON) dv/units/core/gen_core_cases.py --L 4 --out $(CASE_DIR)/core_cases_l4.txt --count 20 --seed 8
+	$(PYTHON) dv/units/core/gen_core_cases.py --L 8 --out $(CASE_DIR)/core_cases_l8.txt --count 20 --seed 9
 	$(PYTHON) dv/units/codecon/expected.py --seed 1 --out $(CASE_DIR)/codecon
+	$(PYTHON) dv/units/metric/gen_metric_cases.py --out $(CASE_DIR)/metric --seed 1
+	$(PYTHON) dv/units/decmem/gen_decmem_cases.py --L 2 --seed 1 --out $(CASE_DIR)/decmem_l2.txt
+	$(PYTHON) dv/units/decmem/gen_decmem_cases.py --L 8 --seed 2 --out $(CASE_DIR)/decmem_l8.txt
 
 # SIMULATION TESTS
 test: cases

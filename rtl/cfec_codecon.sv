@@ -198,34 +198,94 @@ module cfec_codecon
     return bits;
   endfunction
 
-  // Leaves are single bits in index order, so leaf address equals bit index.
-  logic [ROW_W-1:0] leaf_row;
-  pc_set_t leaf_pc;
-  leaf_t leaf;
+  // The leaf that starts at an index is the largest aligned node of the row that holds it whose
+  // bits form a pattern, found from per-node pattern flags built up the row as a tree.
+  function automatic leaf_t decode_leaf(
+      input logic [ROW_W-1:0] info_bits, input logic [ROW_W-1:0] pc_bits,
+      input logic [IDX_W-1:0] first, input logic [LOG2_W-1:0] log2n);
+    logic [MAX_FAST_LOG2:0][ROW_W-1:0] rate0;
+    logic [MAX_FAST_LOG2:0][ROW_W-1:0] rate1;
+    logic [MAX_FAST_LOG2:0][ROW_W-1:0] repetition;
+    logic [MAX_FAST_LOG2:0][ROW_W-1:0] spc;
+    logic [BIT_ADDR_W-1:0] offset;
+    logic [ROW_W-1:0] frozen_bits;
+    leaf_t result;
 
-  always_comb begin
-    leaf_row = info_r[0][i_leaf_addr[IDX_W-1:BIT_ADDR_W]];
-    leaf_pc  = pc_r[0];
-    for (int slot = 1; slot < DEC_CTX; slot++) begin
-      if (i_leaf_slot == CTX_W'(slot)) begin
-        leaf_row = info_r[slot][i_leaf_addr[IDX_W-1:BIT_ADDR_W]];
-        leaf_pc  = pc_r[slot];
+    frozen_bits = ~info_bits & ~pc_bits;
+    rate0 = '0;
+    rate1 = '0;
+    repetition = '0;
+    spc = '0;
+    rate0[0] = frozen_bits;
+    rate1[0] = info_bits;
+    repetition[0] = info_bits;
+    spc[0] = frozen_bits;
+    for (int level = 1; level <= MAX_FAST_LOG2; level++) begin
+      for (int node = 0; node < (ROW_W >> level); node++) begin
+        rate0[level][node] = rate0[level-1][2*node] && rate0[level-1][2*node+1];
+        rate1[level][node] = rate1[level-1][2*node] && rate1[level-1][2*node+1];
+        repetition[level][node] = rate0[level-1][2*node] && repetition[level-1][2*node+1];
+        spc[level][node] = spc[level-1][2*node] && rate1[level-1][2*node+1];
       end
     end
 
-    leaf = '0;
-    leaf.first = i_leaf_addr;
-    if (pc_member(leaf_pc, i_leaf_addr)) begin
-      leaf.kind = LEAF_PC;
-    end else if (leaf_row[i_leaf_addr[BIT_ADDR_W-1:0]]) begin
-      leaf.kind = LEAF_INFO;
+    // Single bit unless a larger node matches
+    offset = first[BIT_ADDR_W-1:0];
+    result = '0;
+    result.first = first;
+    if (pc_bits[offset]) begin
+      result.kind = LEAF_PC;
+    end else if (info_bits[offset]) begin
+      result.kind = LEAF_INFO;
     end else begin
-      leaf.kind = LEAF_RATE0;
+      result.kind = LEAF_RATE0;
+    end
+
+    // Larger sizes override smaller ones, tested in pattern order within a size.
+    for (int level = 1; level <= MAX_FAST_LOG2; level++) begin
+      logic [BIT_ADDR_W-1:0] node;
+      logic aligned;
+      node = offset >> level;
+      aligned = ((offset & BIT_ADDR_W'((1 << level) - 1)) == '0) && (LOG2_W'(level) <= log2n);
+      if (aligned) begin
+        if (rate0[level][node]) begin
+          result.kind = LEAF_RATE0;
+          result.log2size = LOG2_W'(level);
+        end else if (rate1[level][node]) begin
+          result.kind = LEAF_RATE1;
+          result.log2size = LOG2_W'(level);
+        end else if (repetition[level][node]) begin
+          result.kind = LEAF_REP;
+          result.log2size = LOG2_W'(level);
+        end else if (spc[level][node]) begin
+          result.kind = LEAF_SPC;
+          result.log2size = LOG2_W'(level);
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  logic [ROW_W-1:0] leaf_row;
+  pc_set_t leaf_pc;
+  logic [LOG2_W-1:0] leaf_log2n;
+
+  always_comb begin
+    leaf_row   = info_r[0][i_leaf_addr[IDX_W-1:BIT_ADDR_W]];
+    leaf_pc    = pc_r[0];
+    leaf_log2n = code_r[0].log2n;
+    for (int slot = 1; slot < DEC_CTX; slot++) begin
+      if (i_leaf_slot == CTX_W'(slot)) begin
+        leaf_row   = info_r[slot][i_leaf_addr[IDX_W-1:BIT_ADDR_W]];
+        leaf_pc    = pc_r[slot];
+        leaf_log2n = code_r[slot].log2n;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_leaf <= leaf;
+    o_leaf <= decode_leaf(leaf_row, pc_row_bits(leaf_pc, i_leaf_addr[IDX_W-1:BIT_ADDR_W]),
+                          i_leaf_addr, leaf_log2n);
   end
 
   // Maps

@@ -86,7 +86,6 @@ module cfec_codecon_walk
   // ---------------------------------------------------------------------------
   // BIT CLASSES
   // ---------------------------------------------------------------------------
-  // Node classification of fast leaves extends this stage.
   logic [ROW_W-1:0] info_row;
 
   always_comb begin

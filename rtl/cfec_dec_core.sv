@@ -58,6 +58,7 @@ module cfec_dec_core
   logic                       exec_g;
   logic                       exec_combine;
   logic                       exec_leaf;
+  logic                       exec_load;
   logic       [   LOG2_W-1:0] exec_stage;
   logic       [          3:0] exec_row;
   logic                       exec_src_ch;
@@ -72,7 +73,7 @@ module cfec_dec_core
 
   logic                       upd_valid;
   logic       [   PATH_W-1:0] upd_parent         [L];
-  logic       [        L-1:0] upd_bit;
+  leaf_bits_t                 upd_beta           [L];
   logic       [        L-1:0] upd_live;
   logic       [    IDX_W-1:0] upd_first;
   logic       [   LOG2_W-1:0] upd_log2size;
@@ -106,6 +107,7 @@ module cfec_dec_core
       .o_exec_g            (exec_g),
       .o_exec_combine      (exec_combine),
       .o_exec_leaf         (exec_leaf),
+      .o_exec_load         (exec_load),
       .o_exec_stage        (exec_stage),
       .o_exec_row          (exec_row),
       .o_exec_src_ch       (exec_src_ch),
@@ -198,6 +200,7 @@ module cfec_dec_core
       .i_init        (init),
       .i_log2n       (log2n),
       .i_exec_step   (exec_step),
+      .i_exec_g      (exec_g),
       .i_exec_combine(exec_combine),
       .i_exec_stage  (exec_stage),
       .i_exec_row    (exec_row),
@@ -205,7 +208,7 @@ module cfec_dec_core
       .o_beta        (beta),
       .i_upd_valid   (upd_valid),
       .i_upd_parent  (upd_parent),
-      .i_upd_bit     (upd_bit),
+      .i_upd_beta    (upd_beta),
       .i_upd_live    (upd_live),
       .i_upd_first   (upd_first),
       .i_upd_log2size(upd_log2size),
@@ -217,7 +220,7 @@ module cfec_dec_core
   // ---------------------------------------------------------------------------
   // METRIC AND SORTER
   // ---------------------------------------------------------------------------
-  llr_t                 leaf_llr       [  L];
+  llr_t                 leaf_llr       [  L] [LEAF_MAX];
   logic    [     L-1:0] pc_bit;
   metric_t              metric         [  L];
   logic                 sort_valid;
@@ -228,9 +231,45 @@ module cfec_dec_core
   logic    [CAND_W-1:0] surv_cand      [  L];
   metric_t              surv_metric    [  L];
 
+  // ---------------------------------------------------------------------------
+  // LEAF LLRS
+  // ---------------------------------------------------------------------------
+  // The leaf's stage vector is the last row the array wrote, except that a 64-bit leaf takes its
+  // lower half from the row written a cycle earlier and a leaf that is the whole code takes the
+  // channel LLRs, which are the same for every path.
+  localparam int unsigned WIDE_STAGE = 6;  // stage of 64-bit leaves, written as two rows
+
+  llr_t    low_r        [L][LANES];
+  ch_llr_t channel_r    [2][LANES];
+  logic    from_channel;
+  logic    row_low_now;
+
+  always_ff @(posedge i_clk) begin
+    if (wr_valid && (wr_stage == LOG2_W'(WIDE_STAGE)) && (wr_row == '0)) begin
+      low_r <= wr_llr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (exec_load) begin
+      channel_r <= i_ch_rd_llr;
+    end
+  end
+
+  assign from_channel = (exec_leaf_log2size == log2n);
+  assign row_low_now  = wr_valid && (wr_row == '0);
+
   always_comb begin
     for (int path = 0; path < L; path++) begin
-      leaf_llr[path] = wr_llr[path][0];
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (from_channel) begin
+          leaf_llr[path][lane]       = llr_t'(channel_r[0][lane]);
+          leaf_llr[path][lane+LANES] = llr_t'(channel_r[1][lane]);
+        end else begin
+          leaf_llr[path][lane]       = row_low_now ? wr_llr[path][lane] : low_r[path][lane];
+          leaf_llr[path][lane+LANES] = wr_llr[path][lane];
+        end
+      end
     end
   end
 
@@ -257,7 +296,7 @@ module cfec_dec_core
       .i_surv_metric    (surv_metric),
       .o_upd_valid      (upd_valid),
       .o_upd_parent     (upd_parent),
-      .o_upd_bit        (upd_bit),
+      .o_upd_beta       (upd_beta),
       .o_upd_live       (upd_live),
       .o_upd_first      (upd_first),
       .o_upd_log2size   (upd_log2size),
@@ -294,7 +333,7 @@ module cfec_dec_core
       .i_dm_slot     (dm_slot),
       .i_upd_valid   (upd_valid),
       .i_upd_parent  (upd_parent),
-      .i_upd_bit     (upd_bit),
+      .i_upd_beta    (upd_beta),
       .i_upd_live    (upd_live),
       .i_upd_first   (upd_first),
       .i_upd_log2size(upd_log2size),
@@ -340,8 +379,25 @@ module cfec_dec_core
   end_best_zero_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_end_valid |-> (end_best != '0));
 
-  leaf_llr_known_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) exec_leaf |-> !$isunknown(leaf_llr[0]));
+  // the leaf meets the write of its own stage vector, the last row of a 64-bit leaf
+  leaf_meets_row_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      exec_leaf && !from_channel |-> wr_valid && !wr_macro && (wr_stage == exec_leaf_log2size) &&
+      (wr_row == ((exec_leaf_log2size == LOG2_W'(WIDE_STAGE)) ? 4'd1 : 4'd0)));
+
+  leaf_from_channel_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      exec_load |=> exec_leaf && from_channel && !wr_valid);
+
+  for (genvar path = 0; path < L; path++) begin : g_leaf_check
+    leaf_llr_known_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        exec_leaf && live[path] |-> !$isunknown(
+        leaf_llr[path][0]
+    ) && !$isunknown(
+        leaf_llr[path][(1<<exec_leaf_log2size)-1]
+    ));
+  end
 `endif
 
 endmodule

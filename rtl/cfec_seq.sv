@@ -39,6 +39,7 @@ module cfec_seq
     output logic                    o_exec_g,
     output logic                    o_exec_combine,
     output logic                    o_exec_leaf,
+    output logic                    o_exec_load,
     output logic       [LOG2_W-1:0] o_exec_stage,
     output logic       [       3:0] o_exec_row,
     output logic                    o_exec_src_ch,
@@ -65,18 +66,18 @@ module cfec_seq
   localparam int unsigned ROW_W = 4;
   localparam logic [STAGE_W-1:0] MACRO_STAGE = STAGE_W'(7);  // first stage held in macros
   localparam logic [STAGE_W-1:0] WIDE_STAGE = STAGE_W'(6);  // 32 f/g results per row
-  localparam int unsigned INFO_GAP = SORT_LAT + 2;  // leaf execute, candidates, sorter, update
 
   typedef enum logic [3:0] {
     ST_IDLE    = 4'd0,
     ST_FETCH   = 4'd1,
     ST_COMBINE = 4'd2,
     ST_STEP    = 4'd3,
-    ST_LEAF    = 4'd4,
-    ST_DRAIN   = 4'd5,
-    ST_SETTLE  = 4'd6,
-    ST_END     = 4'd7,
-    ST_DONE    = 4'd8
+    ST_LOAD    = 4'd4,
+    ST_LEAF    = 4'd5,
+    ST_DRAIN   = 4'd6,
+    ST_SETTLE  = 4'd7,
+    ST_END     = 4'd8,
+    ST_DONE    = 4'd9
   } state_e;
 
   // ---------------------------------------------------------------------------
@@ -114,6 +115,7 @@ module cfec_seq
   logic       [          2:0] gap_r;
   logic       [          2:0] gap_nxt;
   logic       [          1:0] wr_pipe_r;
+  logic                       upd_wait_r;
   logic                       counting_r;
   logic       [         15:0] cycles_r;
 
@@ -194,11 +196,9 @@ module cfec_seq
       buf_valid_r     <= 1'b0;
     end else begin
       fetch_pending_r <= fetch;
-      if (fetch) begin
-        fetch_addr_r <= fetch_addr_r + 1'b1;
-      end
 
       if (fetch_pending_r) begin
+        fetch_addr_r <= fetched_end;
         buf_valid_r  <= 1'b1;
         buf_leaf_r   <= i_leaf;
         buf_ctz_r    <= fetched_ctz;
@@ -223,10 +223,18 @@ module cfec_seq
   logic   [STAGE_W-1:0] load_stage;
   logic                 load_g;
 
-  // Entry into the next leaf: F from the root, a combine chain, or G at the common ancestor
+  logic                 issue_load;
+  logic                 hold_step;
+  logic                 hold_combine;
+
+  // Entry into the next leaf: F from the root, a combine chain, or G at the common ancestor.
+  // A leaf that is the whole code takes the channel LLRs as they are.
   always_comb begin
     load_g = 1'b0;
-    if (buf_leaf_r.first == '0) begin
+    if ((buf_leaf_r.first == '0) && (buf_leaf_r.log2size == log2n_r)) begin
+      load_state = ST_LOAD;
+      load_stage = log2n_r;
+    end else if (buf_leaf_r.first == '0) begin
       load_state = ST_STEP;
       load_stage = log2n_r;
     end else if (buf_ctz_r > cur_size_r) begin
@@ -249,6 +257,7 @@ module cfec_seq
     issue_step    = 1'b0;
     issue_combine = 1'b0;
     issue_leaf    = 1'b0;
+    issue_load    = 1'b0;
     load_leaf     = 1'b0;
 
     unique case (state_r)
@@ -264,7 +273,7 @@ module cfec_seq
       end
 
       ST_COMBINE: begin
-        if (gap_r == '0) begin
+        if ((gap_r == '0) && !hold_combine) begin
           issue_combine = 1'b1;
           if (stage_r == comb_top_r) begin
             state_nxt = ST_STEP;
@@ -279,7 +288,7 @@ module cfec_seq
 
       ST_STEP: begin
         // A macro read waits while the row issued two cycles ago writes the macros.
-        if ((gap_r == '0) && !(src_macro && wr_pipe_r[1])) begin
+        if ((gap_r == '0) && !hold_step && !(src_macro && wr_pipe_r[1])) begin
           issue_step = 1'b1;
           if (row_r == row_last) begin
             row_nxt = '0;
@@ -296,10 +305,14 @@ module cfec_seq
         end
       end
 
+      ST_LOAD: begin
+        issue_load = 1'b1;
+        state_nxt  = ST_LEAF;
+      end
+
       ST_LEAF: begin
         if (gap_r == '0) begin
           issue_leaf = 1'b1;
-          gap_nxt    = (cur_kind_r == LEAF_INFO) ? 3'(INFO_GAP - 1) : 3'd0;
           if (cur_last_r) begin
             state_nxt = ST_DRAIN;
           end else if (buf_valid_r) begin
@@ -311,12 +324,12 @@ module cfec_seq
       end
 
       ST_DRAIN: begin
-        if (i_upd_valid && i_upd_last) begin
+        if (i_upd_valid) begin
           state_nxt = ST_SETTLE;
         end
       end
 
-      // last decision row written, frozen last leaf normalized
+      // last decision row written and metrics settled before the capture
       ST_SETTLE: begin
         state_nxt = ST_END;
       end
@@ -352,6 +365,7 @@ module cfec_seq
       comb_top_r <= '0;
       gap_r      <= '0;
       wr_pipe_r  <= '0;
+      upd_wait_r <= 1'b0;
     end else begin
       state_r    <= state_nxt;
       stage_r    <= stage_nxt;
@@ -360,8 +374,21 @@ module cfec_seq
       comb_top_r <= comb_top_nxt;
       gap_r      <= gap_nxt;
       wr_pipe_r  <= {wr_pipe_r[0], issue_step && dst_macro};
+      if (issue_leaf) begin
+        upd_wait_r <= 1'b1;
+      end else if (i_upd_valid) begin
+        upd_wait_r <= 1'b0;
+      end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // LEAF UPDATE WAIT
+  // ---------------------------------------------------------------------------
+  // The step after a leaf goes out in the cycle of its update, except a macro read, which waits
+  // one more cycle because the LLR memory moves its reference counts in the update cycle.
+  assign hold_combine = upd_wait_r && !i_upd_valid;
+  assign hold_step    = upd_wait_r && !(i_upd_valid && !src_macro);
 
   // ---------------------------------------------------------------------------
   // DECODE SETTINGS AND CURRENT LEAF
@@ -400,7 +427,7 @@ module cfec_seq
   // ---------------------------------------------------------------------------
   logic first_issue;
 
-  assign first_issue = issue_step && !counting_r && (state_r == ST_STEP);
+  assign first_issue = (issue_step || issue_load) && !counting_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -442,10 +469,12 @@ module cfec_seq
       o_exec_step    <= 1'b0;
       o_exec_combine <= 1'b0;
       o_exec_leaf    <= 1'b0;
+      o_exec_load    <= 1'b0;
     end else begin
       o_exec_step    <= issue_step;
       o_exec_combine <= issue_combine;
       o_exec_leaf    <= issue_leaf;
+      o_exec_load    <= issue_load;
     end
   end
 
@@ -491,11 +520,42 @@ module cfec_seq
   tail_not_built_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) buf_valid_r |-> !buf_leaf_r.tail);
 
-  // single-bit leaves only in this release
-  leaf_supported_a :
+  leaf_kind_size_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue_leaf |-> (cur_size_r == '0) &&
-      (cur_kind_r inside {LEAF_RATE0, LEAF_INFO, LEAF_PC}));
+      buf_valid_r |-> ((buf_leaf_r.log2size == '0) ?
+      (buf_leaf_r.kind inside {LEAF_RATE0, LEAF_INFO, LEAF_PC}) :
+      (buf_leaf_r.kind inside {LEAF_RATE0, LEAF_RATE1, LEAF_REP, LEAF_SPC})));
+
+  // aligned and at most 64 bits, so inside one bitmap row
+  leaf_in_row_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      buf_valid_r |-> (buf_leaf_r.log2size <= STAGE_W'(MAX_FAST_LOG2)) &&
+      ((buf_leaf_r.first & ((IDX_W'(1) << buf_leaf_r.log2size) - 1'b1)) == '0));
+
+  leaf_in_code_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fetch_pending_r |-> (fetched_end <= code_length));
+
+  // only codes of at most 64 bits are a single leaf
+  whole_code_leaf_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      buf_valid_r && (buf_leaf_r.log2size == log2n_r) |->
+      (buf_leaf_r.first == '0) && (log2n_r <= STAGE_W'(MAX_FAST_LOG2)));
+
+  load_then_leaf_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_load |=> issue_leaf);
+
+  // one update per leaf, and nothing reaches the array before it
+  update_expected_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd_valid |-> upd_wait_r);
+
+  no_issue_before_update_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      upd_wait_r && !i_upd_valid |-> !issue_step && !issue_combine && !issue_leaf && !issue_load);
+
+  last_update_last_leaf_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_upd_valid |-> (i_upd_last == (state_r == ST_DRAIN)));
 
   // the schedule never ends before the leaf that closes the codeword
   schedule_complete_a :
@@ -514,7 +574,7 @@ module cfec_seq
 
   one_issue_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {issue_step, issue_combine, issue_leaf}
+      {issue_step, issue_combine, issue_leaf, issue_load}
   ));
 
   end_then_done_a :

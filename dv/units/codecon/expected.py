@@ -11,6 +11,7 @@ from py3gpp import helper
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 
 from cfec_model.code import LINK_DL, LINK_UL, MODE_REPEAT, code_params, construct  # noqa: E402
+from cfec_model.schedule import build_schedule  # noqa: E402
 
 E_MAX = 8192
 
@@ -97,6 +98,9 @@ def main():
             if params.mode == MODE_REPEAT:
                 _, selected = helper.generate_5g_ranking(params.k + params.n_pc, params.n)
             write_list(handle, "sel", selected)
+            leaves = build_schedule(built.kinds, fast=True)
+            write_list(handle, "leaves", [value for leaf in leaves
+                                          for value in (leaf.first, leaf.log2size, leaf.kind)])
         handle.write("end\n")
 
 

@@ -6,6 +6,7 @@ module tb;
   localparam int unsigned BLOCKS = 32;
   localparam int unsigned RANDOM_CASES = 240;
   localparam int unsigned BUILD_TIMEOUT = 400;
+  localparam int unsigned CYCLE_LIMIT = 1_000_000;
 
   // ---------------------------------------------------------------------------
   // CLOCK AND RESET
@@ -18,6 +19,9 @@ module tb;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (cycle > CYCLE_LIMIT) begin
+      $fatal(1, "TEST FAILED: no verdict after %0d cycles", CYCLE_LIMIT);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -223,18 +227,68 @@ module tb;
     return (code.log2n > 6) ? (1 << (code.log2n - 6)) : 1;
   endfunction
 
-  function automatic leaf_t expected_leaf(input int slot, input int index);
-    leaf_t value;
-    value = '0;
-    value.first = IDX_W'(index);
-    if (slot_pc[slot][index]) begin
-      value.kind = LEAF_PC;
-    end else if (slot_info[slot][index]) begin
-      value.kind = LEAF_INFO;
-    end else begin
-      value.kind = LEAF_RATE0;
+  // Pattern of the node of 2^level bits at first, when it forms a leaf
+  function automatic bit node_leaf(input int slot, input int first, input int level,
+                                   output leaf_type_e kind);
+    bit all_frozen;
+    bit all_info;
+    bit repetition;
+    bit spc;
+    int size;
+    if (level == 0) begin
+      kind = slot_pc[slot][first] ? LEAF_PC : (slot_info[slot][first] ? LEAF_INFO : LEAF_RATE0);
+      return 1'b1;
     end
+    size = 1 << level;
+    all_frozen = 1'b1;
+    all_info = 1'b1;
+    repetition = 1'b1;
+    spc = 1'b1;
+    for (int offset = 0; offset < size; offset++) begin
+      bit info_bit;
+      bit frozen_bit;
+      info_bit   = slot_info[slot][first+offset];
+      frozen_bit = !info_bit && !slot_pc[slot][first+offset];
+      all_frozen &= frozen_bit;
+      all_info &= info_bit;
+      repetition &= (offset == size - 1) ? info_bit : frozen_bit;
+      spc &= (offset == 0) ? frozen_bit : info_bit;
+    end
+    kind = LEAF_RATE0;
+    if (all_frozen) kind = LEAF_RATE0;
+    else if (all_info) kind = LEAF_RATE1;
+    else if (repetition) kind = LEAF_REP;
+    else if (spc) kind = LEAF_SPC;
+    return all_frozen || all_info || repetition || spc;
+  endfunction
+
+  // Largest aligned node at the index that forms a leaf, at most 64 bits
+  function automatic leaf_t leaf_at(input int slot, input int index);
+    leaf_t value;
+    leaf_type_e kind;
+    int level;
+    level = (slot_code[slot].log2n < MAX_FAST_LOG2) ? int'(slot_code[slot].log2n) : MAX_FAST_LOG2;
+    while ((level > 0) && ((index % (1 << level)) != 0)) level--;
+    while (!node_leaf(slot, index, level, kind)) level--;
+    value = '0;
+    value.kind = kind;
+    value.log2size = LOG2_W'(level);
+    value.first = IDX_W'(index);
     return value;
+  endfunction
+
+  // Depth-first leaf list from the root, splitting every node that forms no leaf
+  leaf_t walk_list[$];
+
+  function automatic void walk(input int slot, input int level, input int first);
+    leaf_type_e kind;
+    if ((level <= MAX_FAST_LOG2) && node_leaf(slot, first, level, kind)) begin
+      walk_list.push_back('{kind: kind, log2size: LOG2_W'(level), first: IDX_W'(first),
+                          tail: 1'b0});
+      return;
+    end
+    walk(slot, level - 1, first);
+    walk(slot, level - 1, first + (1 << (level - 1)));
   endfunction
 
   function automatic logic [DM_ROW_W-1:0] expected_row(input int slot, input int row,
@@ -271,6 +325,10 @@ module tb;
   int count_model = 0;
   int count_file_set = 0;
   int count_overlap_reads = 0;
+  int count_model_schedule = 0;
+  int count_kind[6] = '{default: 0};
+  int count_size[MAX_FAST_LOG2+1] = '{default: 0};
+  int count_whole_leaf = 0;
   bit after_reset = 1'b0;
 
   // ---------------------------------------------------------------------------
@@ -285,7 +343,8 @@ module tb;
   // ready slots through the map port meanwhile.
   task automatic run_build(input int slot, input code_t code, input string name,
                            input bit has_model, input bit model_info[N_MAX],
-                           input bit model_pc[N_MAX], input bit has_set, input bit file_set[N_MAX]);
+                           input bit model_pc[N_MAX], input bit has_set, input bit file_set[N_MAX],
+                           input bit has_schedule, input leaf_t model_schedule[$]);
     bit info[N_MAX];
     bit pc[N_MAX];
     int length;
@@ -295,7 +354,10 @@ module tb;
     int last_leaf_cycle;
     int done_cycle;
     int next_leaf;
-    int pending_leaf;
+    bit pending_leaf;
+    leaf_t pending_expect;
+    int pending_index;
+    leaf_t schedule[$];
     int other;
     int pending_map_slot;
     int pending_map_row;
@@ -328,6 +390,31 @@ module tb;
     slot_info[slot] = info;
     slot_pc[slot] = pc;
 
+    // Leaf schedule, the model's when given
+    walk_list.delete();
+    walk(slot, int'(code.log2n), 0);
+    schedule = walk_list;
+    if (has_schedule) begin
+      check(model_schedule.size() == walk_list.size(), $sformatf(
+            "%s: %0d leaves, model %0d", name, walk_list.size(), model_schedule.size()));
+      foreach (model_schedule[entry]) begin
+        if (entry < walk_list.size()) begin
+          check(model_schedule[entry] == walk_list[entry], $sformatf(
+                "%s: leaf %0d is %p, model %p", name, entry, walk_list[entry], model_schedule[entry]
+                ));
+        end
+      end
+      schedule = model_schedule;
+      count_model_schedule++;
+    end
+    foreach (schedule[entry]) begin
+      check(schedule[entry] == leaf_at(slot, int'(schedule[entry].first)), $sformatf(
+            "%s: leaf %0d is not the largest leaf at its index", name, entry));
+      count_kind[schedule[entry].kind]++;
+      count_size[schedule[entry].log2size]++;
+    end
+    if (schedule.size() == 1) count_whole_leaf++;
+
     // Command
     if (!after_reset) begin
       repeat ($urandom_range(0, 2)) tick();
@@ -349,16 +436,16 @@ module tb;
     last_leaf_cycle = -1;
     done_cycle = -1;
     next_leaf = 0;
-    pending_leaf = -1;
+    pending_leaf = 1'b0;
     pending_map_slot = -1;
     count_seen = '0;
     count_read = '0;
 
-    while ((done_cycle < 0) || (next_leaf < length) || (pending_leaf >= 0)) begin
+    while ((done_cycle < 0) || (next_leaf < schedule.size()) || pending_leaf) begin
       // Results of the previous cycle's reads
-      if (pending_leaf >= 0) begin
-        check(leaf == expected_leaf(slot, pending_leaf), $sformatf(
-              "%s: leaf %0d read %p", name, pending_leaf, leaf));
+      if (pending_leaf) begin
+        check(leaf == pending_expect, $sformatf(
+              "%s: leaf at %0d read %p, expected %p", name, pending_index, leaf, pending_expect));
       end
       if (pending_map_slot >= 0) begin
         check(info_row == expected_row(pending_map_slot, pending_map_row, 1'b0), $sformatf(
@@ -388,17 +475,23 @@ module tb;
         $fatal(1, "%s: build did not finish", name);
       end
 
-      // Next reads, the newest leaf first whenever the count moves
-      pending_leaf = -1;
+      // Next reads, an index of the newest row whenever the count moves, else the next leaf
+      pending_leaf = 1'b0;
       if (leaf_count[slot] != count_read) begin
         count_read = leaf_count[slot];
+        pending_index = $urandom_range((int'(count_read) > DM_ROW_W) ? int'(count_read) - DM_ROW_W :
+                                       0, int'(count_read) - 1);
         leaf_slot = CTX_W'(slot);
-        leaf_addr = LEAF_ADDR_W'(int'(count_read) - 1);
-        pending_leaf = int'(count_read) - 1;
-      end else if (int'(leaf_count[slot]) > next_leaf) begin
+        leaf_addr = LEAF_ADDR_W'(pending_index);
+        pending_expect = leaf_at(slot, pending_index);
+        pending_leaf = 1'b1;
+      end else if ((next_leaf < schedule.size()) &&
+                   (int'(leaf_count[slot]) > int'(schedule[next_leaf].first))) begin
+        pending_index = int'(schedule[next_leaf].first);
         leaf_slot = CTX_W'(slot);
-        leaf_addr = LEAF_ADDR_W'(next_leaf);
-        pending_leaf = next_leaf;
+        leaf_addr = LEAF_ADDR_W'(pending_index);
+        pending_expect = schedule[next_leaf];
+        pending_leaf = 1'b1;
         next_leaf++;
       end else begin
         leaf_slot = CTX_W'($urandom_range(0, 3));
@@ -491,10 +584,11 @@ module tb;
                             input string name);
     code_t code;
     bit no_set[N_MAX];
+    leaf_t no_schedule[$];
     code = code_params(link, A_W'(a), E_W'(e));
     check(code.valid, $sformatf("%s: code A %0d E %0d not valid", name, a, e));
     foreach (no_set[index]) no_set[index] = 1'b0;
-    run_build(slot, code, name, 1'b0, no_set, no_set, 1'b0, no_set);
+    run_build(slot, code, name, 1'b0, no_set, no_set, 1'b0, no_set, 1'b0, no_schedule);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -535,6 +629,7 @@ module tb;
     bit model_pc[N_MAX];
     bit file_set[N_MAX];
     bit has_set;
+    leaf_t model_schedule[$];
 
     file = $fopen({expected_dir, "/cases.txt"}, "r");
     if (file == 0) begin
@@ -576,10 +671,17 @@ module tb;
       read_list(file, "sel", count, values);
       has_set = (count >= 0);
       foreach (values[entry]) file_set[values[entry]] = 1'b1;
+      read_list(file, "leaves", count, values);
+      model_schedule.delete();
+      for (int entry = 0; entry + 2 < count; entry += 3) begin
+        model_schedule.push_back('{kind: leaf_type_e'(values[entry+2]),
+                                 log2size: LOG2_W'(values[entry+1]), first: IDX_W'(values[entry]),
+                                 tail: 1'b0});
+      end
 
       if (code.valid) begin
         run_build($urandom_range(0, DEC_CTX - 1), code, $sformatf("file %0d", number), 1'b1,
-                  model_info, model_pc, has_set, file_set);
+                  model_info, model_pc, has_set, file_set, 1'b1, model_schedule);
       end
       number++;
     end
@@ -699,6 +801,8 @@ module tb;
     build_code(2, LINK_UL, 12, 21, "fixed smallest");
     build_code(0, LINK_UL, 16, 216, "fixed weight-matched");
     build_code(1, LINK_UL, 361, 1089, "fixed segmented");
+    build_code(2, LINK_UL, 21, 32, "fixed whole-code Rate-1");
+    build_code(0, LINK_UL, 52, 64, "fixed whole-code SPC");
 
     run_file_cases();
 
@@ -718,6 +822,14 @@ module tb;
     check(count_segmented > 0, "segmented code");
     check(count_model > 0 && count_file_set > 0, "model and py3gpp comparisons");
     check(count_overlap_reads > 0, "reads of other slots during builds");
+    check(count_model_schedule > 0, "model leaf schedules");
+    foreach (count_kind[kind]) begin
+      check(count_kind[kind] > 0, $sformatf("no leaf of kind %0d", kind));
+    end
+    foreach (count_size[level]) begin
+      check(count_size[level] > 0, $sformatf("no leaf of %0d bits", 1 << level));
+    end
+    check(count_whole_leaf > 0, "whole-code leaf");
     for (int log2n = LOG2_N_MIN; log2n <= LOG2_N_MAX; log2n++) begin
       check(builds_per_length[log2n] > 0, $sformatf("no code with N = %0d", 1 << log2n));
     end
@@ -731,6 +843,10 @@ module tb;
     end
     $display("checks %0d, model cases %0d, py3gpp sets %0d, overlapped reads %0d", checks,
              count_model, count_file_set, count_overlap_reads);
+    $display(
+        "leaves by kind: %0d Rate-0, %0d Rate-1, %0d repetition, %0d SPC, %0d information, %0d parity-check",
+        count_kind[LEAF_RATE0], count_kind[LEAF_RATE1], count_kind[LEAF_REP], count_kind[LEAF_SPC],
+        count_kind[LEAF_INFO], count_kind[LEAF_PC]);
     $display("codecon: %0d passed, %0d failed", cases_passed, cases_failed);
     if (errors != 0 || cases_failed != 0 || cases_passed == 0) begin
       $fatal(1, "TEST FAILED: %0d errors", errors);

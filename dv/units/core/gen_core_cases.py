@@ -13,6 +13,8 @@ from cfec_model.schedule import build_schedule  # noqa: E402
 
 CH_MAX = 31
 TARGETS = [(LINK_DL, 40, 432), (LINK_UL, 200, 1024)]
+# codes that are a single leaf: SPC and Rate-1 of 32 and 64 bits
+WHOLE_CODE = [(LINK_UL, 20, 32), (LINK_UL, 21, 32), (LINK_UL, 52, 64), (LINK_UL, 53, 64)]
 
 
 def random_code(rng):
@@ -53,9 +55,9 @@ def channel_for(construction, rng, style):
 
 def write_case(out, params, rng, style, paths):
     construction = construct(params)
-    leaves = build_schedule(construction.kinds, fast=False)
+    leaves = build_schedule(construction.kinds, fast=True)
     channel = channel_for(construction, rng, style)
-    decoder = FixedDecoder(construction, paths, fast=False, schedule=leaves)
+    decoder = FixedDecoder(construction, paths, fast=True, schedule=leaves)
     result = decoder.decode(channel[None, :])
     n = 1 << params.log2n
     out.write(f"# link {params.link} A {params.a} E {params.e} K {params.k} style {style}\n")
@@ -87,6 +89,8 @@ def main():
             write_case(out, code_params(link, a, e), rng, "noisy", args.L)
         for index in range(2):
             write_case(out, small_code(rng), rng, styles[index % 3], args.L)
+        for index, (link, a, e) in enumerate(WHOLE_CODE):
+            write_case(out, code_params(link, a, e), rng, styles[index % 3], args.L)
         for index in range(args.count):
             write_case(out, random_code(rng), rng, styles[index % 3], args.L)
 

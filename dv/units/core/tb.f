@@ -5,6 +5,7 @@ rtl/cfec_seq.sv
 rtl/cfec_llr_mem.sv
 rtl/cfec_array.sv
 rtl/cfec_psum.sv
+rtl/cfec_leaf_order.sv
 rtl/cfec_metric.sv
 rtl/cfec_sorter.sv
 rtl/cfec_decmem.sv

@@ -1,11 +1,14 @@
 // Decoder-core testbench against the model's leaf lists, channel LLRs and decided paths.
-module tb;
+module tb
   import cfec_pkg::*;
+#(
+    parameter int unsigned L = 2
+);
 
-  localparam int unsigned L = 2;
   localparam int unsigned LEAVES_MAX = N_MAX;
   localparam int unsigned LANES = PE_PER_PATH;
   localparam int unsigned CASES_MAX = 64;
+  localparam int unsigned CYCLE_LIMIT = 2_000_000;
 
   // ---------------------------------------------------------------------------
   // CLOCK AND RESET
@@ -16,6 +19,16 @@ module tb;
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
+  end
+
+  // Watchdog
+  int cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > CYCLE_LIMIT) begin
+      $fatal(1, "TEST FAILED: no verdict after %0d cycles", CYCLE_LIMIT);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -149,10 +162,18 @@ module tb;
   // ---------------------------------------------------------------------------
   // CODE CONTEXTS AND CHANNEL BUFFER
   // ---------------------------------------------------------------------------
-  leaf_t   ctx_leaf [  DEC_CTX]                                                     [LEAVES_MAX];
-  int      ctx_total[  DEC_CTX];
-  int      ctx_rate [  DEC_CTX];  // leaves released per cycle step, 0 = all at once
-  ch_llr_t ch_buf   [CH_HALVES]                                                     [     N_MAX];
+  // Leaves are kept by first index. Any other index reads as a leaf of no defined kind, which
+  // the sequencer's leaf checks reject.
+  localparam leaf_t NOT_A_LEAF = '{
+      kind: leaf_type_e'(3'd7),
+      log2size: '0,
+      first: '0,
+      tail: 1'b0
+  };
+
+  leaf_t   ctx_leaf  [  DEC_CTX] [N_MAX];
+  int      ctx_length[  DEC_CTX];
+  ch_llr_t ch_buf    [CH_HALVES] [N_MAX];
 
   always_ff @(posedge clk) begin
     leaf <= ctx_leaf[leaf_slot][leaf_addr];
@@ -163,13 +184,14 @@ module tb;
     end
   end
 
-  // Construction emits the schedule at a random pace while the decode runs.
+  // Construction marks rows of 64 indices at a random pace while the decode runs.
   always @(posedge clk) begin
     for (int ctx = 0; ctx < DEC_CTX; ctx++) begin
-      if (int'(leaf_count[ctx]) < ctx_total[ctx] && ($urandom_range(3, 0) < 3)) begin
-        leaf_count[ctx] <= leaf_count[ctx] + 1'b1;
+      if (int'(leaf_count[ctx]) < ctx_length[ctx] && ($urandom_range(3, 0) == 0)) begin
+        leaf_count[ctx] <= (int'(leaf_count[ctx]) + DM_ROW_W < ctx_length[ctx]) ?
+            leaf_count[ctx] + (IDX_W + 1)'(DM_ROW_W) : (IDX_W + 1)'(ctx_length[ctx]);
       end
-      sched_done[ctx] <= (int'(leaf_count[ctx]) == ctx_total[ctx]);
+      sched_done[ctx] <= (int'(leaf_count[ctx]) == ctx_length[ctx]);
     end
   end
 
@@ -214,11 +236,14 @@ module tb;
   end
 
   // Reads every row of every live path of one finished decode.
+  bit rows_pending[DM_JOBS];
+
   task automatic check_rows(input int slot);
     int index;
     int rows;
+    rows_pending[slot] = 1'b1;
     index = end_case[slot];
-    rows  = ((1 << case_log2n[index]) + DM_ROW_W - 1) / DM_ROW_W;
+    rows = ((1 << case_log2n[index]) + DM_ROW_W - 1) / DM_ROW_W;
     for (int path = 0; path < L; path++) begin
       if (exp_live[index][path]) begin
         for (int row = 0; row < rows; row++) begin
@@ -246,6 +271,7 @@ module tb;
         end
       end
     end
+    rows_pending[slot] = 1'b0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -255,11 +281,14 @@ module tb;
     for (int position = 0; position < (1 << case_log2n[index]); position++) begin
       ch_buf[half][position] = case_ch[index][position];
     end
-    for (int entry = 0; entry < case_leaves[index]; entry++) begin
-      ctx_leaf[ctx][entry] = case_leaf[index][entry];
+    for (int position = 0; position < N_MAX; position++) begin
+      ctx_leaf[ctx][position] = NOT_A_LEAF;
     end
-    ctx_total[ctx]  = case_leaves[index];
-    leaf_count[ctx] = ($urandom_range(1, 0) == 0) ? (IDX_W + 1)'(case_leaves[index]) : '0;
+    for (int entry = 0; entry < case_leaves[index]; entry++) begin
+      ctx_leaf[ctx][case_leaf[index][entry].first] = case_leaf[index][entry];
+    end
+    ctx_length[ctx] = 1 << case_log2n[index];
+    leaf_count[ctx] = ($urandom_range(1, 0) == 0) ? (IDX_W + 1)'(ctx_length[ctx]) : '0;
     pending_case.push_back(index);
 
     @(negedge clk);
@@ -286,10 +315,11 @@ module tb;
     checks      = 0;
     end_seen    = 0;
     done_seen   = 0;
+    foreach (rows_pending[slot]) rows_pending[slot] = 1'b0;
     for (int ctx = 0; ctx < DEC_CTX; ctx++) begin
       leaf_count[ctx] = '0;
       sched_done[ctx] = 1'b0;
-      ctx_total[ctx]  = 0;
+      ctx_length[ctx] = 0;
     end
     if (!$value$plusargs("cases=%s", file_name)) begin
       file_name = "build/core/cases.txt";
@@ -306,28 +336,22 @@ module tb;
       run_case(index, index % DEC_CTX, index % CH_HALVES, index % DM_JOBS);
       wait (end_seen == index + 1);
       wait (done_seen == index + 1);
-      if (index > 0) begin
-        fork
-          check_rows((index - 1) % DM_JOBS);
-        join_none
-      end
+      // The reads of the previous case share the port, so they finish first.
+      wait (rows_pending.or() == 1'b0);
+      fork
+        automatic int slot = index % DM_JOBS;
+        check_rows(slot);
+      join_none
       $display("case %0d (%s): %0d decode cycles", index, case_title[index], cycles_seen[index]);
     end
     wait fork;
-    check_rows((case_count - 1) % DM_JOBS);
 
     repeat (10) @(posedge clk);
     if (errors != 0 || checks == 0) begin
-      $error("%0d of %0d checks failed", errors, checks);
-      $fatal(1, "FAIL");
+      $fatal(1, "TEST FAILED: %0d of %0d checks failed", errors, checks);
     end
     $display("TEST PASSED: %0d cases, %0d checks", case_count, checks);
     $finish;
-  end
-
-  initial begin
-    #50ms;
-    $fatal(1, "timeout");
   end
 
 endmodule
