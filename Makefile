@@ -8,7 +8,7 @@ BUILDS      := default decoder_only
 PARAMS_default      := -GENCODER=1
 PARAMS_decoder_only := -GENCODER=0
 CASE_DIR    := build/cases
-CASE_L      := 2
+CASE_L      := 8
 PYTHON      ?= python3
 
 .PHONY: all lint test elab model cases mutants formal budget fer tailsearch synth synth-units clean
@@ -44,7 +44,8 @@ tailsearch:
 cases:
 	@mkdir -p $(CASE_DIR)
 	$(PYTHON) dv/model/gen_cases.py --L $(CASE_L) $(CASE_DIR)
-	$(PYTHON) dv/model/gen_cases.py --L 8 $(CASE_DIR)/l8 --case dci_noisy --case uci_noisy --case equal_metric_tie --case random
+	$(PYTHON) dv/model/gen_cases.py --L 2 $(CASE_DIR)/l2 --case dci_noisy --case random --case back_to_back
+	$(PYTHON) dv/model/gen_cases.py --L 4 $(CASE_DIR)/l4 --case uci_noisy --case random --case equal_metric_tie
 	$(PYTHON) dv/units/core/gen_core_cases.py --out $(CASE_DIR)/core_cases.txt --count 20 --seed 7
 	$(PYTHON) dv/units/codecon/expected.py --seed 1 --out $(CASE_DIR)/codecon
 	$(PYTHON) dv/units/encoder/gen_vectors.py --out $(CASE_DIR)/encoder

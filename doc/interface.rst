@@ -536,29 +536,88 @@ CA-SCL paper). Path metrics are 10-bit unsigned and saturate at 1,023.
 List decoding
 ~~~~~~~~~~~~~
 
-Decoding starts with one live path in slot 0 with metric 0. Leaves are
-visited in the order of the successive-cancellation tree. In this release
-every leaf is one bit:
+The decoder cuts the successive-cancellation tree into leaves of up to 64
+bits and decides them in tree order (``CAP.FAST_NODES`` reads 1). Starting
+from the root, a node of 2 to 64 bits that holds no parity-check bit is a
+leaf when its bits match one of the patterns below, tested in this order.
+Every other node is split into its two children, and so is every node of
+more than 64 bits. A single bit is always a leaf.
 
-* a frozen bit is decided 0 on every live path, whose metric grows by the
-  penalty;
-* a parity-check bit is decided as bit ``y[0]`` of the path's parity-check
-  register, with the same metric update;
-* an information bit makes two candidates per live path, for bit 0 and bit 1,
-  with candidate index ``c = 2 p + b`` for the path in slot ``p``.
+================= ===============================================
+Leaf              Bits of the node
+================= ===============================================
+Rate-0            all frozen, including a single frozen bit
+Rate-1            all information, 2 bits or more
+repetition        all frozen except the last
+SPC               the first frozen, all others information
+information bit   a single information bit
+parity-check bit  a single parity-check bit
+================= ===============================================
 
-The L survivors are the L smallest candidates in the order (metric, c), so
-a tie goes to the lower candidate index. Survivor *j* in that order takes
-slot *j*, inherits the decisions of its parent path, and appends its bit.
-When fewer than L candidates exist, the slots beyond them are dead. After
-every leaf the smallest metric over live paths is subtracted from every live
-path.
+Because repetition is tested before SPC, a two-bit node (frozen,
+information) is a repetition leaf.
+
+Decoding starts with one live path in slot 0 with metric 0. A leaf is
+decided in steps of two kinds:
+
+* A fork step forms two candidates for every live path in slot *p*: the
+  candidate ``c = 2p`` with increment ``d0`` and the candidate ``c = 2p + 1``
+  with increment ``d1``. The L survivors are the L smallest candidates in the
+  order (metric, c), so a tie goes to the lower candidate index. Survivor *j*
+  in that order takes slot *j*, inherits the state of its parent path, and
+  applies its candidate. When fewer than L candidates exist, the slots beyond
+  them are dead.
+* A one-candidate step adds an increment to the metric of every live path in
+  place.
+
+Every increment is computed exactly and is never negative. The metric
+saturates at 1,023 when the increment is added, and after every step the
+smallest metric over live paths is subtracted from every live path.
+
+For a leaf of size S, path *p* holds the leaf LLRs ``a[0..S-1]`` and their
+hard decisions ``h[i]``. Its reliability order ``r[0], r[1], ...`` lists the
+leaf offsets sorted by ``|a[i]|`` and then by offset, lowest first. The order
+is computed once at the start of the leaf and moves with the path when paths
+fork, as do the bits that the path has decided so far in the leaf. The leaf
+types are decided as follows:
+
+* Rate-0: one one-candidate step with the increment ``sum of |a[i]| over
+  a[i] < 0``. Every bit is decided 0.
+* Information bit: one fork step. ``d0`` and ``d1`` are the penalties of
+  deciding 0 and 1, and the bit takes the low bit of ``c``.
+* Parity-check bit: the bit is decided as ``y[0]`` of the path's
+  parity-check register, in one one-candidate step whose increment is the
+  penalty of that value.
+* Repetition: one fork step. ``d0`` is the sum of ``|a[i]|`` over
+  ``a[i] < 0`` and ``d1`` the sum of ``a[i]`` over ``a[i] > 0``. Every bit
+  of the leaf takes the low bit of ``c``.
+* Rate-1: the decided bits start as ``h``. There are ``min(L - 1, S)`` fork
+  steps. Step *t* has ``d0 = 0`` and ``d1 = |a[r[t]]|``, and the candidate
+  ``2p + 1`` flips bit ``r[t]``.
+* SPC: the decided bits start as ``h``, and ``q`` is the XOR of all ``h``.
+  Step 0 is a one-candidate step that flips bit ``r[0]`` when ``q = 1``, with
+  the increment ``q |a[r[0]]|``. Steps 1 to ``min(L, S) - 1`` are fork
+  steps. Step *t* has ``d0 = 0``, and ``d1 = |a[r[t]]| + |a[r[0]]|`` while
+  bit ``r[0]`` still equals ``h[r[0]]`` or ``|a[r[t]]| - |a[r[0]]|`` once it
+  has been flipped. The candidate ``2p + 1`` flips both ``r[t]`` and
+  ``r[0]``.
+
+For Rate-1 and SPC leaves the low bit of ``c`` is the flip decision, not the
+bit value. For Rate-1 the two readings order the candidates alike, because
+the two candidates of a path tie only when ``a[r[t]] = 0``, where ``h`` is 0.
+
+The bits decided for a leaf are its codeword bits (partial sums). The u bits
+of the leaf are their polar transform of size S, and these u bits are the
+decisions that the decision stage reads. For a single bit the two are the
+same.
 
 Each path carries a 5-bit cyclic parity-check register ``y[0..4]``, cleared
-at the start. Before the decision of every bit index (frozen or not) it
-rotates, ``y <- (y[1], y[2], y[3], y[4], y[0])``; after an information bit
-``u`` is decided, ``y[0] <- y[0] xor u``. A parity-check bit leaves the
-register as it is (TS 38.212 clause 5.3.1.2).
+at the start. The register steps over every bit index in order, including
+every index of a multi-bit leaf once that leaf is decided. At each index it
+first rotates, ``y <- (y[1], y[2], y[3], y[4], y[0])``. At an information
+index holding the u bit ``u``, it then sets ``y[0] <- y[0] xor u``. Frozen
+and parity-check indices leave it as rotated, and a parity-check bit reads
+``y[0]`` after the rotation for its own index (TS 38.212 clause 5.3.1.2).
 
 Decision
 ~~~~~~~~
@@ -587,11 +646,19 @@ Tail mode
 ~~~~~~~~~
 
 Tail mode is not built in this release (``CAP.TAIL`` reads 0). Its rule is
-fixed here for the model: with T and S from the tail entry, every leaf whose
-first index is at least ``N - T`` and which holds no index of S is decided in
-tail mode, in which every live path decides its leaf alone by hard decision
-(frozen bits 0, parity-check bits from the register), with no metric update
-and no sort.
+fixed here for the model. With T and S from the tail entry, a multi-bit leaf
+that holds indices on both sides of ``N - T``, or an index of S, is split
+further. Every
+leaf whose first index is at least ``N - T`` and which holds no index of S is
+then decided in tail mode, with no metric update and no sort. Every live path
+decides such a leaf alone:
+
+* frozen bits and Rate-0 leaves are decided 0, and parity-check bits from the
+  register;
+* information bits and Rate-1 leaves take ``h``;
+* a repetition leaf decides 1 for every bit when the exact sum of ``a[i]`` is
+  negative, and 0 otherwise;
+* an SPC leaf takes ``h`` and flips bit ``r[0]`` when ``q = 1``.
 
 Measurement
 -----------

@@ -38,10 +38,16 @@ vectors use a row pointer per path and stage, so a fork copies pointers and
 not vectors. The decided u bits are kept per leaf with the parent map of the
 leaf and traced back at the end, as the decision memory does.
 
-The decoder has two schedule modes. Single-bit mode is the one that the
-interface specification states for this release. Fast-node mode adds Rate-0,
+The decoder has two schedule modes. Fast-node mode cuts the tree into Rate-0,
 Rate-1, repetition and SPC leaves of up to 64 bits under the rules of the
-draft section below. Tail mode applies to both.
+interface specification, section "List decoding". It is the product's
+schedule and the default of the case generator. Single-bit mode splits every
+node down to single bits. It decodes a noiseless frame to the same payload,
+and we keep it for comparisons and for bring-up of a decoder without fast
+leaves. Tail mode applies to both.
+
+For cycle counting, the SPC step 0 counts as a fork step, so an SPC leaf
+takes ``min(L, S)`` steps and a Rate-1 leaf ``min(L - 1, S)``.
 
 Three invariants are asserted inside the decoder while it runs (``check``
 on, which is the default except in the frame-error runs):
@@ -51,11 +57,9 @@ on, which is the default except in the frame-error runs):
 * no live metric is negative or above 1,023 after normalization;
 * the polar transform of each live path's u bits equals its root partial sums.
 
-The model follows TS 38.212 clause 5.3.1.2 in one point where the words of
-the decoding rules differ: the parity-check register is not updated by a
-parity-check bit. Where the specification leaves an order free, the model
-adds repeated LLRs in arrival order, so on the uplink the order is that of
-the channel-interleaved stream.
+Where the specification leaves an order free, the model adds repeated LLRs in
+arrival order, so on the uplink the order is that of the channel-interleaved
+stream.
 
 Floating-point reference
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -79,7 +83,7 @@ Command                                         Result
 =============================================== ==========================================
 ``python3 -m pytest -q dv/model/tests``         unit tests, py3gpp cross-checks, noiseless
                                                 loops, invariants (under two minutes)
-``python3 dv/model/gen_cases.py [DIR] --L 2``   one case file per named case into DIR,
+``python3 dv/model/gen_cases.py [DIR] --L 8``   one case file per named case into DIR,
                                                 ``build/cases`` by default
 ``python3 dv/model/budget.py``                  leaf schedules and predicted cycles
 ``python3 dv/model/fer.py``                     frame-error rates, fixed point and float
@@ -87,8 +91,43 @@ Command                                         Result
 =============================================== ==========================================
 
 The generator takes ``--case NAME`` (repeatable), ``--seed`` and ``--job J``.
-The default seed of each case is fixed, so the files are reproducible. The
-case files are generated and not committed.
+``--leaves single`` writes the expected values of single-bit mode instead of
+fast-node mode. The default seed of each case is fixed, so the files are
+reproducible. The case files are generated and not committed.
+
+Directed cases
+~~~~~~~~~~~~~~
+
+The directed fast-leaf cases are built by drawing jobs until enough of them
+meet the case's condition. The condition is checked on the model's own
+decode, with the decoder's trace on, which keeps every leaf's LLRs per slot,
+its fork steps and its parent map. ``path_leaves`` walks the trace back from
+the selected slot, so the conditions speak of the selected path. A case that
+cannot find its jobs stops the generator with an error.
+
+========================== ===============================================================
+Case                       Condition on every job
+========================== ===============================================================
+``fast_r2_dci``            the selected path has a Rate-1 or SPC leaf whose u bits differ
+                           from its codeword bits at an information index (for A = 40,
+                           E = 432 the leaf holds indices 508 to 511)
+``fast_r2_uci``            as above, on the uplink
+``fast_spc_parity``        the selected path decided an SPC leaf other than by its hard
+                           decisions, with odd hard parity in some jobs and a flip pair
+                           in others
+``fast_rep_tie``           a repetition fork step has equal candidates on both sides of the
+                           survivor cut
+``fast_rate0_saturated``   a Rate-0 leaf of 2 bits or more holds LLRs of -127 on a live
+                           path, or of 127 only
+``fast_all_fail``          CRC_FAIL with all L paths live
+``fast_saturated_channel`` every channel LLR is +31 or -31 after scaling, and the job
+                           decodes
+``fast_pc_uplink``         a parity-check bit follows a fast leaf that holds information
+                           bits (A from 12 to 19), with the bit 1 in some jobs
+========================== ===============================================================
+
+The cases ``latency_dci`` (A = 40, E = 432) and ``latency_uci`` (A = 200,
+E = 1,024) hold only the codes of the latency targets.
 
 Failure notes
 ~~~~~~~~~~~~~
@@ -98,7 +137,7 @@ as three parts, so that a designer can rerun it alone:
 
 * stimulus: the command ``dv/model/gen_cases.py --case NAME --seed S --L L
   --job J``, which writes a one-job case file ``NAME_seedS_jobJ.txt`` with the
-  registers of the original case;
+  registers of the original case, and the test's simulator arguments;
 * expected: the ``expect`` line of that file;
 * observed: the completion record fields in the same order (status,
   RNTI_HIT, RNTI_IDX, RNTI, PATH, METRIC) and the payload bytes found in
@@ -106,70 +145,6 @@ as three parts, so that a designer can rerun it alone:
 
 A stream job taken out of its case loses the frames of its neighbours, so a
 stream failure is rerun with the whole case.
-
-Fast-node rules (draft)
------------------------
-
-A node of 2 to 64 bits that holds no parity-check bit is a fast leaf when its
-bits match one of the patterns below, tested in this order. Every other node
-is split into its two children, and every node of more than 64 bits is
-split. A node of two bits with the pattern (frozen, information) is a
-repetition leaf.
-
-============ ===============================================
-Leaf         Bits of the node
-============ ===============================================
-Rate-0       all frozen
-Rate-1       all information
-repetition   all frozen except the last
-SPC          the first frozen, all others information
-============ ===============================================
-
-For a leaf of size S, path *p* holds the leaf LLRs ``a[0..S-1]`` and their
-hard decisions ``h[i]``. The reliability order of the path is the list of
-leaf indices sorted by ``|a[i]|`` and then by index, lowest first, written
-``r[0], r[1], ...``. It is computed once at the start of the leaf and moves
-with the path when paths fork. Each metric update adds an exactly computed
-non-negative increment and saturates the result at 1,023.
-
-A fork step forms two candidates for every live path *p*, ``c = 2p`` with
-increment ``d0`` and ``c = 2p + 1`` with increment ``d1``. The survivors and
-their slots are chosen exactly as for an information bit, and the minimum
-metric is subtracted after every fork step. A one-candidate step updates the
-metric of every live path in place and is also followed by the subtraction.
-
-* Rate-0: one one-candidate step with the increment
-  ``sum of |a[i]| over a[i] < 0``. The decided bits are 0.
-* Repetition: one fork step. ``d0`` is the sum of ``|a[i]|`` over
-  ``a[i] < 0`` and ``d1`` the sum of ``a[i]`` over ``a[i] > 0``. Every bit
-  of the leaf takes the candidate's value (0 for ``2p``, 1 for ``2p + 1``).
-* Rate-1: the decided bits start as ``h``. There are ``min(L - 1, S)`` fork
-  steps. Step *t* has ``d0 = 0`` and ``d1 = |a[r[t]]|``, and the candidate
-  ``2p + 1`` flips bit ``r[t]``.
-* SPC: the decided bits start as ``h``, and ``q`` is the XOR of all ``h``.
-  Step 0 is a one-candidate step: bit ``r[0]`` is flipped when ``q = 1``, with
-  the increment ``q |a[r[0]]|``. Steps 1 to ``min(L, S) - 1`` are fork steps.
-  Step *t* has ``d0 = 0`` and ``d1 = |a[r[t]]| + |a[r[0]]|`` when bit ``r[0]``
-  still equals ``h[r[0]]``, or ``|a[r[t]]| - |a[r[0]]|`` when it has been
-  flipped. The candidate ``2p + 1`` flips both ``r[t]`` and ``r[0]``.
-
-For Rate-1 and SPC the low bit of the candidate index is the flip decision,
-not the bit value. For Rate-1 the two orders agree, because the two
-candidates of a path tie only when ``a[r[t]] = 0``, where ``h`` is 0.
-
-After the leaf, the decided bits (the leaf's partial sums) are turned into u
-bits by the polar transform of size S, and the u bits go to the decision
-memory. Each path's parity-check register then advances over the leaf's
-indices in order: it rotates before every index and takes the XOR of every
-information bit.
-
-A fast leaf in tail mode changes no metric and forms no candidates. Rate-0
-decides zeros and Rate-1 decides ``h``. Repetition decides 1 for every bit
-when the exact sum of ``a[i]`` is negative and 0 otherwise. SPC decides
-``h`` and flips bit ``r[0]`` when ``q = 1``.
-
-For cycle counting, the SPC step 0 counts as a fork step, so an SPC leaf
-takes ``min(L, S)`` steps and a Rate-1 leaf ``min(L - 1, S)``.
 
 Results
 -------

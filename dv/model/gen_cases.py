@@ -8,11 +8,15 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from cfec_model.code import LINK_DL, LINK_UL, MODE_PUNCTURE, MODE_REPEAT, MODE_SHORTEN, code_params
+from cfec_model.code import (INFO, LINK_DL, LINK_UL, MODE_PUNCTURE, MODE_REPEAT, MODE_SHORTEN,
+                             code_params)
+from cfec_model.decoder import LLR_MAX, path_leaves
 from cfec_model.encoder import codeword_llrs, encode
 from cfec_model.job import (RING_BLIND, RING_ENCODE, ST_CRC_FAIL, ST_DESC_READ_ERR,
                             ST_LLR_READ_ERR, ST_OK, ST_WRITE_ERR, Job, Registers, Result,
                             decode_job, job_precheck)
+from cfec_model.ratematch import scale_llrs
+from cfec_model.schedule import LEAF_PC, LEAF_RATE0, LEAF_RATE1, LEAF_REP, LEAF_SPC
 from cfec_model.stream import stream_outcomes
 
 REG_LLR_SCALE = 0x010
@@ -31,6 +35,8 @@ class Case:
     expected: list = field(default_factory=list)
     stream_drops: int = 0
     notes: list = field(default_factory=list)
+    paths: int = 2
+    fast: bool = True
 
 
 # STIMULUS
@@ -50,22 +56,35 @@ def channel_llrs(rng, codeword, es_n0_db):
     return 2.0 * received / sigma ** 2
 
 
-def make_job(case, rng, link, a, e, rnti=0, snr=None, raw_magnitude=31, step=4, **fields):
+def build_job(rng, link, a, e, rnti=0, snr=None, raw_magnitude=31, step=4, flips=0.0,
+              **fields):
     payload = random_payload(rng, a)
     params = code_params(link, a, e)
     if params.valid:
         codeword, _, _ = encode(link, a, e, payload, rnti)
         if snr is None:
             raw = codeword_llrs(codeword, raw_magnitude)
+            if flips:
+                wrong = rng.random(len(raw)) < flips
+                raw[wrong] = -raw[wrong]
         else:
             raw = quantize(channel_llrs(rng, codeword, snr), step)
     else:
         raw = rng.integers(-31, 32, max(e, 0)).astype(np.int16)
-    job = Job(link=link, a=a, e=e, llrs=raw, **fields)
-    job.tag = fields.get("tag", len(case.jobs) + 1)
+    return Job(link=link, a=a, e=e, llrs=raw, **fields), payload
+
+
+def add_job(case, job, payload):
+    job.tag = job.tag or len(case.jobs) + 1
     case.jobs.append(job)
     case.payloads.append(payload)
     return job
+
+
+def make_job(case, rng, link, a, e, rnti=0, snr=None, raw_magnitude=31, step=4, flips=0.0,
+             **fields):
+    job, payload = build_job(rng, link, a, e, rnti, snr, raw_magnitude, step, flips, **fields)
+    return add_job(case, job, payload)
 
 
 def program_rnti(case, entry, value, enable=True):
@@ -74,7 +93,7 @@ def program_rnti(case, entry, value, enable=True):
 
 # EXPECTED VALUES
 
-def expected_results(case, paths):
+def expected_results(case, paths, fast=True):
     registers = case.registers
     prestatus = {}
     for number, job in enumerate(case.jobs):
@@ -100,7 +119,7 @@ def expected_results(case, paths):
         if "llr_read" in kinds and not job.src_stream:
             results.append(Result(status=ST_LLR_READ_ERR))
             continue
-        result = decode_job(job, registers, paths)
+        result = decode_job(job, registers, paths, fast=fast)
         if result.status == ST_OK and "payload_write" in kinds:
             result = Result(status=ST_WRITE_ERR)
         results.append(result)
@@ -272,7 +291,7 @@ def case_equal_metric_tie(case, rng, paths):
         raw = codeword_llrs(first, 31)
         raw[first != second] = 0
         job = Job(link=LINK_DL, a=40, e=432, llrs=raw, tag=1)
-        result = decode_job(job, case.registers, paths)
+        result = decode_job(job, case.registers, paths, fast=case.fast)
         block = result.blocks[0] if result.blocks else None
         if block is None or result.status != ST_OK:
             continue
@@ -420,6 +439,260 @@ def case_unsupported(case, rng, paths):
             job.llrs = None
 
 
+# FAST-LEAF CASES
+
+def traced(case, job):
+    return decode_job(job, case.registers, case.paths, fast=case.fast, trace=True)
+
+
+def chosen_leaves(result):
+    block = result.blocks[-1]
+    return path_leaves(block["trace"], block["choice"])
+
+
+def search_jobs(case, rng, count, attempts, specs, condition):
+    """Draw jobs from specs in turn and keep the first count that meet condition.
+
+    condition(job, result) returns a short note or None.
+    """
+    notes = []
+    for attempt in range(attempts):
+        spec = dict(specs[attempt % len(specs)])
+        link, a, e = spec.pop("code")
+        job, payload = build_job(rng, link, a, e, **spec)
+        found = condition(job, traced(case, job))
+        if found:
+            stimulus = ""
+            if "snr" in spec:
+                stimulus = ", Es/N0 %.1f dB" % spec["snr"]
+            elif spec.get("flips"):
+                stimulus = ", %g%% of LLRs flipped" % (100 * spec["flips"])
+            job.note = "%s A=%d E=%d%s, %s" % ("UL" if link else "DL", a, e, stimulus, found)
+            add_job(case, job, payload)
+            notes.append(found)
+            if len(notes) == count:
+                return notes
+    raise RuntimeError("%s: %d of %d jobs found in %d attempts" % (case.name, len(notes), count,
+                                                                  attempts))
+
+
+def leaf_label(leaf):
+    names = {LEAF_RATE0: "Rate-0", LEAF_RATE1: "Rate-1", LEAF_REP: "repetition", LEAF_SPC: "SPC"}
+    return "%s leaf %d+%d" % (names.get(leaf.kind, "leaf"), leaf.first, leaf.size)
+
+
+def transformed_leaf(job, result, index=None):
+    """A Rate-1 or SPC leaf of the selected path whose u bits differ from its codeword
+    bits at an information index."""
+    if result.status != ST_OK:
+        return None
+    kinds = result.blocks[-1]["construction"].kinds
+    for step in chosen_leaves(result):
+        leaf = step["leaf"]
+        if leaf.kind not in (LEAF_RATE1, LEAF_SPC):
+            continue
+        information = kinds[leaf.first:leaf.first + leaf.size] == INFO
+        if not np.any((step["u"] != step["x"]) & information):
+            continue
+        if index is None or leaf.first <= index < leaf.first + leaf.size:
+            return "selected path's %s has u bits that differ from its codeword bits" % (
+                leaf_label(leaf))
+    return None
+
+
+def case_fast_r2_dci(case, rng, paths):
+    rntis = dl_table(case, rng)
+    case.registers.scale_shift = 2
+    # K = 64, N = 512: information indices 508 to 511 sit inside one fast leaf
+    specs = [{"code": (LINK_DL, 40, 432), "rnti": rntis[0], "raw_magnitude": 124},
+             {"code": (LINK_DL, 40, 432), "rnti": rntis[1], "snr": -6.0},
+             {"code": (LINK_DL, 40, 432), "rnti": rntis[2], "snr": -7.0}]
+    search_jobs(case, rng, 4, 60, specs, lambda job, result: transformed_leaf(job, result, 508))
+    specs = [{"code": (LINK_DL, 140, 432), "rnti": rntis[3], "raw_magnitude": 124},
+             {"code": (LINK_DL, 64, 200), "rnti": rntis[0], "snr": -2.0}]
+    search_jobs(case, rng, 2, 40, specs, transformed_leaf)
+
+
+def case_fast_r2_uci(case, rng, paths):
+    case.registers.scale_shift = 2
+    specs = [{"code": (LINK_UL, 200, 1024), "raw_magnitude": 124},
+             {"code": (LINK_UL, 200, 1024), "snr": -5.0},
+             {"code": (LINK_UL, 100, 300), "snr": -2.0},
+             {"code": (LINK_UL, 16, 216), "snr": -2.0}]
+    search_jobs(case, rng, 6, 80, specs, transformed_leaf)
+
+
+def spc_flips(least):
+    """The selected path decided an SPC leaf with at least least bits off its hard decisions."""
+    def condition(job, result):
+        if result.status != ST_OK:
+            return None
+        for step in chosen_leaves(result):
+            if step["leaf"].kind != LEAF_SPC:
+                continue
+            hard = (step["llr"] < 0).astype(np.uint8)
+            parity = int(np.bitwise_xor.reduce(hard))
+            flips = int(np.sum(step["x"] != hard))
+            if flips >= least:
+                return "selected path's %s, hard parity %d, flips %d" % (
+                    leaf_label(step["leaf"]), parity, flips)
+        return None
+    return condition
+
+
+def case_fast_spc_parity(case, rng, paths):
+    case.registers.scale_shift = 2
+    specs = [{"code": (LINK_UL, 300, 400), "snr": 1.5},
+             {"code": (LINK_UL, 200, 300), "snr": 1.0},
+             {"code": (LINK_UL, 500, 700), "snr": 2.0}]
+    notes = search_jobs(case, rng, 4, 200, specs, spc_flips(1))
+    if not any("parity 1" in note for note in notes):
+        raise RuntimeError("fast_spc_parity: no leaf with odd hard parity")
+    search_jobs(case, rng, 2, 200, [{"code": (LINK_UL, 64, 80), "snr": 3.0}], spc_flips(2))
+
+
+def repetition_tie(job, result):
+    """A repetition fork step in which equal candidates fall on both sides of the cut."""
+    if result.status != ST_OK:
+        return None
+    for entry in result.blocks[-1]["trace"]:
+        if entry["leaf"].kind != LEAF_REP:
+            continue
+        for fork in entry["forks"]:
+            metric, valid = fork["candidate"][0], fork["valid"][0]
+            order, live = fork["order"][0], fork["live"][0]
+            kept = np.zeros(len(metric), dtype=bool)
+            kept[order[live]] = True
+            dropped = valid & ~kept
+            if kept.any() and np.any(metric[dropped] == metric[kept].max()):
+                return "tie at the survivor cut in %s" % leaf_label(entry["leaf"])
+    return None
+
+
+def case_fast_rep_tie(case, rng, paths):
+    rntis = dl_table(case, rng, 2)
+    case.registers.scale_shift = 2
+    specs = [{"code": (LINK_DL, 40, 432), "rnti": rntis[0], "snr": -7.0},
+             {"code": (LINK_UL, 200, 1024), "snr": -5.0},
+             {"code": (LINK_UL, 19, 100), "snr": -2.0},
+             {"code": (LINK_DL, 12, 108), "rnti": rntis[1], "snr": -5.0}]
+    search_jobs(case, rng, 6, 160, specs, repetition_tie)
+
+
+def saturated_rate0(negative):
+    """A Rate-0 leaf of at least two bits holding saturated LLRs on a live path.
+
+    With negative set, some of them must be -127, so they count in the increment.
+    """
+    def condition(job, result):
+        if result.status != ST_OK:
+            return None
+        for entry in result.blocks[-1]["trace"]:
+            leaf = entry["leaf"]
+            if leaf.kind != LEAF_RATE0 or leaf.size < 2:
+                continue
+            for slot in np.flatnonzero(entry["live_in"][0]):
+                llr = entry["llr"][0, slot]
+                if negative and np.any(llr == -LLR_MAX):
+                    return "%s holds %d LLRs of -127 on slot %d" % (
+                        leaf_label(leaf), int(np.sum(llr == -LLR_MAX)), slot)
+                if not negative and np.all(np.abs(llr) == LLR_MAX):
+                    return "%s holds LLRs of 127 only" % leaf_label(leaf)
+        return None
+    return condition
+
+
+def case_fast_rate0_saturated(case, rng, paths):
+    # Shortened positions read +31, and the g steps above the last leaves saturate them
+    search_jobs(case, rng, 1, 4, [{"code": (LINK_UL, 500, 700)}], saturated_rate0(False))
+    specs = [{"code": (LINK_UL, 500, 700), "flips": 0.02},
+             {"code": (LINK_UL, 64, 80), "flips": 0.02},
+             {"code": (LINK_UL, 300, 400), "flips": 0.03}]
+    search_jobs(case, rng, 4, 200, specs, saturated_rate0(True))
+
+
+def every_path_fails(job, result):
+    if result.status != ST_CRC_FAIL or not result.blocks:
+        return None
+    live = result.blocks[-1]["live"]
+    return "all %d live paths fail" % live.sum() if live.all() else None
+
+
+def case_fast_all_fail(case, rng, paths):
+    rntis = dl_table(case, rng, 2)
+    specs = [{"code": (LINK_DL, 40, 432), "rnti": rntis[0], "flips": 0.5},
+             {"code": (LINK_UL, 200, 1024), "flips": 0.5},
+             {"code": (LINK_UL, 16, 216), "flips": 0.5},
+             {"code": (LINK_DL, 40, 432), "rnti": rntis[1], "snr": -12.0, "step": 16},
+             {"code": (LINK_UL, 200, 1024), "snr": -10.0, "step": 16}]
+    for spec in specs:
+        search_jobs(case, rng, 1, 10, [spec], every_path_fails)
+
+
+def saturated_channel(job, result):
+    """Every channel LLR at +31 or -31 after the reset LLR_SCALE, and the job decodes."""
+    channel = scale_llrs(job.llrs, 1, 0)
+    if result.status != ST_OK or not np.all(np.abs(channel) == 31):
+        return None
+    return "raw LLRs of 127 and -127, some of them wrong"
+
+
+def case_fast_saturated_channel(case, rng, paths):
+    rntis = dl_table(case, rng, 1)
+    specs = [{"code": (LINK_DL, 40, 432), "rnti": rntis[0], "raw_magnitude": 127, "flips": 0.03},
+             {"code": (LINK_UL, 200, 1024), "raw_magnitude": 127, "flips": 0.03},
+             {"code": (LINK_UL, 16, 216), "raw_magnitude": 127, "flips": 0.02},
+             {"code": (LINK_DL, 140, 432), "rnti": rntis[0], "raw_magnitude": 127, "flips": 0.02}]
+    search_jobs(case, rng, 6, 60, specs, saturated_channel)
+
+
+def pc_next_to_fast_leaf(job, result):
+    """A parity-check leaf right after a fast leaf that holds information bits."""
+    if result.status != ST_OK:
+        return None
+    block = result.blocks[-1]
+    kinds = block["construction"].kinds
+    schedule = block["schedule"]
+    for number, leaf in enumerate(schedule[1:], start=1):
+        before = schedule[number - 1]
+        if leaf.kind != LEAF_PC or before.size < 2:
+            continue
+        if np.any(kinds[before.first:before.first + before.size] == INFO):
+            value = int(block["u"][block["choice"]][leaf.first])
+            return "PC bit %d = %d right after %s" % (leaf.first, value, leaf_label(before))
+    return None
+
+
+def case_fast_pc_uplink(case, rng, paths):
+    case.registers.scale_shift = 2
+    specs = [{"code": (LINK_UL, 16, 216)},
+             {"code": (LINK_UL, 16, 216), "snr": -2.0},
+             {"code": (LINK_UL, 12, 60)},
+             {"code": (LINK_UL, 14, 300), "snr": -4.0},
+             {"code": (LINK_UL, 12, 40), "snr": 0.0}]
+    notes = search_jobs(case, rng, 8, 80, specs, pc_next_to_fast_leaf)
+    if not any("= 1 right after" in note for note in notes):
+        raise RuntimeError("fast_pc_uplink: every PC bit after a fast leaf is 0")
+
+
+# LATENCY CASES
+
+def case_latency_dci(case, rng, paths):
+    rntis = dl_table(case, rng, 2)
+    case.registers.scale_shift = 2
+    for number in range(3):
+        make_job(case, rng, LINK_DL, 40, 432, rntis[number % 2], raw_magnitude=124,
+                 note="A=40 E=432")
+    make_job(case, rng, LINK_DL, 40, 432, rntis[0], snr=-6.0, note="A=40 E=432 Es/N0 -6.0 dB")
+
+
+def case_latency_uci(case, rng, paths):
+    case.registers.scale_shift = 2
+    for number in range(3):
+        make_job(case, rng, LINK_UL, 200, 1024, raw_magnitude=124, note="A=200 E=1024")
+    make_job(case, rng, LINK_UL, 200, 1024, snr=-4.0, note="A=200 E=1024 Es/N0 -4.0 dB")
+
+
 CASES = {
     "dci_noiseless": case_dci_noiseless,
     "dci_noisy": case_dci_noisy,
@@ -442,27 +715,51 @@ CASES = {
     "unsupported": case_unsupported,
 }
 
+FAST_CASES = {
+    "fast_r2_dci": case_fast_r2_dci,
+    "fast_r2_uci": case_fast_r2_uci,
+    "fast_spc_parity": case_fast_spc_parity,
+    "fast_rep_tie": case_fast_rep_tie,
+    "fast_rate0_saturated": case_fast_rate0_saturated,
+    "fast_all_fail": case_fast_all_fail,
+    "fast_saturated_channel": case_fast_saturated_channel,
+    "fast_pc_uplink": case_fast_pc_uplink,
+}
+
+LATENCY_CASES = {
+    "latency_dci": case_latency_dci,
+    "latency_uci": case_latency_uci,
+}
+
+ALL_CASES = {**CASES, **FAST_CASES, **LATENCY_CASES}
+
 CHECKS = {
     "dci_noiseless": lambda r: all(x.status == ST_OK for x in r),
     "uci_noiseless": lambda r: all(x.status == ST_OK for x in r),
     "all_fail": lambda r: all(x.status == ST_CRC_FAIL for x in r),
+    "latency_dci": lambda r: all(x.status == ST_OK for x in r),
+    "latency_uci": lambda r: all(x.status == ST_OK for x in r),
     "unprogrammed_rnti": lambda r: [x.status for x in r][:4] == [1, 1, 1, 0],
 }
 
 
 def default_seed(name):
+    if name in LATENCY_CASES:
+        return 3000 + sorted(LATENCY_CASES).index(name)
+    if name in FAST_CASES:
+        return 2000 + sorted(FAST_CASES).index(name)
     return 1000 + sorted(CASES).index(name)
 
 
-def build_case(name, seed, paths, only_job=None):
-    case = Case(name=name, seed=seed)
+def build_case(name, seed, paths, only_job=None, fast=True):
+    case = Case(name=name, seed=seed, paths=paths, fast=fast)
     rng = np.random.default_rng(seed)
-    CASES[name](case, rng, paths)
+    ALL_CASES[name](case, rng, paths)
     if only_job is not None:
         case.jobs = [case.jobs[only_job]]
         case.payloads = [case.payloads[only_job]]
         case.name = "%s_seed%d_job%d" % (name, seed, only_job)
-    results = expected_results(case, paths)
+    results = expected_results(case, paths, fast)
     if only_job is None and name in CHECKS and not CHECKS[name](results):
         raise RuntimeError("case %s does not exercise what it is named for" % name)
     return case
@@ -472,18 +769,22 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folder", nargs="?", default=os.path.join("build", "cases"))
     parser.add_argument("--L", type=int, default=2, choices=(2, 4, 8))
-    parser.add_argument("--case", action="append", choices=sorted(CASES))
+    parser.add_argument("--case", action="append", choices=sorted(ALL_CASES))
     parser.add_argument("--seed", type=int)
     parser.add_argument("--job", type=int, help="emit only this job of the case")
+    parser.add_argument("--leaves", choices=("fast", "single"), default="fast",
+                        help="decoder schedule of the expected values")
     options = parser.parse_args()
     os.makedirs(options.folder, exist_ok=True)
-    names = options.case or list(CASES)
+    names = options.case or list(ALL_CASES)
     for name in names:
         seed = options.seed if options.seed is not None else default_seed(name)
-        case = build_case(name, seed, options.L, options.job)
+        case = build_case(name, seed, options.L, options.job, options.leaves == "fast")
         command = "dv/model/gen_cases.py --case %s --seed %d --L %d" % (name, seed, options.L)
         if options.job is not None:
             command += " --job %d" % options.job
+        if options.leaves != "fast":
+            command += " --leaves %s" % options.leaves
         path = write_case(case, options.L, options.folder, command)
         statuses = " ".join("%02x" % result.status for result in case.expected)
         print("%-22s %2d jobs  status %s" % (os.path.basename(path), len(case.jobs), statuses))

@@ -73,6 +73,7 @@ class FixedDecoder:
         self.schedule = schedule
         self.leaf_at = {(leaf.first, leaf.log2size): leaf for leaf in schedule}
         self.stats = {"fork_steps": 0, "leaves": 0}
+        self.trace = None
 
     # PATH STATE
 
@@ -91,6 +92,9 @@ class FixedDecoder:
         self.live[:, 0] = True
         self.register = np.zeros((batch, paths, PC_REGISTER), dtype=np.uint8)
         self.history = []
+        self.forks = []
+        if self.trace is not None:
+            self.trace.clear()
 
     def _read_alpha(self, stage):
         if stage == self.log2n:
@@ -132,6 +136,9 @@ class FixedDecoder:
         order, live = select_survivors(candidate, valid, paths, self.check)
         parent = np.where(live, order // 2, 0)
         bit = np.where(live, order % 2, 0).astype(np.uint8)
+        if self.trace is not None:
+            self.forks.append({"candidate": candidate, "valid": valid, "order": order,
+                               "live": live})
         self.metric = np.where(live, np.take_along_axis(candidate, order, axis=1), 0)
         self.live = live
         for name in state:
@@ -152,6 +159,10 @@ class FixedDecoder:
         origin = self.identity.copy()
         kind = leaf.kind
         self.stats["leaves"] += 1
+        self.forks = []
+        if self.trace is not None:
+            self.leaf_entry = {"leaf": leaf, "llr": llr.copy(), "live_in": self.live.copy(),
+                               "metric_in": self.metric.copy()}
 
         if kind == LEAF_PC:
             self.register = np.roll(self.register, -1, axis=2)
@@ -267,6 +278,11 @@ class FixedDecoder:
 
     def _record(self, leaf, origin, u):
         self.history.append((leaf.first, leaf.size, origin, u.astype(np.uint8)))
+        if self.trace is not None:
+            entry = dict(self.leaf_entry)
+            entry.update({"origin": origin, "u": u.astype(np.uint8), "forks": self.forks,
+                          "live": self.live.copy(), "metric": self.metric.copy()})
+            self.trace.append(entry)
 
     # TREE WALK
 
@@ -314,3 +330,20 @@ class FixedDecoder:
             if mismatch.any():
                 raise InvariantError("re-encoded u differs from the partial sums")
         return {"u": u, "metric": self.metric.copy(), "live": self.live.copy(), "beta": root}
+
+
+def path_leaves(trace, slot, frame=0):
+    """The leaves decided by the path that ends in slot, in decoding order.
+
+    Each entry holds the leaf, its LLRs as the path saw them, its u bits and
+    its codeword bits.
+    """
+    steps = []
+    for entry in reversed(trace):
+        start = int(entry["origin"][frame, slot])
+        u = entry["u"][frame, slot]
+        steps.append({"leaf": entry["leaf"], "llr": entry["llr"][frame, start],
+                      "u": u, "x": polar_transform(u), "entry": entry, "slot": slot,
+                      "start": start})
+        slot = start
+    return steps[::-1]

@@ -74,7 +74,8 @@ class Result:
     blocks: list = field(default_factory=list)
 
 
-def decode_blocks(params, channel_llrs, paths, rnti_table, fast=False, tail=None, check=True):
+def decode_blocks(params, channel_llrs, paths, rnti_table, fast=False, tail=None, check=True,
+                  trace=False):
     """Decode each code block of a job from its 6-bit LLRs in arrival order."""
     construction = construct(params)
     tail_t, tail_s = (tail.t, tail.s) if tail is not None else (0, ())
@@ -84,6 +85,7 @@ def decode_blocks(params, channel_llrs, paths, rnti_table, fast=False, tail=None
     for block in range(params.blocks):
         piece = channel_llrs[block * params.e_block:(block + 1) * params.e_block]
         buffer = recover(piece, params.n, params.mode, params.link)
+        decoder.trace = [] if trace else None
         result = decoder.decode(buffer[None, :])
         passed, rnti_index, rnti_value, payload = check_paths(
             construction, result["u"][0], rnti_table, block)
@@ -91,7 +93,9 @@ def decode_blocks(params, channel_llrs, paths, rnti_table, fast=False, tail=None
         outcomes.append({"passed": passed, "live": result["live"][0],
                          "metric": result["metric"][0], "choice": choice,
                          "rnti_index": rnti_index, "rnti_value": rnti_value,
-                         "payload": payload, "u": result["u"][0], "stats": dict(decoder.stats)})
+                         "payload": payload, "u": result["u"][0], "stats": dict(decoder.stats),
+                         "channel": buffer, "construction": construction,
+                         "schedule": decoder.schedule, "trace": decoder.trace})
         decoder.stats = {"fork_steps": 0, "leaves": 0}
     return outcomes
 
@@ -111,7 +115,7 @@ def job_precheck(job, supported_tail=False, supported_segmentation=False):
 
 
 def decode_job(job, registers, paths, fast=False, supported_tail=False,
-               supported_segmentation=False, check=True):
+               supported_segmentation=False, check=True, trace=False):
     status = job_precheck(job, supported_tail, supported_segmentation)
     if status is not None:
         return Result(status=status)
@@ -123,7 +127,8 @@ def decode_job(job, registers, paths, fast=False, supported_tail=False,
     channel = scale_llrs(job.llrs, factor, shift)
     tail = registers.tail[job.tail_idx] if job.tail_en else None
     table = registers.rnti_table(job.rnti_mask) if job.link == LINK_DL else None
-    outcomes = decode_blocks(params, channel, paths, table, fast=fast, tail=tail, check=check)
+    outcomes = decode_blocks(params, channel, paths, table, fast=fast, tail=tail, check=check,
+                             trace=trace)
     if any(outcome["choice"] < 0 for outcome in outcomes):
         return Result(status=ST_CRC_FAIL, blocks=outcomes)
 

@@ -1,4 +1,5 @@
 import numpy as np
+import pytest
 
 import gen_cases
 from cfec_model.job import ST_OK
@@ -23,7 +24,8 @@ def test_error_statuses():
 
 
 def test_equal_metric_tie_has_two_winners():
-    found, case = statuses("equal_metric_tie")
+    # At L = 2 a Rate-1 leaf keeps one flip, too few for the two RNTI codewords
+    found, case = statuses("equal_metric_tie", 8)
     block = case.expected[0].blocks[0]
     winners = block["passed"] & block["live"]
     assert winners.sum() >= 2
@@ -53,3 +55,22 @@ def test_single_job_extraction():
     assert len(case.jobs) == 1 and case.name == "random_seed5_job3"
     full = gen_cases.build_case("random", 5, 2)
     assert case.expected[0].status == full.expected[3].status
+
+
+def test_path_leaves_rebuild_the_selected_path():
+    case = gen_cases.Case(name="trace", seed=1, paths=8)
+    rng = np.random.default_rng(4)
+    job, _ = gen_cases.build_job(rng, gen_cases.LINK_UL, 200, 1024, snr=-4.0)
+    result = gen_cases.traced(case, job)
+    block = result.blocks[-1]
+    steps = gen_cases.chosen_leaves(result)
+    u = np.concatenate([step["u"] for step in steps])
+    assert np.array_equal(u, block["u"][block["choice"]])
+    assert sum(step["leaf"].size for step in steps) == 1024
+    assert any(step["leaf"].size > 1 for step in steps)
+
+
+@pytest.mark.parametrize("name", sorted(gen_cases.FAST_CASES) + sorted(gen_cases.LATENCY_CASES))
+def test_directed_cases_build_at_l8(name):
+    case = gen_cases.build_case(name, gen_cases.default_seed(name), 8)
+    assert case.jobs and len(case.expected) == len(case.jobs)
