@@ -220,7 +220,8 @@ module cfec_tb_harness
   // ---------------------------------------------------------------------------
   longint watchdog_limit = 3_000_000;
   int     ring_log2[4] = '{3, 3, 3, 3};
-  bit     serial;  // one job in flight at a time
+  bit     serial;  // one batch in flight at a time
+  int     serial_batch = 1;  // descriptors per batch when serial
   int     batch_max = 3;  // descriptors per doorbell
   int     drain_batch = 2;  // records per CPL_CONS write
   bit     full_wait;  // hold CPL_CONS until the completion ring is full
@@ -230,6 +231,8 @@ module cfec_tb_harness
   bit     abort;
   bit     verbose;
   int     latency_limit;  // cycles, 0 for none
+  int     latency_idle_count;  // idle-decoder latencies measured
+  int     latency_queued_count;
 
   // ---------------------------------------------------------------------------
   // CHECKS
@@ -568,10 +571,10 @@ module cfec_tb_harness
         int size = 1 << ring_log2[r];
         int batch = $urandom_range(batch_max, 1);
         int posted = 0;
-        if (serial) batch = 1;
+        if (serial) batch = serial_batch;
         while (posted < batch && next[r] < ring_jobs[r].size() && !abort) begin
           cfec_tb_job job = ring_jobs[r][next[r]];
-          if (serial && outstanding > 0) break;
+          if (serial && outstanding > 0 && posted == 0) break;
           if ((producer[r] + 1) % size == consumer[r]) begin
             int unsigned value;
             reg_read(ring_register(r, RING_CONS), value);
@@ -581,6 +584,7 @@ module cfec_tb_harness
           write_descriptor(job, producer[r]);
           arm_faults(job);
           job.posted = 1;
+          job.queued = outstanding > 0;
           outstanding++;
           push_frames(job);
           producer[r] = (producer[r] + 1) % size;
@@ -836,15 +840,23 @@ module cfec_tb_harness
 
     // Latency and decode cycles
     job.last_llr_cycle = last_llr_cycle(job);
-    if (serial && latency_limit > 0 && status == STATUS_OK && job.last_llr_cycle >= 0)
-      check(job.record_cycle - job.last_llr_cycle <= latency_limit,
-            $sformatf("%s: latency %0d cycles over the limit of %0d", name, job.record_cycle - job.last_llr_cycle, latency_limit));
-    if (job.last_llr_cycle >= 0 && job.record_cycle >= 0)
+    if (serial && latency_limit > 0 && ring == RING_DECODE && !job.queued) begin
+      if (job.last_llr_cycle < 0 || status != STATUS_OK)
+        fail($sformatf("%s: no latency measured (status %s)", name, status_name(status)));
+      else
+        check(job.record_cycle - job.last_llr_cycle <= latency_limit,
+              $sformatf("%s: latency %0d cycles over the limit of %0d", name, job.record_cycle - job.last_llr_cycle,
+                        latency_limit));
+    end
+    if (job.last_llr_cycle >= 0 && job.record_cycle >= 0) begin
+      if (serial && !job.queued) latency_idle_count++;
+      if (serial && job.queued) latency_queued_count++;
       $display("CFEC_LATENCY tag=%0d ring=%0d link=%0d a=%0d e=%0d source=%s idle=%0d status=%02h latency=%0d cycles=%0d",
-               job.tag, job.ring, job.link, job.a, job.e, job.src_stream ? "stream" : "memory", serial, status,
-               job.record_cycle - job.last_llr_cycle, cycles);
-    else
+               job.tag, job.ring, job.link, job.a, job.e, job.src_stream ? "stream" : "memory", serial && !job.queued,
+               status, job.record_cycle - job.last_llr_cycle, cycles);
+    end else begin
       $display("CFEC_CYCLES tag=%0d ring=%0d status=%02h cycles=%0d", job.tag, job.ring, status, cycles);
+    end
 
     if (latched_valid) begin
       for (int i = 0; i < 4; i++)
@@ -959,8 +971,11 @@ module cfec_tb_harness
     monitor_written = 0;
     memory.clear_errors();
     memory.triggers_fired = 0;
+    latency_idle_count = 0;
+    latency_queued_count = 0;
     foreach (jobs[i]) begin
       jobs[i].posted = 0;
+      jobs[i].queued = 0;
       jobs[i].done = 0;
       jobs[i].descriptor_bytes_read = 0;
     end

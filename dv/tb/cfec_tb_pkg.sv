@@ -120,6 +120,7 @@ package cfec_tb_pkg;
     int                out_bytes;
 
     bit                posted;
+    bit                queued;           // posted while another job was outstanding
     bit                done;
     longint            doorbell_cycle;
     int                descriptor_bytes_read;

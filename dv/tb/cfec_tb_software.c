@@ -123,7 +123,7 @@ static void software_main(void) {
   expect("ID", CFEC_ID, 0xFFFFFFFFu, CFEC_ID_RESET);
   expect("ID magic", CFEC_ID, CFEC_ID_MAGIC_MASK, CFEC_FIELD(CFEC_ID_MAGIC, CFEC_ID_MAGIC));
   cap = reg_read(CFEC_CAP);
-  if (!(cap & CFEC_CAP_DECODER) || (cap & CFEC_CAP_TAIL) ||
+  if (!(cap & CFEC_CAP_DECODER) || !(cap & CFEC_CAP_FAST_NODES) || (cap & CFEC_CAP_TAIL) ||
       CFEC_GET(CFEC_CAP_L, cap) != (uint32_t)build_l || CFEC_GET(CFEC_CAP_LOG2_N, cap) != 10 ||
       CFEC_GET(CFEC_CAP_LOG2_RING, cap) != CFEC_RING_SIZE_MAX ||
       (!build_encoder && (cap & CFEC_CAP_ENCODER))) {

@@ -54,8 +54,8 @@ module tb
   endfunction
 
   function automatic void build_register_table();
-    int unsigned cap_mask = 32'hFFFF_FFC9 | (ENCODER ? 32'h0 : 32'h4);
-    int unsigned cap_value = 32'h1 | (L << 8) | (10 << 12) | (12 << 16);
+    int unsigned cap_mask = 32'hFFFF_FFE9 | (ENCODER ? 32'h0 : 32'h4);
+    int unsigned cap_value = 32'h21 | (L << 8) | (10 << 12) | (12 << 16);
     string ring_names[4] = '{"DEC", "BLIND", "ENC", "CPL"};
     registers.delete();
     add_register(REG_ID, 0, 32'hCFEC_0100, 32'hFFFF_FFFF, "ID");
@@ -508,6 +508,25 @@ module tb
         harness.stream.valid_percent = 100;
         harness.axil.gap_max = 0;
         harness.run_case();
+        if (harness.latency_limit > 0)
+          check(harness.latency_idle_count == harness.jobs.size(),
+                $sformatf("latency: %0d of %0d jobs measured", harness.latency_idle_count, harness.jobs.size()));
+      end
+
+      // Jobs are posted in pairs, so the second of each pair waits behind the
+      // first. The limit applies to the first only.
+      "latency_queued": begin
+        harness.serial = 1;
+        harness.serial_batch = 2;
+        harness.memory.nominal = 1;
+        harness.axil.gap_max = 0;
+        if (harness.jobs.size() < 2) fail("latency_queued: the case needs at least 2 jobs");
+        harness.run_case();
+        check(harness.latency_queued_count == harness.jobs.size() / 2,
+              $sformatf("latency_queued: %0d queued jobs measured, %0d expected", harness.latency_queued_count,
+                        harness.jobs.size() / 2));
+        check(harness.latency_idle_count == harness.jobs.size() - harness.jobs.size() / 2,
+              $sformatf("latency_queued: %0d idle jobs measured", harness.latency_idle_count));
       end
 
       "ring_wrap": begin
