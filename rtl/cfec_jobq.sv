@@ -28,6 +28,16 @@ module cfec_jobq
     input  logic        [AXI_DATA_W-1:0]                 i_rd_data,
     input  logic                                         i_rd_data_last,
     input  logic                                         i_rd_data_err,
+    // candidate table read client
+    output logic                                         o_tbl_req_valid,
+    input  logic                                         i_tbl_req_ready,
+    output logic        [AXI_ADDR_W-1:0]                 o_tbl_req_addr,
+    output logic        [ DMA_LEN_W-1:0]                 o_tbl_req_bytes,
+    input  logic                                         i_tbl_data_valid,
+    output logic                                         o_tbl_data_ready,
+    input  logic        [AXI_DATA_W-1:0]                 i_tbl_data,
+    input  logic                                         i_tbl_data_last,
+    input  logic                                         i_tbl_data_err,
     // job write client
     output logic                                         o_wr_req_valid,
     input  logic                                         i_wr_req_ready,
@@ -53,14 +63,18 @@ module cfec_jobq
   // ---------------------------------------------------------------------------
   // FETCH
   // ---------------------------------------------------------------------------
-  logic blind_cpl_valid;
-  logic blind_cpl_ready;
-  cpl_t blind_cpl;
-  logic enc_cpl_valid;
-  logic enc_cpl_ready;
-  cpl_t enc_cpl;
-  logic fetch_idle;
-  logic cpl_idle;
+  logic        fetch_job_valid;
+  logic        fetch_job_ready;
+  job_t        fetch_job;
+  logic        blind_valid;
+  logic        blind_ready;
+  blind_desc_t blind;
+  logic        enc_cpl_valid;
+  logic        enc_cpl_ready;
+  cpl_t        enc_cpl;
+  logic        fetch_idle;
+  logic        table_idle;
+  logic        cpl_idle;
 
   cfec_jobq_fetch u_fetch (
       .i_clk            (i_clk),
@@ -76,17 +90,99 @@ module cfec_jobq
       .i_rd_data_last   (i_rd_data_last),
       .i_rd_data_err    (i_rd_data_err),
       .o_req_cons       (o_req_cons),
-      .o_dec_job_valid  (o_dec_job_valid),
-      .i_dec_job_ready  (i_dec_job_ready),
-      .o_dec_job        (o_dec_job),
-      .o_blind_cpl_valid(blind_cpl_valid),
-      .i_blind_cpl_ready(blind_cpl_ready),
-      .o_blind_cpl      (blind_cpl),
+      .o_dec_job_valid  (fetch_job_valid),
+      .i_dec_job_ready  (fetch_job_ready),
+      .o_dec_job        (fetch_job),
+      .o_blind_valid    (blind_valid),
+      .i_blind_ready    (blind_ready),
+      .o_blind          (blind),
       .o_enc_cpl_valid  (enc_cpl_valid),
       .i_enc_cpl_ready  (enc_cpl_ready),
       .o_enc_cpl        (enc_cpl),
       .o_idle           (fetch_idle)
   );
+
+  // ---------------------------------------------------------------------------
+  // CANDIDATE TABLES
+  // ---------------------------------------------------------------------------
+  logic cand_valid;
+  logic cand_ready;
+  job_t cand_job;
+
+  cfec_jobq_table u_table (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_desc_valid   (blind_valid),
+      .o_desc_ready   (blind_ready),
+      .i_desc         (blind),
+      .o_rd_req_valid (o_tbl_req_valid),
+      .i_rd_req_ready (i_tbl_req_ready),
+      .o_rd_req_addr  (o_tbl_req_addr),
+      .o_rd_req_bytes (o_tbl_req_bytes),
+      .i_rd_data_valid(i_tbl_data_valid),
+      .o_rd_data_ready(o_tbl_data_ready),
+      .i_rd_data      (i_tbl_data),
+      .i_rd_data_last (i_tbl_data_last),
+      .i_rd_data_err  (i_tbl_data_err),
+      .o_job_valid    (cand_valid),
+      .i_job_ready    (cand_ready),
+      .o_job          (cand_job),
+      .o_idle         (table_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // DECODER ARBITER
+  // ---------------------------------------------------------------------------
+  logic blind_hold_r;  // inside a blind descriptor
+  logic blind_turn_r;  // blind ring first at the next boundary
+  logic offer_hold_r;  // last cycle's offer was not taken
+  logic offer_blind_r;
+  logic pick_blind;
+  logic dec_job_fire;
+
+  // The two rings alternate at job boundaries, and a blind descriptor keeps the decoder until its
+  // last candidate. An offer that was not taken stays, because the controller expects it stable.
+  always_comb begin
+    if (blind_hold_r) begin
+      pick_blind = 1'b1;
+    end else if (offer_hold_r) begin
+      pick_blind = offer_blind_r;
+    end else if (cand_valid && fetch_job_valid) begin
+      pick_blind = blind_turn_r;
+    end else begin
+      pick_blind = cand_valid;
+    end
+  end
+
+  assign o_dec_job_valid = pick_blind ? cand_valid : fetch_job_valid;
+  assign fetch_job_ready = i_dec_job_ready && !pick_blind;
+  assign cand_ready = i_dec_job_ready && pick_blind;
+  assign dec_job_fire = o_dec_job_valid && i_dec_job_ready;
+
+  // LLR_SCALE is applied as the job leaves, so a rewrite reaches every job not yet dispatched.
+  always_comb begin
+    o_dec_job = pick_blind ? cand_job : fetch_job;
+    if (!o_dec_job.scale_ovr) begin
+      o_dec_job.factor = i_cfg.scale_factor;
+      o_dec_job.shift  = i_cfg.scale_shift;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      blind_hold_r  <= 1'b0;
+      blind_turn_r  <= 1'b0;
+      offer_hold_r  <= 1'b0;
+      offer_blind_r <= 1'b0;
+    end else begin
+      offer_hold_r  <= o_dec_job_valid && !i_dec_job_ready;
+      offer_blind_r <= pick_blind;
+      if (dec_job_fire) begin
+        blind_hold_r <= pick_blind && !cand_job.cand_last;
+        blind_turn_r <= !pick_blind;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // WRITE-BACK
@@ -101,9 +197,6 @@ module cfec_jobq
       .i_pay_valid          (i_pay_valid),
       .o_pay_ready          (o_pay_ready),
       .i_pay_data           (i_pay_data),
-      .i_blind_cpl_valid    (blind_cpl_valid),
-      .o_blind_cpl_ready    (blind_cpl_ready),
-      .i_blind_cpl          (blind_cpl),
       .i_enc_cpl_valid      (enc_cpl_valid),
       .o_enc_cpl_ready      (enc_cpl_ready),
       .i_enc_cpl            (enc_cpl),
@@ -135,10 +228,8 @@ module cfec_jobq
   localparam int unsigned OUT_W = 4;
 
   logic [OUT_W-1:0] dec_out_r;
-  logic             dec_job_fire;
   logic             dec_res_fire;
 
-  assign dec_job_fire = o_dec_job_valid && i_dec_job_ready;
   assign dec_res_fire = i_dec_res_valid && o_dec_res_ready;
 
   // Jobs between dispatch and result, so that idle covers the decoder
@@ -150,7 +241,7 @@ module cfec_jobq
     end
   end
 
-  assign o_idle = fetch_idle && cpl_idle && (dec_out_r == '0);
+  assign o_idle = fetch_idle && table_idle && cpl_idle && (dec_out_r == '0);
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -158,7 +249,15 @@ module cfec_jobq
 `ifndef SYNTHESIS
   a_dec_job_ring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_dec_job_valid |-> (o_dec_job.ring == RING_DEC));
+      o_dec_job_valid |-> (o_dec_job.ring == (pick_blind ? RING_BLIND : RING_DEC)));
+
+  a_blind_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_job_fire && pick_blind && !o_dec_job.cand_last |=> pick_blind);
+
+  a_turns_alternate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_job_fire && !pick_blind ##1 cand_valid && fetch_job_valid && !offer_hold_r |-> pick_blind);
 
   a_result_after_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -169,8 +268,8 @@ module cfec_jobq
       dec_job_fire && !dec_res_fire |-> (dec_out_r != '1));
 
   a_no_ready_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> !o_rd_req_valid && !o_wr_req_valid &&
-      !o_wr_data_valid && !o_dec_job_valid && !o_pay_ready);
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_rd_req_valid && !o_tbl_req_valid &&
+      !o_wr_req_valid && !o_wr_data_valid && !o_dec_job_valid && !o_pay_ready);
 `endif
 
 endmodule

@@ -14,10 +14,7 @@ module cfec_jobq_cpl
     input  logic                         i_pay_valid,
     output logic                         o_pay_ready,
     input  logic        [AXI_DATA_W-1:0] i_pay_data,
-    // blind-search and encode completions
-    input  logic                         i_blind_cpl_valid,
-    output logic                         o_blind_cpl_ready,
-    input  cpl_t                         i_blind_cpl,
+    // encode completions
     input  logic                         i_enc_cpl_valid,
     output logic                         o_enc_cpl_ready,
     input  cpl_t                         i_enc_cpl,
@@ -52,14 +49,16 @@ module cfec_jobq_cpl
   localparam int unsigned LANE_W = $clog2(AXI_DATA_W);
   localparam int unsigned BYTE_SHIFT = 3;
   localparam int unsigned CPL_SHIFT = $clog2(CPL_BYTES);
-  localparam int unsigned SOURCES = 3;
-  localparam int unsigned SRC_W = 2;
-  localparam logic [SRC_W-1:0] SRC_DEC = 2'd0;
-  localparam logic [SRC_W-1:0] SRC_BLIND = 2'd1;
-  localparam logic [SRC_W-1:0] SRC_ENC = 2'd2;
+  localparam int unsigned SOURCES = 2;
+  localparam int unsigned SRC_W = 1;
+  localparam logic [SRC_W-1:0] SRC_DEC = 1'd0;  // decode jobs and blind candidates
+  localparam logic [SRC_W-1:0] SRC_ENC = 1'd1;
   localparam int unsigned PEND_DEPTH = 2;
-  localparam int unsigned RESULT_DEPTH = 4;  // payload writes outstanding, one per pending job
+  localparam int unsigned RESULT_DEPTH = 4;  // jobs with payload writes outstanding
   localparam int unsigned ORDER_DEPTH = 4;
+  localparam int unsigned ENTRY_BEATS = RESULT_BYTES / BYTES_PER_BEAT;
+  localparam int unsigned HEADER_W = AXI_DATA_W / 2;  // result entry words 0 and 1
+  localparam int unsigned PASS_W = CAND_COUNT_W;
   localparam logic KIND_PAYLOAD = 1'b0;
   localparam logic KIND_RECORD = 1'b1;
 
@@ -67,6 +66,24 @@ module cfec_jobq_cpl
     cpl_t rec;
     logic pay;
   } pend_t;
+
+  typedef struct packed {
+    logic kind;
+    logic last;  // last payload write of its job
+  } order_t;
+
+  // Words 0 and 1 of a result entry
+  typedef struct packed {
+    logic [15:0] rsvd1;
+    logic [15:0] rnti;
+    logic [5:0]  rsvd0;
+    metric_t     metric;
+    logic        rsvd0b;
+    logic [2:0]  path;
+    logic        rnti_hit;
+    logic [2:0]  rnti_idx;
+    status_e     status;
+  } entry_head_t;
 
   typedef enum logic [1:0] {
     REC_IDLE  = 2'd0,
@@ -92,7 +109,7 @@ module cfec_jobq_cpl
   logic               p_leave;
   logic               p_valid_r;
 
-  assign src_valid = {i_enc_cpl_valid, i_blind_cpl_valid, i_dec_res_valid};
+  assign src_valid = {i_enc_cpl_valid, i_dec_res_valid};
 
   always_comb begin
     pick_valid = 1'b0;
@@ -111,14 +128,52 @@ module cfec_jobq_cpl
   assign p_take = cpl_en && pick_valid && (!p_valid_r || p_leave);
 
   assign o_dec_res_ready = p_take && (pick == SRC_DEC);
-  assign o_blind_cpl_ready = p_take && (pick == SRC_BLIND);
   assign o_enc_cpl_ready = p_take && (pick == SRC_ENC);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rr_r <= '0;
     end else if (p_take) begin
-      rr_r <= (pick == SRC_W'(SOURCES - 1)) ? '0 : pick + 1'b1;
+      rr_r <= (pick == SRC_W'(SOURCES - 1)) ? '0 : SRC_W'(pick + 1'b1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // BLIND-SEARCH TOTALS
+  // ---------------------------------------------------------------------------
+  logic                  take_blind;
+  logic                  take_first;
+  logic [    PASS_W-1:0] pass_r;
+  logic [    PASS_W-1:0] pass_nxt;
+  logic                  cand_err_r;
+  logic                  cand_err_nxt;
+  logic [          15:0] cycles_r;
+  logic [          15:0] cycles_nxt;
+  logic [          16:0] cycles_sum;
+
+  // Totals restart with the first candidate of every descriptor, and the record of the last
+  // candidate carries them.
+  always_comb begin
+    take_blind = (pick == SRC_DEC) && (i_dec_res.job.ring == RING_BLIND);
+    take_first = (i_dec_res.job.cand_index == '0);
+    pass_nxt = take_first ? '0 : pass_r;
+    cand_err_nxt = take_first ? 1'b0 : cand_err_r;
+    cycles_sum = 17'(take_first ? 16'd0 : cycles_r) + 17'(i_dec_res.cycles);
+    cycles_nxt = cycles_sum[16] ? 16'hFFFF : cycles_sum[15:0];
+    if (i_dec_res.job.cand_entry) begin
+      if (i_dec_res.status == ST_OK) begin
+        pass_nxt = pass_nxt + 1'b1;
+      end else if (i_dec_res.status != ST_CRC_FAIL) begin
+        cand_err_nxt = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (p_take && take_blind) begin
+      pass_r <= pass_nxt;
+      cand_err_r <= cand_err_nxt;
+      cycles_r <= cycles_nxt;
     end
   end
 
@@ -126,56 +181,101 @@ module cfec_jobq_cpl
   // PAYLOAD STAGE
   // ---------------------------------------------------------------------------
   cpl_t                  take_rec;
+  entry_head_t           take_head;
   logic                  take_pay;
+  logic                  take_push;
+  logic                  take_entry;
+  logic [   BEATS_W-1:0] take_in_beats;
   logic [         A_W:0] take_a_round;
   logic                  p_req_r;
   logic                  pay_issue;
   cpl_t                  p_rec_r;
+  logic [  HEADER_W-1:0] p_head_r;
   logic                  p_pay_r;
+  logic                  p_push_r;
+  logic                  p_entry_r;
   logic [   BEATS_W-1:0] p_in_left_r;
+  logic [   BEATS_W-1:0] p_fill_left_r;
   logic [   BEATS_W-1:0] p_beats_r;
   logic [AXI_ADDR_W-1:0] p_addr_r;
   logic [ DMA_LEN_W-1:0] p_bytes_r;
   logic [    LANE_W-1:0] p_a_low_r;
   logic                  pend_full;
+  logic                  fill_push;
 
   always_comb begin
     take_rec = '0;
+    take_head = '0;
     take_pay = 1'b0;
-    case (pick)
-      SRC_BLIND: take_rec = i_blind_cpl;
-      SRC_ENC:   take_rec = i_enc_cpl;
-      default: begin
-        take_rec.tag = i_dec_res.job.tag;
-        take_rec.index = i_dec_res.job.index;
-        take_rec.ring = RING_DEC;
-        take_rec.status = i_dec_res.status;
-        take_rec.cycles = i_dec_res.cycles;
-        if (i_dec_res.status == ST_OK) begin
-          take_rec.rnti_idx = i_dec_res.rnti_idx;
-          take_rec.rnti_hit = i_dec_res.rnti_hit;
-          take_rec.rnti = i_dec_res.rnti;
-          take_rec.path = i_dec_res.path;
-          take_rec.metric = i_dec_res.metric;
-          take_pay = 1'b1;
-        end
-      end
-    endcase
+    take_push = 1'b1;
+    take_entry = 1'b0;
     take_a_round = (A_W + 1)'(i_dec_res.job.a) + (A_W + 1)'(AXI_DATA_W - 1);
+    take_in_beats = '0;
+    if ((pick == SRC_DEC) && (i_dec_res.status == ST_OK)) begin
+      take_in_beats = BEATS_W'(take_a_round >> LANE_W);
+    end
+
+    if (pick == SRC_ENC) begin
+      take_rec = i_enc_cpl;
+    end else if (take_blind) begin
+      take_rec.tag = i_dec_res.job.tag;
+      take_rec.index = i_dec_res.job.index;
+      take_rec.ring = RING_BLIND;
+      take_push = i_dec_res.job.cand_last;
+      take_entry = i_dec_res.job.cand_entry;
+      take_pay = i_dec_res.job.cand_entry;
+      if (!i_dec_res.job.cand_entry) begin
+        take_rec.status = i_dec_res.status;
+      end else begin
+        take_rec.status = cand_err_nxt ? ST_CAND_ERR : ST_OK;
+        take_rec.cand_pass = pass_nxt;
+        take_rec.cycles = cycles_nxt;
+      end
+      take_head.status = i_dec_res.status;
+      if (i_dec_res.status == ST_OK) begin
+        take_head.rnti_idx = i_dec_res.rnti_idx;
+        take_head.rnti_hit = i_dec_res.rnti_hit;
+        take_head.rnti = i_dec_res.rnti;
+        take_head.path = i_dec_res.path;
+        take_head.metric = i_dec_res.metric;
+      end
+    end else begin
+      take_rec.tag = i_dec_res.job.tag;
+      take_rec.index = i_dec_res.job.index;
+      take_rec.ring = RING_DEC;
+      take_rec.status = i_dec_res.status;
+      take_rec.cycles = i_dec_res.cycles;
+      if (i_dec_res.status == ST_OK) begin
+        take_rec.rnti_idx = i_dec_res.rnti_idx;
+        take_rec.rnti_hit = i_dec_res.rnti_hit;
+        take_rec.rnti = i_dec_res.rnti;
+        take_rec.path = i_dec_res.path;
+        take_rec.metric = i_dec_res.metric;
+        take_pay = 1'b1;
+      end
+    end
   end
 
-  assign p_leave = p_valid_r && !p_req_r && (p_in_left_r == '0) && !pend_full;
+  // A blind candidate that holds no decode job leaves once its entry beats are queued, and only
+  // the last candidate of a descriptor queues a record.
+  assign p_leave = p_valid_r && !p_req_r && (p_fill_left_r == '0) && (!p_push_r || !pend_full);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       p_valid_r <= 1'b0;
       p_req_r <= 1'b0;
       p_in_left_r <= '0;
+      p_fill_left_r <= '0;
     end else begin
       if (p_take) begin
         p_valid_r <= 1'b1;
         p_req_r <= take_pay;
-        p_in_left_r <= take_pay ? BEATS_W'(take_a_round >> LANE_W) : '0;
+        p_in_left_r <= take_in_beats;
+        if (take_entry) begin
+          p_fill_left_r <= BEATS_W'(ENTRY_BEATS);
+        end else begin
+          p_fill_left_r <= take_pay ? take_in_beats : '0;
+        end
       end else begin
         if (p_leave) begin
           p_valid_r <= 1'b0;
@@ -186,6 +286,9 @@ module cfec_jobq_cpl
         if (i_pay_valid && o_pay_ready) begin
           p_in_left_r <= p_in_left_r - 1'b1;
         end
+        if (fill_push) begin
+          p_fill_left_r <= p_fill_left_r - 1'b1;
+        end
       end
     end
   end
@@ -193,11 +296,19 @@ module cfec_jobq_cpl
   always_ff @(posedge i_clk) begin
     if (p_take) begin
       p_rec_r   <= take_rec;
+      p_head_r  <= HEADER_W'(take_head);
       p_pay_r   <= take_pay;
-      p_beats_r <= BEATS_W'(take_a_round >> LANE_W);
+      p_push_r  <= take_push;
+      p_entry_r <= take_entry;
       p_addr_r  <= i_dec_res.job.out_addr;
-      p_bytes_r <= (DMA_LEN_W'(i_dec_res.job.a) + DMA_LEN_W'(7)) >> BYTE_SHIFT;
       p_a_low_r <= LANE_W'(i_dec_res.job.a);
+      if (take_entry) begin
+        p_beats_r <= BEATS_W'(ENTRY_BEATS);
+        p_bytes_r <= DMA_LEN_W'(RESULT_BYTES);
+      end else begin
+        p_beats_r <= BEATS_W'(take_a_round >> LANE_W);
+        p_bytes_r <= (DMA_LEN_W'(i_dec_res.job.a) + DMA_LEN_W'(7)) >> BYTE_SHIFT;
+      end
     end
   end
 
@@ -209,8 +320,14 @@ module cfec_jobq_cpl
   logic                  payq_pop;
   logic [AXI_DATA_W-1:0] payq_head;
   logic [AXI_DATA_W-1:0] pay_masked;
+  logic [AXI_DATA_W-1:0] fill_data;
+  logic [  HEADER_W-1:0] carry_r;
+  logic                  pay_take;
 
   assign o_pay_ready = p_valid_r && (p_in_left_r != '0) && !payq_full;
+  assign pay_take = i_pay_valid && o_pay_ready;
+  assign fill_push = p_valid_r && (p_fill_left_r != '0) && !payq_full &&
+      ((p_in_left_r == '0) ? p_entry_r : i_pay_valid);
 
   // Bits past A in the last beat are cleared here rather than trusted from upstream.
   always_comb begin
@@ -220,14 +337,30 @@ module cfec_jobq_cpl
     end
   end
 
+  // A result entry places the payload 8 bytes in, so each entry beat takes the low half of the
+  // next payload beat and the high half of the one before. The header fills the first gap.
+  always_comb begin
+    fill_data = pay_masked;
+    if (p_entry_r) begin
+      fill_data[HEADER_W-1:0] = (p_fill_left_r == BEATS_W'(ENTRY_BEATS)) ? p_head_r : carry_r;
+      fill_data[AXI_DATA_W-1:HEADER_W] = pay_take ? pay_masked[HEADER_W-1:0] : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fill_push) begin
+      carry_r <= pay_take ? pay_masked[AXI_DATA_W-1:HEADER_W] : '0;
+    end
+  end
+
   cfec_fifo #(
       .WIDTH(AXI_DATA_W),
       .DEPTH(2)
   ) u_pay_fifo (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_push     (i_pay_valid && o_pay_ready),
-      .i_push_data(pay_masked),
+      .i_push     (fill_push),
+      .i_push_data(fill_data),
       .o_full     (payq_full),
       .i_pop      (payq_pop),
       .o_pop_data (payq_head),
@@ -254,7 +387,7 @@ module cfec_jobq_cpl
   ) u_pend_fifo (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_push     (p_leave),
+      .i_push     (p_leave && p_push_r),
       .i_push_data(pend_push_data),
       .o_full     (pend_full),
       .i_pop      (pend_pop),
@@ -276,7 +409,8 @@ module cfec_jobq_cpl
   logic                  chan_free;
   logic                  orderq_full;
   logic                  orderq_empty;
-  logic                  order_head;
+  order_t                order_push;
+  order_t                order_head;
   cpl_t                  rec_r;
 
   assign o_wr_data_valid = (owed_r != '0) && (owed_rec_r || !payq_empty);
@@ -322,15 +456,20 @@ module cfec_jobq_cpl
   assign o_wr_req_addr  = wr_req_addr_r;
   assign o_wr_req_bytes = wr_req_bytes_r;
 
+  always_comb begin
+    order_push.kind = rec_issue ? KIND_RECORD : KIND_PAYLOAD;
+    order_push.last = p_push_r;
+  end
+
   // Done responses return in request order
   cfec_fifo #(
-      .WIDTH(1),
+      .WIDTH($bits(order_t)),
       .DEPTH(ORDER_DEPTH)
   ) u_order_fifo (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_push     (rec_issue || pay_issue),
-      .i_push_data(rec_issue ? KIND_RECORD : KIND_PAYLOAD),
+      .i_push_data(order_push),
       .o_full     (orderq_full),
       .i_pop      (i_wr_done_valid),
       .o_pop_data (order_head),
@@ -347,9 +486,20 @@ module cfec_jobq_cpl
   logic payres_pop;
   logic pay_done;
   logic rec_done;
+  logic pay_err_r;  // error on an earlier entry write of the descriptor
+  logic job_done;
 
-  assign pay_done = i_wr_done_valid && (order_head == KIND_PAYLOAD);
-  assign rec_done = i_wr_done_valid && (order_head == KIND_RECORD);
+  assign pay_done = i_wr_done_valid && (order_head.kind == KIND_PAYLOAD);
+  assign rec_done = i_wr_done_valid && (order_head.kind == KIND_RECORD);
+  assign job_done = pay_done && order_head.last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pay_err_r <= 1'b0;
+    end else if (pay_done) begin
+      pay_err_r <= !order_head.last && (pay_err_r || i_wr_done_err);
+    end
+  end
 
   cfec_fifo #(
       .WIDTH(1),
@@ -357,8 +507,8 @@ module cfec_jobq_cpl
   ) u_payres_fifo (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_push     (pay_done),
-      .i_push_data(i_wr_done_err),
+      .i_push     (job_done),
+      .i_push_data(pay_err_r || i_wr_done_err),
       .o_full     (payres_full),
       .i_pop      (payres_pop),
       .o_pop_data (payres_err),
@@ -520,11 +670,12 @@ module cfec_jobq_cpl
   logic [REQ_RINGS-1:0][RING_IDX_W-1:0] order_next_r;
   logic [REQ_RINGS-1:0][RING_IDX_W-1:0] order_next_nxt;
 
-  // Ring order model; a ring clear forgets the expected index.
+  // Ring order model, advanced by the job that queues the record. A ring clear forgets the
+  // expected index.
   always_comb begin
     order_known_nxt = order_known_r;
     order_next_nxt  = order_next_r;
-    if (p_take) begin
+    if (p_take && take_push) begin
       order_known_nxt[take_rec.ring] = 1'b1;
       order_next_nxt[take_rec.ring] = (take_rec.index + 1'b1) &
           ring_mask(i_cfg.ring_log2[take_rec.ring]);
@@ -532,13 +683,19 @@ module cfec_jobq_cpl
     order_known_nxt = order_known_nxt & ~i_cfg.ring_clear[REQ_RINGS-1:0];
   end
 
+  logic [CAND_IDX_W-1:0] cand_next_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       order_known_r <= '0;
       order_next_r  <= '0;
+      cand_next_r   <= '0;
     end else begin
       order_known_r <= order_known_nxt;
       order_next_r  <= order_next_nxt;
+      if (p_take && take_blind) begin
+        cand_next_r <= i_dec_res.job.cand_last ? '0 : i_dec_res.job.cand_index + 1'b1;
+      end
     end
   end
 
@@ -567,7 +724,18 @@ module cfec_jobq_cpl
 
   a_take_ring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      p_take |-> (take_rec.ring == ring_e'(pick)));
+      p_take |-> ((take_rec.ring == RING_ENC) == (pick == SRC_ENC)));
+
+  a_candidates_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p_take && take_blind |-> (i_dec_res.job.cand_index == cand_next_r));
+
+  a_entry_payload_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p_take && take_entry |-> (take_in_beats <= BEATS_W'(ENTRY_BEATS)));
+
+  a_fill_covers_input :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_in_left_r <= p_fill_left_r);
 
   a_record_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_issue |-> !ring_full && cpl_en);

@@ -19,14 +19,14 @@ module cfec_jobq_fetch
     input logic i_rd_data_err,
     // consumer indices
     output logic [REQ_RINGS-1:0][RING_IDX_W-1:0] o_req_cons,
-    // decode jobs
+    // decode jobs and blind-search descriptors
     output logic o_dec_job_valid,
     input logic i_dec_job_ready,
     output job_t o_dec_job,
-    // blind-search and encode completions
-    output logic o_blind_cpl_valid,
-    input logic i_blind_cpl_ready,
-    output cpl_t o_blind_cpl,
+    output logic o_blind_valid,
+    input logic i_blind_ready,
+    output blind_desc_t o_blind,
+    // encode completions
     output logic o_enc_cpl_valid,
     input logic i_enc_cpl_ready,
     output cpl_t o_enc_cpl,
@@ -46,11 +46,6 @@ module cfec_jobq_fetch
     logic [RING_IDX_W-1:0] index;
     logic                  epoch;
   } fetch_tag_t;
-
-  typedef struct packed {
-    job_t job;
-    logic scale_ovr;
-  } dec_entry_t;
 
   // ---------------------------------------------------------------------------
   // RING STATE
@@ -139,32 +134,49 @@ module cfec_jobq_fetch
     end
   end
 
-  // Descriptor address of each ring's next fetch, kept ahead of the pick so
-  // the request register only selects
-  logic [REQ_RINGS-1:0][AXI_ADDR_W-1:0] next_addr_r;
-  logic [REQ_RINGS-1:0]                 next_wraps;
+  // Descriptor addresses at the fetch index and one past it, computed from registers only. A
+  // ring fetched in the last cycle takes the second, because the first still trails its index.
+  // This keeps the pick, which starts at the doorbell inputs, off the adders.
+  logic [REQ_RINGS-1:0][AXI_ADDR_W-1:0] addr_now_r;
+  logic [REQ_RINGS-1:0][AXI_ADDR_W-1:0] addr_after_r;
+  logic [REQ_RINGS-1:0]                 advanced_r;
+  logic [REQ_RINGS-1:0][AXI_ADDR_W-1:0] fetch_addr;
+  logic [REQ_RINGS-1:0][RING_IDX_W-1:0] fetch_after;
 
   always_comb begin
     for (int ring = 0; ring < REQ_RINGS; ring++) begin
-      next_wraps[ring] = ((fetch_r[ring] + 1'b1) & mask[ring]) == '0;
+      fetch_after[ring] = (fetch_r[ring] + 1'b1) & mask[ring];
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int ring = 0; ring < REQ_RINGS; ring++) begin
-      if (i_rst_n && req_load && (pick == RING_SEL_W'(ring))) begin
-        next_addr_r[ring] <= next_wraps[ring] ? i_cfg.ring_base[ring] :
-            next_addr_r[ring] + AXI_ADDR_W'(DESC_BYTES);
-      end else begin
-        next_addr_r[ring] <= i_cfg.ring_base[ring] +
-            (AXI_ADDR_W'(i_rst_n ? fetch_r[ring] : '0) << DESC_SHIFT);
+      addr_now_r[ring] <= i_cfg.ring_base[ring] +
+          (AXI_ADDR_W'(i_rst_n ? fetch_r[ring] : '0) << DESC_SHIFT);
+      addr_after_r[ring] <= i_cfg.ring_base[ring] +
+          (AXI_ADDR_W'(fetch_after[ring]) << DESC_SHIFT);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      advanced_r <= '0;
+    end else begin
+      for (int ring = 0; ring < REQ_RINGS; ring++) begin
+        advanced_r[ring] <= req_load && (pick == RING_SEL_W'(ring));
       end
+    end
+  end
+
+  always_comb begin
+    for (int ring = 0; ring < REQ_RINGS; ring++) begin
+      fetch_addr[ring] = advanced_r[ring] ? addr_after_r[ring] : addr_now_r[ring];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (req_load) begin
-      req_addr_r <= next_addr_r[pick];
+      req_addr_r <= fetch_addr[pick];
     end
   end
 
@@ -232,51 +244,77 @@ module cfec_jobq_fetch
   // DESCRIPTOR CHECKS
   // ---------------------------------------------------------------------------
   /* verilator lint_off UNUSEDSIGNAL */
-  code_t      code;  // only the range and segmentation flags are used here
+  code_t                          code;  // only the range and segmentation flags are used here
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       reserved_set;
-  logic       address_bad;
-  dec_entry_t job_fields;
-  cpl_t       side_fields;
-  logic       chk_valid_r;
-  ring_e      chk_ring_r;
-  dec_entry_t chk_job_r;
-  cpl_t       chk_side_r;
-  logic       chk_read_err_r;
-  logic       chk_param_err_r;
-  logic       chk_unsupported_r;
+  logic                           is_blind;
+  logic        [CAND_COUNT_W-1:0] count;
+  logic                           reserved_set;
+  logic                           address_bad;
+  logic                           param_bad;
+  logic                           unsupported;
+  job_t                           job_fields;
+  cpl_t                           side_fields;
+  logic                           chk_valid_r;
+  ring_e                          chk_ring_r;
+  job_t                           chk_job_r;
+  logic        [CAND_COUNT_W-1:0] chk_count_r;
+  cpl_t                           chk_side_r;
+  logic                           chk_read_err_r;
+  logic                           chk_param_err_r;
+  logic                           chk_unsupported_r;
 
+  // A blind descriptor holds the candidate count in word 1 [6:0], and the rest of that word is
+  // reserved. Its table is always read from memory, so both addresses are checked.
   always_comb begin
+    is_blind = (desc_ring_r == RING_BLIND);
+    count = desc_r.w1.a[CAND_COUNT_W-1:0];
     code = code_params(desc_r.w0.link, desc_r.w1.a, desc_r.w1.e);
     reserved_set = (desc_r.w1.rsvd0 != '0) || (desc_r.w1.rsvd1 != '0) ||
         (desc_r.w2.rsvd != '0) || (desc_r.w3 != '0);
+    if (is_blind) begin
+      reserved_set = reserved_set || (desc_r.w1.e != '0) ||
+          (desc_r.w1.a[A_W-1:CAND_COUNT_W] != '0);
+    end
     address_bad = (desc_r.out_addr[63:AXI_ADDR_W] != '0) || (desc_r.out_addr[3:0] != '0);
-    if (!desc_r.w0.src_stream) begin
+    if (!desc_r.w0.src_stream || is_blind) begin
       address_bad = address_bad || (desc_r.in_addr[63:AXI_ADDR_W] != '0) ||
           (desc_r.in_addr[3:0] != '0);
+    end
+
+    if (is_blind) begin
+      param_bad = reserved_set || address_bad || (count == '0) ||
+          (count > CAND_COUNT_W'(BLIND_CAND_MAX));
+      unsupported = desc_r.w0.tail_en;
+    end else begin
+      param_bad = reserved_set || address_bad || !code.valid;
+      unsupported = code.segmented || desc_r.w0.tail_en;
     end
   end
 
   // A failed read leaves only the ring and the index, as the descriptor bytes mean nothing.
+  // Blind candidates are downlink jobs from memory whatever word 0 says.
   always_comb begin
     job_fields = '0;
-    job_fields.job.ring = RING_DEC;
-    job_fields.job.index = desc_index_r;
+    job_fields.ring = desc_ring_r;
+    job_fields.index = desc_index_r;
+    job_fields.cand_last = 1'b1;
     if (!desc_err_r) begin
-      job_fields.job.tag = desc_r.w0.tag;
-      job_fields.job.link = desc_r.w0.link;
-      job_fields.job.src_stream = desc_r.w0.src_stream;
-      job_fields.job.stream_tag = desc_r.w0.stream_tag;
-      job_fields.job.tail_en = desc_r.w0.tail_en;
-      job_fields.job.tail_idx = desc_r.w0.tail_idx;
-      job_fields.job.rnti_mask = desc_r.w2.rnti_mask;
-      job_fields.job.factor = desc_r.w2.factor;
-      job_fields.job.shift = desc_r.w2.shift;
-      job_fields.job.a = desc_r.w1.a;
-      job_fields.job.e = desc_r.w1.e;
-      job_fields.job.in_addr = desc_r.in_addr[AXI_ADDR_W-1:0];
-      job_fields.job.out_addr = desc_r.out_addr[AXI_ADDR_W-1:0];
+      job_fields.tag = desc_r.w0.tag;
+      job_fields.tail_en = desc_r.w0.tail_en;
+      job_fields.tail_idx = desc_r.w0.tail_idx;
+      job_fields.rnti_mask = desc_r.w2.rnti_mask;
+      job_fields.factor = desc_r.w2.factor;
+      job_fields.shift = desc_r.w2.shift;
+      job_fields.in_addr = desc_r.in_addr[AXI_ADDR_W-1:0];
+      job_fields.out_addr = desc_r.out_addr[AXI_ADDR_W-1:0];
       job_fields.scale_ovr = desc_r.w0.scale_ovr;
+      if (!is_blind) begin
+        job_fields.link = desc_r.w0.link;
+        job_fields.src_stream = desc_r.w0.src_stream;
+        job_fields.stream_tag = desc_r.w0.stream_tag;
+        job_fields.a = desc_r.w1.a;
+        job_fields.e = desc_r.w1.e;
+      end
     end
 
     side_fields = '0;
@@ -299,32 +337,36 @@ module cfec_jobq_fetch
     if (desc_valid_r) begin
       chk_ring_r <= desc_ring_r;
       chk_job_r <= job_fields;
+      chk_count_r <= count;
       chk_side_r <= side_fields;
       chk_read_err_r <= desc_err_r;
-      chk_param_err_r <= reserved_set || address_bad || !code.valid;
-      chk_unsupported_r <= code.segmented || desc_r.w0.tail_en;
+      chk_param_err_r <= param_bad;
+      chk_unsupported_r <= unsupported;
     end
   end
 
   // ---------------------------------------------------------------------------
   // JOB STATUS
   // ---------------------------------------------------------------------------
-  dec_entry_t dec_push_data;
-  cpl_t       side_push_data;
+  job_t        dec_push_data;
+  blind_desc_t blind_push_data;
+  cpl_t        side_push_data;
 
   always_comb begin
     dec_push_data = chk_job_r;
     if (chk_read_err_r) begin
-      dec_push_data.job.status = ST_DESC_READ_ERR;
+      dec_push_data.status = ST_DESC_READ_ERR;
     end else if (chk_param_err_r) begin
-      dec_push_data.job.status = ST_PARAM_ERR;
+      dec_push_data.status = ST_PARAM_ERR;
     end else if (chk_unsupported_r) begin
-      dec_push_data.job.status = ST_UNSUPPORTED;
+      dec_push_data.status = ST_UNSUPPORTED;
     end else begin
-      dec_push_data.job.status = ST_OK;
+      dec_push_data.status = ST_OK;
     end
+    blind_push_data.job = dec_push_data;
+    blind_push_data.count = chk_count_r;
 
-    // Blind search and encode are not built, so their descriptors are not checked.
+    // The encoder is not built, so encode descriptors are not checked.
     side_push_data = chk_side_r;
     side_push_data.status = chk_read_err_r ? ST_DESC_READ_ERR : ST_UNSUPPORTED;
   end
@@ -332,10 +374,9 @@ module cfec_jobq_fetch
   // ---------------------------------------------------------------------------
   // PREFETCH QUEUES
   // ---------------------------------------------------------------------------
-  logic       [REQ_RINGS-1:0] queue_push;
-  logic       [REQ_RINGS-1:0] queue_full;
-  logic       [REQ_RINGS-1:0] queue_empty;
-  dec_entry_t                 dec_head;
+  logic [REQ_RINGS-1:0] queue_push;
+  logic [REQ_RINGS-1:0] queue_full;
+  logic [REQ_RINGS-1:0] queue_empty;
 
   always_comb begin
     for (int ring = 0; ring < REQ_RINGS; ring++) begin
@@ -344,7 +385,7 @@ module cfec_jobq_fetch
   end
 
   cfec_fifo #(
-      .WIDTH($bits(dec_entry_t)),
+      .WIDTH($bits(job_t)),
       .DEPTH(PREFETCH_DEPTH)
   ) u_dec_fifo (
       .i_clk      (i_clk),
@@ -353,22 +394,22 @@ module cfec_jobq_fetch
       .i_push_data(dec_push_data),
       .o_full     (queue_full[RING_DEC]),
       .i_pop      (job_pop[RING_DEC]),
-      .o_pop_data (dec_head),
+      .o_pop_data (o_dec_job),
       .o_empty    (queue_empty[RING_DEC]),
       .o_count    ()
   );
 
   cfec_fifo #(
-      .WIDTH($bits(cpl_t)),
+      .WIDTH($bits(blind_desc_t)),
       .DEPTH(PREFETCH_DEPTH)
   ) u_blind_fifo (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_push     (queue_push[RING_BLIND]),
-      .i_push_data(side_push_data),
+      .i_push_data(blind_push_data),
       .o_full     (queue_full[RING_BLIND]),
       .i_pop      (job_pop[RING_BLIND]),
-      .o_pop_data (o_blind_cpl),
+      .o_pop_data (o_blind),
       .o_empty    (queue_empty[RING_BLIND]),
       .o_count    ()
   );
@@ -388,21 +429,12 @@ module cfec_jobq_fetch
       .o_count    ()
   );
 
-  // LLR_SCALE is applied as the job leaves, so a rewrite reaches every job not yet dispatched.
-  always_comb begin
-    o_dec_job = dec_head.job;
-    if (!dec_head.scale_ovr) begin
-      o_dec_job.factor = i_cfg.scale_factor;
-      o_dec_job.shift  = i_cfg.scale_shift;
-    end
-  end
-
   assign o_dec_job_valid = !queue_empty[RING_DEC];
-  assign o_blind_cpl_valid = !queue_empty[RING_BLIND];
+  assign o_blind_valid = !queue_empty[RING_BLIND];
   assign o_enc_cpl_valid = !queue_empty[RING_ENC];
 
   assign job_pop[RING_DEC] = o_dec_job_valid && i_dec_job_ready;
-  assign job_pop[RING_BLIND] = o_blind_cpl_valid && i_blind_cpl_ready;
+  assign job_pop[RING_BLIND] = o_blind_valid && i_blind_ready;
   assign job_pop[RING_ENC] = o_enc_cpl_valid && i_enc_cpl_ready;
 
   // ---------------------------------------------------------------------------
@@ -467,7 +499,13 @@ module cfec_jobq_fetch
   a_dec_job_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_dec_job_valid && !i_dec_job_ready |=> o_dec_job_valid && $stable(
-      dec_head
+      o_dec_job
+  ));
+
+  a_blind_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_blind_valid && !i_blind_ready |=> o_blind_valid && $stable(
+      o_blind
   ));
 
   a_data_expected :
@@ -481,11 +519,14 @@ module cfec_jobq_fetch
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (queue_push & queue_full) == '0);
 
   for (genvar ring = 0; ring < REQ_RINGS; ring++) begin : g_ring_assert
-    a_next_addr :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(
+    a_fetch_addr :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        req_load && (pick == RING_SEL_W'(ring)) && $stable(
         i_cfg.ring_base[ring]
+    ) && $stable(
+        mask[ring]
     ) |->
-        (next_addr_r[ring] == i_cfg.ring_base[ring] + (AXI_ADDR_W'(fetch_r[ring]) << DESC_SHIFT)));
+        (fetch_addr[ring] == i_cfg.ring_base[ring] + (AXI_ADDR_W'(fetch_r[ring]) << DESC_SHIFT)));
 
     a_mask_settled :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(

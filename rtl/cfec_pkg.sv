@@ -104,6 +104,8 @@ package cfec_pkg;
   localparam int unsigned CAND_BYTES = 16;
   localparam int unsigned RESULT_BYTES = 32;
   localparam int unsigned BLIND_CAND_MAX = 64;
+  localparam int unsigned CAND_IDX_W = $clog2(BLIND_CAND_MAX);
+  localparam int unsigned CAND_COUNT_W = CAND_IDX_W + 1;
   localparam int unsigned RNTI_ENTRIES = 8;
   localparam int unsigned TAIL_ENTRIES = 16;
   localparam int unsigned TAIL_S_MAX = 4;
@@ -235,8 +237,19 @@ package cfec_pkg;
     logic [A_W-1:0]          a;
     logic [E_W-1:0]          e;
     logic [AXI_ADDR_W-1:0]   in_addr;
-    logic [AXI_ADDR_W-1:0]   out_addr;
+    logic [AXI_ADDR_W-1:0]   out_addr;    // result entry of a blind candidate
+    logic                    scale_ovr;   // factor and shift from the descriptor
+    logic [CAND_IDX_W-1:0]   cand_index;  // position in the candidate table
+    logic                    cand_last;   // last candidate of its descriptor
+    logic                    cand_entry;  // writes a result entry
   } job_t;
+
+  // Checked blind-search descriptor. Until the table is read, job.in_addr holds
+  // the table address and job.out_addr the result buffer.
+  typedef struct packed {
+    job_t                    job;
+    logic [CAND_COUNT_W-1:0] count;
+  } blind_desc_t;
 
   // ---------------------------------------------------------------------------
   // CODE PARAMETERS (TS 38.212 clauses 5.3.1, 5.4.1, 6.3.1, 7.3)

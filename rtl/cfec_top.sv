@@ -79,8 +79,8 @@ module cfec_top
   // ---------------------------------------------------------------------------
   // CAPABILITIES
   // ---------------------------------------------------------------------------
-  // Blind search, the encoder, tail mode, segmentation and fast nodes are not
-  // built in this release, so their bits read 0 in every build.
+  // The encoder, tail mode, segmentation and fast nodes are not built in this
+  // release, so their bits read 0 in every build.
   localparam logic [31:0] CAPABILITY = {
     12'd0,
     4'(RING_LOG2_MAX),
@@ -91,7 +91,7 @@ module cfec_top
     1'b0,  // segmentation
     1'b0,  // tail mode
     1'b0,  // encoder
-    1'b0,  // blind search
+    1'b1,  // blind search
     1'b1  // decoder
   };
 
@@ -187,10 +187,6 @@ module cfec_top
 
   // Clients of later releases
   always_comb begin
-    rd_req_valid[RD_TABLE] = 1'b0;
-    rd_req_addr[RD_TABLE] = '0;
-    rd_req_bytes[RD_TABLE] = '0;
-    rd_data_ready[RD_TABLE] = 1'b1;
     rd_req_valid[RD_PAYLOAD] = 1'b0;
     rd_req_addr[RD_PAYLOAD] = '0;
     rd_req_bytes[RD_PAYLOAD] = '0;
@@ -294,6 +290,15 @@ module cfec_top
       .i_rd_data            (rd_data[RD_DESC]),
       .i_rd_data_last       (rd_data_last[RD_DESC]),
       .i_rd_data_err        (rd_data_err[RD_DESC]),
+      .o_tbl_req_valid      (rd_req_valid[RD_TABLE]),
+      .i_tbl_req_ready      (rd_req_ready[RD_TABLE]),
+      .o_tbl_req_addr       (rd_req_addr[RD_TABLE]),
+      .o_tbl_req_bytes      (rd_req_bytes[RD_TABLE]),
+      .i_tbl_data_valid     (rd_data_valid[RD_TABLE]),
+      .o_tbl_data_ready     (rd_data_ready[RD_TABLE]),
+      .i_tbl_data           (rd_data[RD_TABLE]),
+      .i_tbl_data_last      (rd_data_last[RD_TABLE]),
+      .i_tbl_data_err       (rd_data_err[RD_TABLE]),
       .o_wr_req_valid       (wr_req_valid[WR_JOB]),
       .i_wr_req_ready       (wr_req_ready[WR_JOB]),
       .o_wr_req_addr        (wr_req_addr[WR_JOB]),

@@ -6,7 +6,7 @@ module tb;
   // SETTINGS
   // ---------------------------------------------------------------------------
   localparam int DEC_JOBS = 90;
-  localparam int BLIND_JOBS = 14;
+  localparam int BLIND_JOBS = 0;  // blind search has its own bench
   localparam int ENC_JOBS = 14;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam logic [39:0] DEC_BASE = 40'h01_0000_1000;
@@ -19,7 +19,6 @@ module tb;
   localparam int OUT_STRIDE = 'h200;
   localparam int CPL_LOG2 = 3;
   localparam int CPL_SIZE = 1 << CPL_LOG2;
-  localparam int TAG_BLIND = 'h1000;
   localparam int TAG_ENC = 'h2000;
   localparam logic [7:0] GUARD = 8'hA5;
 
@@ -285,7 +284,7 @@ module tb;
     job_plan p;
     p = new();
     p.ring = ring;
-    p.tag = ((ring == RING_BLIND) ? TAG_BLIND : TAG_ENC) + number;
+    p.tag = TAG_ENC + number;
     for (int i = 0; i < 8; i++) p.word[i] = $urandom;
     p.word[0][15:0] = 16'(p.tag);
     p.desc_fault = ($urandom_range(0, 99) < 8);
@@ -371,6 +370,7 @@ module tb;
   logic [AXI_DATA_W-1:0] rd_data;
   logic rd_data_last;
   logic rd_data_err;
+  logic tbl_req_valid;
   logic wr_req_valid;
   logic wr_req_ready;
   logic [AXI_ADDR_W-1:0] wr_req_addr;
@@ -459,6 +459,15 @@ module tb;
       .i_rd_data            (rd_data),
       .i_rd_data_last       (rd_data_last),
       .i_rd_data_err        (rd_data_err),
+      .o_tbl_req_valid      (tbl_req_valid),
+      .i_tbl_req_ready      (1'b1),
+      .o_tbl_req_addr       (),
+      .o_tbl_req_bytes      (),
+      .i_tbl_data_valid     (1'b0),
+      .o_tbl_data_ready     (),
+      .i_tbl_data           ('0),
+      .i_tbl_data_last      (1'b0),
+      .i_tbl_data_err       (1'b0),
       .o_wr_req_valid       (wr_req_valid),
       .i_wr_req_ready       (wr_req_ready),
       .o_wr_req_addr        (wr_req_addr),
@@ -510,6 +519,10 @@ module tb;
       .i_dm_release        (dm_release),
       .o_busy              (dec_busy)
   );
+
+  always @(posedge clk) begin
+    if (rst_n && tbl_req_valid) fail("candidate table read without a blind descriptor");
+  end
 
   // ---------------------------------------------------------------------------
   // SOFTWARE: REQUEST RINGS

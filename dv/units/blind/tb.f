@@ -1,0 +1,8 @@
+rtl/cfec_pkg.sv
+rtl/cfec_fifo.sv
+rtl/cfec_jobq_fetch.sv
+rtl/cfec_jobq_cpl.sv
+rtl/cfec_jobq_table.sv
+rtl/cfec_jobq.sv
+rtl/cfec_dec_ctl.sv
+dv/units/blind/tb.sv
