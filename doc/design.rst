@@ -52,15 +52,31 @@ Job queues and write-back
 ``cfec_jobq_fetch`` keeps up to two descriptors per request ring in flight and
 reads each descriptor with its own 32-byte request. We avoided burst reads of
 several descriptors because the DMA's error flag stays set for the rest of a
-request, so one bad descriptor would mark its neighbours. Decode descriptors are
-checked and turned into ``job_t``. A descriptor read error, a parameter error or
-an unsupported field makes an empty job that keeps its place in ring order.
-Blind-search and encode descriptors complete as unsupported in this release.
+request, so one bad descriptor would mark its neighbours. Decode and
+blind-search descriptors are checked and turned into ``job_t``. A descriptor
+read error, a parameter error or an unsupported field makes an empty job that
+keeps its place in ring order. Encode descriptors complete as unsupported in
+this release.
+
+``cfec_jobq_table`` reads the candidate table of each blind descriptor with one
+request on the table client, up to 1 KB, while the previous descriptor's
+candidates are still leaving. Here the sticky error flag of the DMA is what we
+want, because every entry after a failed beat must get ``TABLE_ERR``. Each
+16-byte beat becomes one candidate job with its own A, E, LLR address and result
+entry address, checked against the downlink ranges. The candidates carry their
+table position and a last flag. ``cfec_jobq`` picks the decode and blind rings
+in turn and holds the blind ring until the last candidate of a descriptor has
+been dispatched. LLR_SCALE is applied there, as each job leaves.
 
 ``cfec_jobq_cpl`` writes the payload of each result through the DMA write
 client, waits for its done, then writes the completion record. The next job's
-payload write overlaps the current record write. A record write error halts
-the ring with the record latched. ERR_ACK retries the same slot and phase.
+payload write overlaps the current record write. A blind candidate writes its
+32-byte result entry instead, in two beats that place the payload 8 bytes in,
+and adds to the descriptor's CAND_PASS, error flag and cycle count. Only the
+last candidate queues a record. Write dones return in request order, so the
+done of the last entry write stands for the whole descriptor and carries any
+error of an earlier entry write with it. A record write error halts the ring
+with the record latched. ERR_ACK retries the same slot and phase.
 
 Decoder job pipeline
 ~~~~~~~~~~~~~~~~~~~~

@@ -221,6 +221,32 @@ descriptor's completion status is ``OK`` when every entry holds ``OK`` or
 ``CRC_FAIL``, and ``CAND_ERR`` otherwise. CAND_PASS in the completion record
 counts the entries with ``OK``.
 
+Word 1 bits [31:7] are reserved. A count of 0 or above 64 is a parameter
+error, and so is an address bit above bit 39 or a misaligned table or result
+address. TAIL_EN makes the descriptor ``UNSUPPORTED`` in this release. A
+descriptor that fails with ``DESC_READ_ERR``, ``PARAM_ERR`` or ``UNSUPPORTED``
+reads no table and writes no entries.
+
+A candidate gets ``PARAM_ERR`` in its entry when A is outside 12 to 140, E is
+0 or above 8,192, E is below A + 24, a reserved bit of its table entry is set,
+or its LLR address has a bit above bit 39 set or is not 16-byte aligned. An
+entry read with an error gets ``TABLE_ERR`` whatever its fields hold. Only an
+entry with ``OK`` carries RNTI_IDX, RNTI_HIT, PATH, METRIC, RNTI and the
+payload, and every other field of the entry is written as 0.
+
+When a result write fails, the descriptor completes with ``WRITE_ERR``, and
+CAND_PASS still counts the entries that hold ``OK``. CYCLES of a blind-search
+record is the sum of its candidates' decode cycles, saturating at 65,535.
+
+The decoder takes jobs from the decode and blind rings in turn. A blind
+descriptor counts as one job, so its candidates are dispatched back to back
+with no decode job between them, and the other ring goes next when it has a
+job waiting. Every candidate is loaded and built while the one before it
+decodes. The decoder therefore starts the next candidate in the cycle after it
+finishes the previous one, with no idle cycle at nominal memory latency
+(``unit_blind`` in ``make test``), and a candidate costs its decode cycles plus
+the decoder's own start and end cycles.
+
 Encode descriptor (encode ring)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
