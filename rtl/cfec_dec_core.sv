@@ -241,7 +241,7 @@ module cfec_dec_core
 
   llr_t    low_r        [L][LANES];
   ch_llr_t channel_r    [2][LANES];
-  logic    from_channel;
+  logic    from_channel_r;
   logic    row_low_now;
 
   always_ff @(posedge i_clk) begin
@@ -256,13 +256,20 @@ module cfec_dec_core
     end
   end
 
-  assign from_channel = (exec_leaf_log2size == log2n);
+  // A flop drives the leaf mux select, whose fanout is every leaf lane of every path.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || init) begin
+      from_channel_r <= 1'b0;
+    end else if (exec_load) begin
+      from_channel_r <= 1'b1;
+    end
+  end
   assign row_low_now  = wr_valid && (wr_row == '0);
 
   always_comb begin
     for (int path = 0; path < L; path++) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        if (from_channel) begin
+        if (from_channel_r) begin
           leaf_llr[path][lane]       = llr_t'(channel_r[0][lane]);
           leaf_llr[path][lane+LANES] = llr_t'(channel_r[1][lane]);
         end else begin
@@ -382,12 +389,12 @@ module cfec_dec_core
   // the leaf meets the write of its own stage vector, the last row of a 64-bit leaf
   leaf_meets_row_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      exec_leaf && !from_channel |-> wr_valid && !wr_macro && (wr_stage == exec_leaf_log2size) &&
+      exec_leaf && !from_channel_r |-> wr_valid && !wr_macro && (wr_stage == exec_leaf_log2size) &&
       (wr_row == ((exec_leaf_log2size == LOG2_W'(WIDE_STAGE)) ? 4'd1 : 4'd0)));
 
   leaf_from_channel_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      exec_load |=> exec_leaf && from_channel && !wr_valid);
+      exec_load |=> exec_leaf && from_channel_r && !wr_valid);
 
   for (genvar path = 0; path < L; path++) begin : g_leaf_check
     leaf_llr_known_a :
