@@ -93,10 +93,19 @@ module cfec_decmem
     end
   end
 
+  // Init is folded in here rather than into the flops' reset, so the reset port reaches the
+  // pointer flops directly and not through the survivor update logic.
   always_comb begin
     open_nxt   = open_r;
     rowptr_nxt = rowptr_r;
-    if (i_upd_valid) begin
+    if (i_init) begin
+      for (int path = 0; path < L; path++) begin
+        open_nxt[path] = '0;
+        for (int row = 0; row < ROWS; row++) begin
+          rowptr_nxt[path][row] = path_t'(path);
+        end
+      end
+    end else if (i_upd_valid) begin
       for (int path = 0; path < L; path++) begin
         open_nxt[path] = (open_r[i_upd_parent[path]] & ~leaf_mask) |
             ((row_t'(leaf_u[path]) << upd_offset) & leaf_mask);
@@ -109,7 +118,7 @@ module cfec_decmem
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_init) begin
+    if (!i_rst_n) begin
       live_r  <= L'(1);
       write_r <= 1'b0;
       for (int path = 0; path < L; path++) begin
@@ -119,10 +128,12 @@ module cfec_decmem
         end
       end
     end else begin
-      write_r  <= i_upd_valid && row_done;
+      write_r  <= i_upd_valid && row_done && !i_init;
       open_r   <= open_nxt;
       rowptr_r <= rowptr_nxt;
-      if (i_upd_valid) begin
+      if (i_init) begin
+        live_r <= L'(1);
+      end else if (i_upd_valid) begin
         live_r <= i_upd_live;
       end
     end
