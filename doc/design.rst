@@ -65,15 +65,21 @@ the ring with the record latched. ERR_ACK retries the same slot and phase.
 Decoder job pipeline
 ~~~~~~~~~~~~~~~~~~~~
 
-``cfec_dec_ctl`` allocates a code context (of three) and a channel-buffer half
-(of two) at dispatch, and issues the load and the build together. A
-decision-memory slot (of two) is taken when the decode starts, so the next
-job can load while one job is in decision and another decodes. Decoding
-starts once the load is done, even while the leaf schedule is still being
-emitted. Empty jobs skip load, build and decode,
-except that a stream job with a parameter error gets a drain-only load so that
-its frame is consumed. The decision unit releases the context and the
-decision-memory slot. A failed load frees its half inside the ingress.
+``cfec_dec_ctl`` works in code blocks. An unsegmented job is one block, and a
+segmented uplink job is dispatched twice, once per block. Each block takes a
+code context (of three) and a channel-buffer half (of two) at its own dispatch,
+and the load and the build are issued together. The second block of a job
+therefore waits only for a free half, so it loads while the first block
+decodes, and the next job loads as soon as a half is free. A decision-memory
+slot (of four) is taken when a block's decode starts. Four slots hold the
+blocks of two segmented jobs, so one job can be in decision while both blocks
+of the next one decode. Decoding starts once the block's load is done, even
+while the leaf schedule is still being emitted. The decision of a job starts
+when all its blocks have decoded, and one start carries the slots of both.
+Empty jobs skip load, build and decode, except that a stream job with a
+parameter error gets a drain-only load so that its frame is consumed. The
+decision unit releases the context and the decision-memory slot of every
+block, first block first. A failed load frees its half inside the ingress.
 
 DMA
 ~~~
@@ -113,6 +119,20 @@ two halves in 32 flop banks (position modulo 32), with a written bit per entry,
 so a half is cleared in one cycle and unwritten entries read 0 or +31 by mode.
 A beat whose lanes hit one bank several times is held until every lane is
 written.
+
+The two blocks of a segmented job share one LLR request or stream frame. The
+first block takes the first ``floor(E/2)`` LLRs and the second the next
+``floor(E/2)``, and a trailing odd LLR is read and dropped. When the split
+falls inside a beat, the first block writes its lanes of that beat without
+taking it, and the second block takes it. The second block's index walk
+starts with those first-block lanes as empty slots, so every later beat lines
+up with its group of indices and no lane realignment is needed. Between the
+blocks the read data waits and ``o_llr_tready`` stays low until the second
+block's command has arrived and its half is free. If the first block of a
+stream job fails, the second completes at once with the same status, because
+the frame has already ended or is drained by the next stream job. A memory job
+needs no such rule, because a read error marks every later beat of the
+request.
 
 Code construction
 ~~~~~~~~~~~~~~~~~
@@ -170,6 +190,16 @@ natural order. In natural order the CRC contribution of each position no
 longer depends on K, so the CRC is a set of XOR trees over constant masks.
 The decision of a DCI at L = 8 ends 53 cycles after its start, within the
 budget of 60 (``unit_decision_l8``).
+
+A segmented job is decided block by block from one start, each block with its
+own extraction, checks and selection. The first block's payload bits stay in
+the staging accumulator and the second block's bits follow them, so the
+payload leaves as one vector of A bits. With an odd A the first block starts
+with a filler zero. A path that decided the filler as 1 fails its check, and
+the filler is shifted out as the block is staged. If no path of the first
+block passes, the second is not decided and the job completes with CRC_FAIL.
+The record carries the selected path and metric of the second block and the
+sum of the two decode cycle counts, saturated at 65,535.
 
 Encoder
 ~~~~~~~

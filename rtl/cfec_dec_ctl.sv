@@ -58,8 +58,10 @@ module cfec_dec_ctl
   code_t ds_code;
   logic  ds_empty;
   logic  ds_drain;
+  logic  ds_split;  // segmented job, dispatched once per code block
+  logic  ds_second_r;
 
-  assign o_job_ready = !ds_valid_r || ds_fire;
+  assign o_job_ready = !ds_valid_r || (ds_fire && (!ds_split || ds_second_r));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -81,6 +83,15 @@ module cfec_dec_ctl
     ds_empty = (ds_job_r.status != ST_OK);
     ds_drain = ds_empty && ds_job_r.src_stream &&
         ((ds_job_r.status == ST_PARAM_ERR) || (ds_job_r.status == ST_UNSUPPORTED));
+    ds_split = !ds_empty && ds_code.segmented;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ds_second_r <= 1'b0;
+    end else if (ds_fire) begin
+      ds_second_r <= ds_split && !ds_second_r;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -130,6 +141,7 @@ module cfec_dec_ctl
   logic       [     SLOTS-1:0] ent_load_wait_r;
   logic       [     SLOTS-1:0] ent_built_r;
   logic       [     SLOTS-1:0] ent_ready_r;  // may start its decision
+  logic       [     SLOTS-1:0] ent_pair_r;  // first code block, the second is the next entry
   logic       [SLOT_IDX_W-1:0] head_r;
   logic       [SLOT_IDX_W-1:0] tail_r;
   logic       [SLOT_IDX_W-1:0] start_r;
@@ -193,6 +205,7 @@ module cfec_dec_ctl
       load_r.code <= ds_code;
       load_r.half <= ds_empty ? '0 : half_alloc;
       load_r.drain_only <= ds_empty;
+      load_r.block <= ds_second_r;
     end
     if (ds_fire && !ds_empty) begin
       build_r.slot <= ctx_alloc;
@@ -298,7 +311,20 @@ module cfec_dec_ctl
   logic       dcs_issue;
   logic       ent_head_full;
 
-  assign dcs_issue = (count_r != '0) && ent_ready_r[head_r] && (!dcs_valid_r || i_dcs_start_ready);
+  // Both code blocks of a segmented job go to the decision together.
+  logic    [SLOT_IDX_W-1:0] head_second;
+  logic                     head_pair;
+  logic                     ent_second_full;
+  status_e                  head_status;
+
+  assign head_second = head_r + 1'b1;
+  assign head_pair = ent_pair_r[head_r];
+  assign ent_second_full = head_pair && ent_full_r[head_second];
+  assign head_status = (head_pair && (ent_status_r[head_r] == ST_OK)) ?
+      ent_status_r[head_second] : ent_status_r[head_r];
+  assign dcs_issue = (count_r != '0) && ent_ready_r[head_r] &&
+      (!head_pair || ((count_r >= SLOT_CNT_W'(2)) && ent_ready_r[head_second])) &&
+      (!dcs_valid_r || i_dcs_start_ready);
   assign ent_head_full = ent_full_r[head_r];
 
   always_ff @(posedge i_clk) begin
@@ -314,11 +340,15 @@ module cfec_dec_ctl
   always_ff @(posedge i_clk) begin
     if (dcs_issue) begin
       dcs_r.job <= ent_job_r[head_r];
-      dcs_r.job.status <= ent_status_r[head_r];
+      dcs_r.job.status <= head_status;
       dcs_r.code <= ent_code_r[head_r];
       dcs_r.ctx <= ent_head_full ? ent_ctx_r[head_r] : '0;
       dcs_r.dm_slot <= ent_head_full ? ent_dm_r[head_r] : '0;
-      dcs_r.status <= ent_status_r[head_r];
+      dcs_r.status <= head_status;
+      dcs_r.split <= head_pair;
+      dcs_r.decoded <= {ent_second_full, ent_head_full};
+      dcs_r.ctx_second <= ent_second_full ? ent_ctx_r[head_second] : '0;
+      dcs_r.dm_second <= ent_second_full ? ent_dm_r[head_second] : '0;
     end
   end
 
@@ -331,15 +361,22 @@ module cfec_dec_ctl
   typedef struct packed {
     logic             full;
     logic [CTX_W-1:0] slot;
+    logic             pair;
+    logic             full_second;
+    logic [CTX_W-1:0] slot_second;
   } ctx_owed_t;
 
   typedef struct packed {
     logic                 full;
     logic [DM_SLOT_W-1:0] slot;
+    logic                 pair;
+    logic                 full_second;
+    logic [DM_SLOT_W-1:0] slot_second;
   } dm_owed_t;
 
   logic      dcs_fire;
   logic      dcs_full_r;
+  logic      dcs_full_second_r;
   ctx_owed_t ctx_owed_push;
   ctx_owed_t ctx_owed_head;
   dm_owed_t  dm_owed_push;
@@ -350,12 +387,14 @@ module cfec_dec_ctl
   logic      dm_owed_empty;
 
   // The decision releases the slots named in every start, empty jobs included, and only the
-  // releases of jobs that hold slots are applied.
+  // releases of jobs that hold slots are applied. A segmented job is released once per code
+  // block, first block first.
   assign dcs_fire = o_dcs_start_valid && i_dcs_start_ready;
 
   always_ff @(posedge i_clk) begin
     if (dcs_issue) begin
       dcs_full_r <= ent_head_full;
+      dcs_full_second_r <= ent_second_full;
     end
   end
 
@@ -364,6 +403,42 @@ module cfec_dec_ctl
     ctx_owed_push.slot = dcs_r.ctx;
     dm_owed_push.full  = dcs_full_r;
     dm_owed_push.slot  = dcs_r.dm_slot;
+
+    ctx_owed_push.pair = dcs_r.split;
+    ctx_owed_push.full_second = dcs_full_second_r;
+    ctx_owed_push.slot_second = dcs_r.ctx_second;
+    dm_owed_push.pair = dcs_r.split;
+    dm_owed_push.full_second = dcs_full_second_r;
+    dm_owed_push.slot_second = dcs_r.dm_second;
+  end
+
+  // Release of each code block of the owed job at the FIFO head
+  logic                 ctx_owed_second_r;
+  logic                 dm_owed_second_r;
+  logic                 ctx_owed_pop;
+  logic                 dm_owed_pop;
+  logic                 ctx_owed_held;
+  logic                 dm_owed_held;
+  logic [    CTX_W-1:0] ctx_owed_slot;
+  logic [DM_SLOT_W-1:0] dm_owed_slot;
+
+  always_comb begin
+    ctx_owed_held = ctx_owed_second_r ? ctx_owed_head.full_second : ctx_owed_head.full;
+    ctx_owed_slot = ctx_owed_second_r ? ctx_owed_head.slot_second : ctx_owed_head.slot;
+    ctx_owed_pop = i_ctx_release_valid && (!ctx_owed_head.pair || ctx_owed_second_r);
+    dm_owed_held = dm_owed_second_r ? dm_owed_head.full_second : dm_owed_head.full;
+    dm_owed_slot = dm_owed_second_r ? dm_owed_head.slot_second : dm_owed_head.slot;
+    dm_owed_pop = i_dm_release_valid && (!dm_owed_head.pair || dm_owed_second_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctx_owed_second_r <= 1'b0;
+      dm_owed_second_r  <= 1'b0;
+    end else begin
+      if (i_ctx_release_valid) ctx_owed_second_r <= ctx_owed_head.pair && !ctx_owed_second_r;
+      if (i_dm_release_valid) dm_owed_second_r <= dm_owed_head.pair && !dm_owed_second_r;
+    end
   end
 
   cfec_fifo #(
@@ -375,7 +450,7 @@ module cfec_dec_ctl
       .i_push     (dcs_fire),
       .i_push_data(ctx_owed_push),
       .o_full     (ctx_owed_full),
-      .i_pop      (i_ctx_release_valid),
+      .i_pop      (ctx_owed_pop),
       .o_pop_data (ctx_owed_head),
       .o_empty    (ctx_owed_empty),
       .o_count    ()
@@ -390,7 +465,7 @@ module cfec_dec_ctl
       .i_push     (dcs_fire),
       .i_push_data(dm_owed_push),
       .o_full     (dm_owed_full),
-      .i_pop      (i_dm_release_valid),
+      .i_pop      (dm_owed_pop),
       .o_pop_data (dm_owed_head),
       .o_empty    (dm_owed_empty),
       .o_count    ()
@@ -405,6 +480,7 @@ module cfec_dec_ctl
       ent_load_wait_r <= '0;
       ent_built_r <= '0;
       ent_ready_r <= '0;
+      ent_pair_r <= '0;
       head_r <= '0;
       tail_r <= '0;
       start_r <= '0;
@@ -436,7 +512,7 @@ module cfec_dec_ctl
       end
 
       if (dcs_issue) begin
-        head_r <= head_r + 1'b1;
+        head_r <= head_pair ? (head_r + SLOT_IDX_W'(2)) : head_second;
       end
 
       // A new entry overrides any late flag update of the entry that last used its place.
@@ -445,10 +521,12 @@ module cfec_dec_ctl
         ent_load_wait_r[tail_r] <= ds_load;
         ent_built_r[tail_r] <= ds_empty;
         ent_ready_r[tail_r] <= 1'b0;
+        ent_pair_r[tail_r] <= ds_split && !ds_second_r;
         tail_r <= tail_r + 1'b1;
       end
 
-      count_r   <= count_r + SLOT_CNT_W'(ds_fire) - SLOT_CNT_W'(dcs_issue);
+      count_r   <= count_r + SLOT_CNT_W'(ds_fire) -
+          (dcs_issue ? (head_pair ? SLOT_CNT_W'(2) : SLOT_CNT_W'(1)) : '0);
       waiting_r <= waiting_r + SLOT_CNT_W'(ds_fire) - SLOT_CNT_W'(pass);
     end
   end
@@ -507,11 +585,11 @@ module cfec_dec_ctl
       half_pend_nxt[ent_half_r[startq_head]] = 1'b1;
     end
 
-    if (i_ctx_release_valid && ctx_owed_head.full) begin
+    if (i_ctx_release_valid && ctx_owed_held) begin
       ctx_busy_nxt[i_ctx_release] = 1'b0;
     end
 
-    if (i_dm_release_valid && dm_owed_head.full) begin
+    if (i_dm_release_valid && dm_owed_held) begin
       dm_busy_nxt[i_dm_release] = 1'b0;
     end
 
@@ -596,13 +674,13 @@ module cfec_dec_ctl
 
   a_ctx_release_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_ctx_release_valid |-> !ctx_owed_empty && (i_ctx_release == ctx_owed_head.slot) &&
-      (!ctx_owed_head.full || ctx_busy_r[i_ctx_release]));
+      i_ctx_release_valid |-> !ctx_owed_empty && (i_ctx_release == ctx_owed_slot) &&
+      (!ctx_owed_held || ctx_busy_r[i_ctx_release]));
 
   a_dm_release_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_dm_release_valid |-> !dm_owed_empty && (i_dm_release == dm_owed_head.slot) &&
-      (!dm_owed_head.full || dm_busy_r[i_dm_release]));
+      i_dm_release_valid |-> !dm_owed_empty && (i_dm_release == dm_owed_slot) &&
+      (!dm_owed_held || dm_busy_r[i_dm_release]));
 
   a_owed_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -627,7 +705,12 @@ module cfec_dec_ctl
       start_issue |-> !ent_load_wait_r[start_r] && ent_built_r[start_r]);
 
   a_decision_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dcs_issue |-> (waiting_r < count_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dcs_issue |-> (waiting_r + (head_pair ? SLOT_CNT_W'(2) : SLOT_CNT_W'(1)) <= count_r));
+
+  a_pair_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ds_fire && ds_second_r |-> ds_split && ent_pair_r[tail_r - 1'b1]);
 
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

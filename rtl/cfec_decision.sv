@@ -52,8 +52,13 @@ module cfec_decision
   // job
   decision_state_e                  state;
   logic                             job_start;
+  logic                             block_start;
+  logic            [    LOG2_W-1:0] log2n;
+  logic                             more_blocks;
+  logic                             filler;
   logic                             dl;
   crc_e                             crc_kind;
+  logic            [       A_W-1:0] job_bits;
   logic            [       A_W-1:0] payload_bits;
   logic            [      IL_W-1:0] block_bits;
   logic            [     CTX_W-1:0] ctx;
@@ -64,6 +69,8 @@ module cfec_decision
   logic            [          15:0] rnti          [RNTI_ENTRIES];
   logic                             rnti_en       [RNTI_ENTRIES];
   logic                             release_pulse;
+  logic            [     CTX_W-1:0] release_ctx;
+  logic            [ DM_SLOT_W-1:0] release_dm;
   logic                             res_done;
 
   // extraction
@@ -83,6 +90,7 @@ module cfec_decision
   logic            [PC_CLASSES-1:0] row_total;
   count_t                           row_count;
   count_t                           row_keep;
+  logic                             row_lead;
   logic                             block_valid;
   path_t                            block_path;
   logic            [      K_IL-1:0] block;
@@ -117,8 +125,13 @@ module cfec_decision
       .i_rnti_en      (i_rnti_en),
       .o_state        (state),
       .o_job_start    (job_start),
+      .o_block_start  (block_start),
+      .o_log2n        (log2n),
+      .o_more_blocks  (more_blocks),
+      .o_filler       (filler),
       .o_dl           (dl),
       .o_crc_kind     (crc_kind),
+      .o_job_bits     (job_bits),
       .o_payload_bits (payload_bits),
       .o_block_bits   (block_bits),
       .o_ctx          (ctx),
@@ -139,6 +152,8 @@ module cfec_decision
       .i_stage_done   (stage_done),
       .i_pay_sent     (pay_sent),
       .o_release      (release_pulse),
+      .o_release_ctx  (release_ctx),
+      .o_release_dm   (release_dm),
       .o_res_valid    (o_res_valid),
       .i_res_ready    (i_res_ready),
       .o_res          (o_res),
@@ -154,8 +169,8 @@ module cfec_decision
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_state       (state),
-      .i_job_start   (job_start),
-      .i_log2n       (i_start.code.log2n),
+      .i_job_start   (block_start),
+      .i_log2n       (log2n),
       .i_dl          (dl),
       .i_payload_bits(payload_bits),
       .i_block_bits  (block_bits),
@@ -182,6 +197,7 @@ module cfec_decision
       .o_row_total   (row_total),
       .o_row_count   (row_count),
       .o_row_keep    (row_keep),
+      .o_row_lead    (row_lead),
       .o_block_valid (block_valid),
       .o_block_path  (block_path),
       .o_block       (block),
@@ -197,8 +213,9 @@ module cfec_decision
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_state      (state),
-      .i_job_start  (job_start),
+      .i_job_start  (block_start),
       .i_dl         (dl),
+      .i_filler     (filler),
       .i_crc_kind   (crc_kind),
       .i_block_bits (block_bits),
       .i_live       (live),
@@ -215,6 +232,7 @@ module cfec_decision
       .i_row_before (row_before),
       .i_row_total  (row_total),
       .i_row_count  (row_count),
+      .i_row_lead   (row_lead),
       .i_block_valid(block_valid),
       .i_block_path (block_path),
       .i_block      (block),
@@ -232,8 +250,10 @@ module cfec_decision
       .i_rst_n        (i_rst_n),
       .i_state        (state),
       .i_job_start    (job_start),
+      .i_more_blocks  (more_blocks),
+      .i_filler       (filler),
       .i_dl           (dl),
-      .i_payload_bits (payload_bits),
+      .i_payload_bits (job_bits),
       .i_metric       (metric),
       .i_pass         (pass),
       .i_res_done     (res_done),
@@ -248,6 +268,7 @@ module cfec_decision
       .i_row_packed   (row_packed),
       .i_row_count    (row_count),
       .i_row_keep     (row_keep),
+      .i_row_lead     (row_lead),
       .o_stage_done   (stage_done),
       .o_pay_sent     (pay_sent),
       .o_pay_valid    (o_pay_valid),
@@ -261,9 +282,9 @@ module cfec_decision
   assign o_dm_rd_slot = dm;
   assign o_map_slot = ctx;
   assign o_ctx_release_valid = release_pulse;
-  assign o_ctx_release = ctx;
+  assign o_ctx_release = release_ctx;
   assign o_dm_release_valid = release_pulse;
-  assign o_dm_release = dm;
+  assign o_dm_release = release_dm;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS

@@ -11,6 +11,7 @@ module cfec_decision_check
     input  decision_state_e                  i_state,
     input  logic                             i_job_start,
     input  logic                             i_dl,
+    input  logic                             i_filler,
     input  crc_e                             i_crc_kind,
     input  logic            [      IL_W-1:0] i_block_bits,
     input  logic                             i_live       [           L],
@@ -28,6 +29,7 @@ module cfec_decision_check
     input  row_t                             i_row_before,
     input  logic            [PC_CLASSES-1:0] i_row_total,
     input  count_t                           i_row_count,
+    input  logic                             i_row_lead,
     // deinterleaved path
     input  logic                             i_block_valid,
     input  logic            [ $clog2(L)-1:0] i_block_path,
@@ -64,6 +66,7 @@ module cfec_decision_check
   logic                       pc_fail_r   [L];
   logic                       pass_r      [L];
   logic      [           2:0] rnti_idx_r  [L];
+  logic                       filler_r    [L];  // first bit of the block decided 1
 
   // ---------------------------------------------------------------------------
   // PARITY CHECKS
@@ -146,7 +149,7 @@ module cfec_decision_check
       end else begin
         pass_nxt[p] = (crc_r[p][UL_CRC_W-1:0] == '0) && !pc_fail_r[p];
       end
-      pass_nxt[p] = pass_nxt[p] && i_live[p];
+      pass_nxt[p] = pass_nxt[p] && i_live[p] && !(i_filler && filler_r[p]);
     end
   end
 
@@ -159,6 +162,7 @@ module cfec_decision_check
         crc_r[p]     <= '0;
         pc_reg_r[p]  <= '0;
         pc_fail_r[p] <= 1'b0;
+        filler_r[p]  <= 1'b0;
       end
     end
 
@@ -172,6 +176,11 @@ module cfec_decision_check
       crc_r[i_row_path]     <= crc_nxt;
       pc_reg_r[i_row_path]  <= pc_reg_nxt;
       pc_fail_r[i_row_path] <= pc_fail_nxt;
+    end
+
+    // The packed bits sit at the top of the row, so c'[0] is bit ROW_W - count.
+    if (i_row_valid && !i_row_payload && i_row_lead) begin
+      filler_r[i_row_path] <= i_row_packed[POS_W'(CNT_W'(ROW_W) - i_row_count)];
     end
 
     if (i_block_valid) begin

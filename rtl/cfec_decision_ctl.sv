@@ -23,8 +23,13 @@ module cfec_decision_ctl
     // job
     output decision_state_e                 o_state,
     output logic                            o_job_start,
+    output logic                            o_block_start,
+    output logic            [   LOG2_W-1:0] o_log2n,
+    output logic                            o_more_blocks,
+    output logic                            o_filler,
     output logic                            o_dl,
     output crc_e                            o_crc_kind,
+    output logic            [      A_W-1:0] o_job_bits,
     output logic            [      A_W-1:0] o_payload_bits,
     output logic            [     IL_W-1:0] o_block_bits,
     output logic            [    CTX_W-1:0] o_ctx,
@@ -47,6 +52,8 @@ module cfec_decision_ctl
     input  logic                            i_pay_sent,
     // release and result
     output logic                            o_release,
+    output logic            [    CTX_W-1:0] o_release_ctx,
+    output logic            [DM_SLOT_W-1:0] o_release_dm,
     output logic                            o_res_valid,
     input  logic                            i_res_ready,
     output dec_result_t                     o_res,
@@ -60,7 +67,9 @@ module cfec_decision_ctl
   logic [7:0] rnti_mask_r;
   link_e link_r;
   crc_e crc_kind_r;
-  logic [A_W-1:0] payload_bits_r;
+  logic [LOG2_W-1:0] log2n_r;
+  logic [A_W-1:0] job_bits_r;
+  logic [A_W-1:0] payload_bits_r;  // per code block, filler included
   logic [IL_W-1:0] block_bits_r;  // K of a downlink job
   logic [CTX_W-1:0] ctx_r;
   logic [DM_SLOT_W-1:0] dm_r;
@@ -69,7 +78,14 @@ module cfec_decision_ctl
   logic [15:0] cycles_r;
   logic [15:0] rnti_r[RNTI_ENTRIES];
   logic rnti_en_r[RNTI_ENTRIES];
-  logic used_capture_r;
+
+  // second code block of a segmented job
+  logic split_r;
+  logic second_r;  // deciding the second block
+  logic odd_r;  // odd payload, a filler bit heads the first block
+  logic [CTX_W-1:0] ctx_second_r;
+  logic [DM_SLOT_W-1:0] dm_second_r;
+  logic decoded_second_r;
 
   // decode-end capture per decision-memory slot
   metric_t cap_metric_r[DM_JOBS][L];
@@ -81,52 +97,72 @@ module cfec_decision_ctl
   logic res_valid_r;
   logic res_done_r;
   dec_result_t res_r;
-  logic release_r;
   logic awake_r;  // low in reset and in the first cycle after it
+
+  // slot release, one per code block
+  logic release_r;
+  logic [CTX_W-1:0] release_ctx_r;
+  logic [DM_SLOT_W-1:0] release_dm_r;
+  logic release_capture_r;  // the block's capture is given up too
+  logic release_second_r;  // the second block is released in the next cycle
 
   logic is_dl;
   logic start_fire;
+  logic more_blocks;
+  logic next_block;
+  logic [16:0] cycles_sum;
 
   assign is_dl = (link_r == LINK_DL);
+  assign more_blocks = split_r && !second_r;
+  assign next_block = (state_r == DS_STAGE) && i_stage_done && more_blocks;
 
   // ---------------------------------------------------------------------------
   // CONTROL
   // ---------------------------------------------------------------------------
   assign start_fire = i_start_valid && o_start_ready;
-  assign o_start_ready = awake_r && (state_r == DS_IDLE) &&
-      ((i_start.status != ST_OK) || cap_valid_r[i_start.dm_slot]);
+  // Every decoded block of the job must have its capture, so that its release finds it.
+  assign o_start_ready = awake_r && (state_r == DS_IDLE) && !release_second_r &&
+      (!i_start.decoded[0] || cap_valid_r[i_start.dm_slot]) &&
+      (!i_start.decoded[1] || cap_valid_r[i_start.dm_second]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      awake_r        <= 1'b0;
-      state_r        <= DS_IDLE;
-      res_valid_r    <= 1'b0;
-      res_done_r     <= 1'b0;
-      release_r      <= 1'b0;
-      used_capture_r <= 1'b0;
+      awake_r           <= 1'b0;
+      state_r           <= DS_IDLE;
+      res_valid_r       <= 1'b0;
+      res_done_r        <= 1'b0;
+      release_r         <= 1'b0;
+      release_capture_r <= 1'b0;
+      release_second_r  <= 1'b0;
+      second_r          <= 1'b0;
       for (int j = 0; j < int'(DM_JOBS); j++) cap_valid_r[j] <= 1'b0;
     end else begin
-      awake_r   <= 1'b1;
-      release_r <= 1'b0;
+      awake_r          <= 1'b1;
+      release_r        <= 1'b0;
+      release_second_r <= 1'b0;
 
       if (o_res_valid && i_res_ready) begin
         res_valid_r <= 1'b0;
         res_done_r  <= 1'b1;
       end
 
+      // second block's release after a failure
+      if (release_second_r) begin
+        release_r         <= 1'b1;
+        release_capture_r <= decoded_second_r;
+      end
+
       unique case (state_r)
         DS_IDLE: begin
           if (start_fire) begin
-            res_done_r     <= 1'b0;
-            used_capture_r <= (i_start.status == ST_OK);
+            res_done_r <= 1'b0;
+            second_r   <= 1'b0;
             if (i_start.status != ST_OK) begin
-              res_valid_r <= 1'b1;
-              release_r   <= 1'b1;
-              state_r     <= DS_SEND;
-            end else if (i_start.code.segmented) begin
-              res_valid_r <= 1'b1;
-              release_r   <= 1'b1;
-              state_r     <= DS_SEND;
+              res_valid_r       <= 1'b1;
+              release_r         <= 1'b1;
+              release_capture_r <= i_start.decoded[0];
+              release_second_r  <= i_start.split;
+              state_r           <= DS_SEND;
             end else begin
               state_r <= DS_MAP;
             end
@@ -151,20 +187,30 @@ module cfec_decision_ctl
           state_r <= DS_SELECT;
         end
 
+        // A failed first block ends the job, and the second is not decided.
         DS_SELECT: begin
-          res_valid_r <= 1'b1;
           if (i_found) begin
-            state_r <= DS_STAGE;
+            res_valid_r <= !more_blocks;
+            state_r     <= DS_STAGE;
           end else begin
-            release_r <= 1'b1;
-            state_r   <= DS_SEND;
+            res_valid_r       <= 1'b1;
+            release_r         <= 1'b1;
+            release_capture_r <= 1'b1;
+            release_second_r  <= more_blocks;
+            state_r           <= DS_SEND;
           end
         end
 
         DS_STAGE: begin
           if (i_stage_done) begin
-            release_r <= 1'b1;
-            state_r   <= DS_SEND;
+            release_r         <= 1'b1;
+            release_capture_r <= 1'b1;
+            if (more_blocks) begin
+              second_r <= 1'b1;
+              state_r  <= DS_MAP;
+            end else begin
+              state_r <= DS_SEND;
+            end
           end
         end
 
@@ -178,7 +224,7 @@ module cfec_decision_ctl
       endcase
 
       // capture last so that a new capture wins over the release of the same slot
-      if (release_r && used_capture_r) cap_valid_r[dm_r] <= 1'b0;
+      if (release_r && release_capture_r) cap_valid_r[release_dm_r] <= 1'b0;
       if (i_end_valid) cap_valid_r[i_end_dm_slot] <= 1'b1;
     end
   end
@@ -186,6 +232,10 @@ module cfec_decision_ctl
   // ---------------------------------------------------------------------------
   // DATAPATH REGISTERS
   // ---------------------------------------------------------------------------
+  // CYCLES adds the decode cycles of both blocks, saturating
+  assign cycles_sum = 17'(cap_cycles_r[i_start.dm_slot]) +
+      (i_start.split ? 17'(cap_cycles_r[i_start.dm_second]) : 17'd0);
+
   always_ff @(posedge i_clk) begin
     // capture
     if (i_end_valid) begin
@@ -199,30 +249,57 @@ module cfec_decision_ctl
       rnti_mask_r <= i_start.job.rnti_mask;
       link_r <= i_start.code.link;
       crc_kind_r <= i_start.code.crc;
-      payload_bits_r <= i_start.code.a;
+      log2n_r <= i_start.code.log2n;
+      job_bits_r <= i_start.code.a;
+      payload_bits_r <= i_start.split ? ((i_start.code.a + 1'b1) >> 1) : i_start.code.a;
       block_bits_r <= i_start.code.k[IL_W-1:0];
       ctx_r <= i_start.ctx;
       dm_r <= i_start.dm_slot;
       metric_r <= cap_metric_r[i_start.dm_slot];
       live_r <= cap_live_r[i_start.dm_slot];
-      cycles_r <= cap_cycles_r[i_start.dm_slot];
+      cycles_r <= cycles_sum[16] ? 16'hFFFF : cycles_sum[15:0];
+      split_r <= i_start.split;
+      odd_r <= i_start.code.a[0];
+      ctx_second_r <= i_start.ctx_second;
+      dm_second_r <= i_start.dm_second;
+      decoded_second_r <= i_start.decoded[1];
       rnti_r <= i_rnti;
       rnti_en_r <= i_rnti_en;
       res_r <= '0;
       res_r.job <= i_start.job;
-      res_r.status <= (i_start.status != ST_OK) ? i_start.status : ST_UNSUPPORTED;
+      res_r.status <= i_start.status;
     end
 
-    // result of the selection
+    // second block
+    if (next_block) begin
+      ctx_r <= ctx_second_r;
+      dm_r <= dm_second_r;
+      metric_r <= cap_metric_r[dm_second_r];
+      live_r <= cap_live_r[dm_second_r];
+    end
+
+    // release of the block in hand, or of the second block after a failure
+    if (start_fire) begin
+      release_ctx_r <= i_start.ctx;
+      release_dm_r  <= i_start.dm_slot;
+    end else if (release_second_r) begin
+      release_ctx_r <= ctx_second_r;
+      release_dm_r  <= dm_second_r;
+    end else if ((state_r == DS_SELECT) || (state_r == DS_STAGE)) begin
+      release_ctx_r <= ctx_r;
+      release_dm_r  <= dm_r;
+    end
+
+    // result of the selection, the path and metric of the last block
     if (state_r == DS_SELECT) begin
-      if (i_found) begin
+      if (i_found && !more_blocks) begin
         res_r.status   <= ST_OK;
         res_r.path     <= 3'(i_select);
         res_r.metric   <= i_select_metric;
         res_r.rnti_hit <= is_dl;
         res_r.rnti_idx <= is_dl ? i_rnti_idx[i_select] : 3'd0;
         res_r.rnti     <= is_dl ? rnti_r[i_rnti_idx[i_select]] : 16'd0;
-      end else begin
+      end else if (!i_found) begin
         res_r.status <= ST_CRC_FAIL;
       end
       res_r.cycles <= cycles_r;
@@ -234,8 +311,13 @@ module cfec_decision_ctl
   // ---------------------------------------------------------------------------
   assign o_state = state_r;
   assign o_job_start = start_fire;
+  assign o_block_start = start_fire || next_block;
+  assign o_log2n = start_fire ? i_start.code.log2n : log2n_r;
+  assign o_more_blocks = more_blocks;
+  assign o_filler = more_blocks && odd_r;
   assign o_dl = is_dl;
   assign o_crc_kind = crc_kind_r;
+  assign o_job_bits = job_bits_r;
   assign o_payload_bits = payload_bits_r;
   assign o_block_bits = block_bits_r;
   assign o_ctx = ctx_r;
@@ -246,6 +328,8 @@ module cfec_decision_ctl
   assign o_rnti = rnti_r;
   assign o_rnti_en = rnti_en_r;
   assign o_release = release_r;
+  assign o_release_ctx = release_ctx_r;
+  assign o_release_dm = release_dm_r;
   assign o_res_valid = res_valid_r;
   assign o_res = res_r;
   assign o_res_done = res_done_r;
@@ -260,8 +344,28 @@ module cfec_decision_ctl
       o_res
   )));
 
-  release_pulse_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release |=> !o_release);
+  // one release per code block of every job
+  logic [1:0] releases_left_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      releases_left_r <= '0;
+    end else begin
+      releases_left_r <= releases_left_r - 2'(o_release) +
+          (start_fire ? (i_start.split ? 2'd2 : 2'd1) : 2'd0);
+    end
+  end
+
+  release_owed_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release |-> (releases_left_r != '0));
+
+  release_before_start_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start_fire |-> (releases_left_r == 2'(o_release)));
+
+  second_split_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (start_fire && i_start.split) |-> i_start.code.segmented);
 
   start_when_idle_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start_fire |-> (state_r == DS_IDLE));

@@ -41,6 +41,7 @@ module cfec_decision_extract
     output logic            [PC_CLASSES-1:0] o_row_total,
     output count_t                           o_row_count,
     output count_t                           o_row_keep,
+    output logic                             o_row_lead,     // the row holds c'[0]
     // deinterleaved paths
     output logic                             o_block_valid,
     output logic            [ $clog2(L)-1:0] o_block_path,
@@ -255,6 +256,7 @@ module cfec_decision_extract
   count_t                       s3_count_r;
   logic     [STAGE_SHIFT_W-1:0] s3_shift_r;
   count_t                       s3_keep_r;
+  logic                         s3_lead_r;
 
   assign o_pipe_busy = s1_valid_r || s2_valid_r || s3_valid_r;
 
@@ -360,6 +362,7 @@ module cfec_decision_extract
     s3_count_r   <= s2_count;
     s3_shift_r   <= STAGE_SHIFT_W'(s2_first) + STAGE_SHIFT_W'(s2_count);
     s3_keep_r    <= s2_keep;
+    s3_lead_r    <= (s2_first == '0) && (s2_count != '0);
   end
 
   assign o_row_valid   = s3_valid_r;
@@ -373,6 +376,7 @@ module cfec_decision_extract
   assign o_row_total   = s3_total_r;
   assign o_row_count   = s3_count_r;
   assign o_row_keep    = s3_keep_r;
+  assign o_row_lead    = s3_lead_r;
 
   // ---------------------------------------------------------------------------
   // PATH STAGING
@@ -542,13 +546,6 @@ module cfec_decision_extract
       if (block_valid_r && (block_path_r == path_t'(L - 1))) expand_done_r <= 1'b1;
 
       unique case (i_state)
-        DS_IDLE: begin
-          if (i_job_start) begin
-            issue_done_r  <= 1'b0;
-            expand_done_r <= 1'b0;
-          end
-        end
-
         DS_MAP: begin
           if (map_last && (scan_first == (ROW_IDX_W + 1)'(ROWS))) begin
             issue_done_r  <= 1'b1;
@@ -570,6 +567,12 @@ module cfec_decision_extract
 
         default: ;
       endcase
+
+      // also the second code block of a segmented job, which starts from DS_STAGE
+      if (i_job_start) begin
+        issue_done_r  <= 1'b0;
+        expand_done_r <= 1'b0;
+      end
     end
   end
 

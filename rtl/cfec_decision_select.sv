@@ -10,6 +10,8 @@ module cfec_decision_select
     // job
     input  decision_state_e                  i_state,
     input  logic                             i_job_start,
+    input  logic                             i_more_blocks,
+    input  logic                             i_filler,
     input  logic                             i_dl,
     input  logic            [       A_W-1:0] i_payload_bits,
     input  metric_t                          i_metric       [L],
@@ -28,6 +30,7 @@ module cfec_decision_select
     input  row_t                             i_row_packed,
     input  count_t                           i_row_count,
     input  count_t                           i_row_keep,
+    input  logic                             i_row_lead,
     // staging
     output logic                             o_stage_done,
     output logic                             o_pay_sent,
@@ -40,7 +43,8 @@ module cfec_decision_select
   localparam int unsigned BEAT_SHIFT = $clog2(BEAT_W);
   localparam int unsigned ACC_W = BEAT_W + ROW_W;
   localparam int unsigned ACC_SHIFT_W = $clog2(ACC_W + ROW_W);
-  localparam int unsigned PAY_BEATS = 8;  // unsegmented uplink payload, A <= 1012
+  localparam int unsigned PAY_BEATS = (A_MAX_UL + BEAT_W - 1) / BEAT_W;
+  localparam int unsigned PAY_ENTRIES = 1 << $clog2(PAY_BEATS);  // every index reads a flop
   localparam int unsigned BEAT_IDX_W = $clog2(PAY_BEATS + 1);
   localparam int unsigned SELECT_LEVELS = $clog2(L);
   localparam int unsigned SELECT_W = 1 << SELECT_LEVELS;
@@ -111,7 +115,7 @@ module cfec_decision_select
   logic [ BEAT_IDX_W-1:0] beats_total_r;
   logic [ BEAT_IDX_W-1:0] pay_wr_r;
   logic [ BEAT_IDX_W-1:0] pay_rd_r;
-  logic [     BEAT_W-1:0] pay_mem_r                                        [PAY_BEATS];
+  logic [     BEAT_W-1:0] pay_mem_r                                        [PAY_ENTRIES];
   logic [      ACC_W-1:0] acc_r;
   logic [            7:0] fill_r;
 
@@ -128,6 +132,7 @@ module cfec_decision_select
   logic [            7:0] fill_merged;
   logic                   acc_append;
   logic                   acc_flush;
+  logic                   filler_drop;
   logic                   pay_push;
   logic [     BEAT_W-1:0] pay_push_data;
 
@@ -143,13 +148,18 @@ module cfec_decision_select
     end
     dl_beat = chosen_wide[pay_wr_r[0]*BEAT_W+:BEAT_W] & beat_mask;
 
+    // The filler bit of a segmented job's first block is shifted out below the window.
+    filler_drop = i_filler && i_row_lead;
     pay_bits = i_row_packed & ~(row_t'('1) << (CNT_W'(ROW_W) - i_row_count + i_row_keep));
-    acc_shifted = (ACC_W + ROW_W)'(pay_bits) << (ACC_SHIFT_W'(fill_r) + ACC_SHIFT_W'(i_row_count));
+    acc_shifted = (ACC_W + ROW_W)'(pay_bits) << (ACC_SHIFT_W'(fill_r) + ACC_SHIFT_W'(i_row_count) -
+                                                ACC_SHIFT_W'(filler_drop));
     acc_merged = acc_r | acc_shifted[ROW_W+:ACC_W];
-    fill_merged = fill_r + 8'(i_row_keep);
+    fill_merged = fill_r + 8'(i_row_keep) - 8'(filler_drop);
 
+    // The first block leaves its last bits in the accumulator for the second.
     acc_append = i_row_valid && i_row_payload;
-    acc_flush = (i_state == DS_STAGE) && !i_dl && i_issue_done && !i_pipe_busy && (fill_r != '0);
+    acc_flush = (i_state == DS_STAGE) && !i_dl && !i_more_blocks && i_issue_done && !i_pipe_busy &&
+        (fill_r != '0);
 
     pay_push = 1'b0;
     pay_push_data = '0;
@@ -179,6 +189,13 @@ module cfec_decision_select
       if (o_pay_valid && i_pay_ready) pay_rd_r <= pay_rd_r + 1'b1;
       if (pay_push) pay_wr_r <= pay_wr_r + 1'b1;
 
+      // a failed second block drops what the first staged
+      if ((i_state == DS_SELECT) && !found_nxt) begin
+        pay_wr_r      <= '0;
+        beats_total_r <= '0;
+        fill_r        <= '0;
+      end
+
       if (acc_append) begin
         if (fill_merged >= 8'(BEAT_W)) begin
           fill_r <= fill_merged - 8'(BEAT_W);
@@ -204,7 +221,7 @@ module cfec_decision_select
 
   // uplink payload accumulator
   always_ff @(posedge i_clk) begin
-    if (i_state == DS_SELECT) begin
+    if (i_job_start || ((i_state == DS_SELECT) && !found_nxt)) begin
       acc_r <= '0;
     end else if (acc_append) begin
       if (fill_merged >= 8'(BEAT_W)) begin
@@ -218,7 +235,8 @@ module cfec_decision_select
   end
 
   assign o_stage_done = (i_state == DS_STAGE) &&
-      (i_dl ? (pay_wr_r == beats_total_r) : (i_issue_done && !i_pipe_busy && (fill_r == '0)));
+      (i_dl ? (pay_wr_r == beats_total_r) :
+       (i_issue_done && !i_pipe_busy && (i_more_blocks || (fill_r == '0))));
   assign o_pay_sent = (pay_rd_r == beats_total_r);
   assign o_pay_valid = i_res_done && (pay_rd_r != pay_wr_r) &&
       ((i_state == DS_STAGE) || (i_state == DS_SEND));
@@ -240,7 +258,11 @@ module cfec_decision_select
 
   stage_complete_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_stage_done |-> (pay_wr_r == beats_total_r));
+      o_stage_done && !i_more_blocks |-> (pay_wr_r == beats_total_r));
+
+  filler_first_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      acc_append && filler_drop |-> (fill_r == '0) && (i_row_keep != '0));
 
   fill_empty_at_start_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_start |-> (fill_r == '0));

@@ -44,6 +44,7 @@ module cfec_ingress
 );
 
   localparam int unsigned LANES = STREAM_LANES;
+  localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned BANK_W = $clog2(CH_BANKS);
 
   typedef enum logic [1:0] {
@@ -68,14 +69,24 @@ module cfec_ingress
   logic       [CH_HALVES-1:0] half_loaded_r;
   logic                       request_r;
   logic                       read_error_r;
-  logic       [        E_W:0] remaining_r;
   logic                       from_stream;
   logic                       advance;
+  logic                       split;  // the job's LLRs are shared by two code blocks
+  logic                       first_block;
+  logic                       last_block;
+  logic                       abort_r;  // a stream job's first block failed
+  status_e                    abort_status_r;
+  logic                       cmd_abort_r;
+  logic                       hollow;  // loads nothing into a half
 
   assign accept = i_load_valid && load_ready_r;
   assign o_load_ready = load_ready_r && i_rst_n;
   assign from_stream = cmd_r.job.src_stream;
-  assign claim = (state_r == JOB_WAIT) && (cmd_r.drain_only || !half_busy_r[cmd_r.half]);
+  assign split = cmd_r.code.segmented && !cmd_r.drain_only;
+  assign first_block = !cmd_r.block;
+  assign last_block = !split || cmd_r.block;
+  assign hollow = cmd_r.drain_only || cmd_abort_r;
+  assign claim = (state_r == JOB_WAIT) && (hollow || !half_busy_r[cmd_r.half]);
 
   always_comb begin
     state_nxt = state_r;
@@ -87,18 +98,21 @@ module cfec_ingress
     endcase
   end
 
+  // The second block of a job reads on from the same request or frame.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= JOB_IDLE;
       cmd_r <= '0;
       load_ready_r <= 1'b0;
       request_r <= 1'b0;
+      cmd_abort_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       load_ready_r <= (state_nxt == JOB_IDLE);
       if (accept) begin
         cmd_r <= i_load;
-        request_r <= !i_load.job.src_stream && !i_load.drain_only;
+        request_r <= !i_load.job.src_stream && !i_load.drain_only && !i_load.block;
+        cmd_abort_r <= i_load.block && abort_r;
       end else if (request_r && i_rd_req_ready) begin
         request_r <= 1'b0;
       end
@@ -107,7 +121,58 @@ module cfec_ingress
 
   assign o_rd_req_valid = request_r && i_rst_n;
   assign o_rd_req_addr  = cmd_r.job.in_addr;
-  assign o_rd_req_bytes = DMA_LEN_W'(cmd_r.code.e);
+  assign o_rd_req_bytes = DMA_LEN_W'(cmd_r.job.e);
+
+  // ---------------------------------------------------------------------------
+  // BLOCK RANGE
+  // ---------------------------------------------------------------------------
+  // A block takes the LLRs from lo to hi of the job's stream. The second block starts where the
+  // first ends, possibly inside a beat, and a trailing odd LLR falls outside both.
+  logic    [     E_W-1:0] block_lo_r;
+  logic    [     E_W-1:0] block_hi_r;
+  logic    [       E_W:0] position;  // job LLRs before the head beat
+  logic    [       E_W:0] memory_position_r;
+  logic    [       E_W:0] stream_position;
+  logic    [     E_W+1:0] lo_distance;
+  logic    [     E_W+1:0] hi_distance;
+  logic    [   LANES-1:0] range_mask;
+  logic                   block_ends;  // the head beat holds the block's last LLR
+  logic                   straddle;  // and also LLRs of the next block
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      block_lo_r <= '0;
+      block_hi_r <= '0;
+    end else if (accept) begin
+      block_lo_r <= i_load.block ? i_load.code.e : '0;
+      block_hi_r <= i_load.block ? (i_load.code.e << 1) : i_load.code.e;
+    end
+  end
+
+  always_comb begin
+    position = from_stream ? stream_position : memory_position_r;
+    lo_distance = (E_W + 2)'(block_lo_r) - (E_W + 2)'(position);
+    hi_distance = (E_W + 2)'(block_hi_r) - (E_W + 2)'(position);
+    for (int lane = 0; lane < LANES; lane++) begin
+      range_mask[lane] = ($signed(lo_distance) <= $signed((E_W + 2)'(lane))) &&
+          ($signed(hi_distance) > $signed((E_W + 2)'(lane)));
+    end
+    block_ends = !last_block && ($signed(hi_distance) <= $signed((E_W + 2)'(LANES)));
+    straddle = !last_block && ($signed(hi_distance) < $signed((E_W + 2)'(LANES)));
+  end
+
+  // A stream job whose first block fails ends its second block at once with the same status.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_r <= 1'b0;
+      abort_status_r <= ST_OK;
+    end else if (accept) begin
+      abort_r <= 1'b0;
+    end else if ((state_r == JOB_RUN) && finish && !last_block) begin
+      abort_r <= from_stream && (finish_status != ST_OK);
+      abort_status_r <= finish_status;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // HALVES
@@ -122,7 +187,7 @@ module cfec_ingress
       half_busy_r   <= '0;
       half_loaded_r <= '0;
     end else begin
-      if (claim && !cmd_r.drain_only) half_busy_r[cmd_r.half] <= 1'b1;
+      if (claim && !hollow) half_busy_r[cmd_r.half] <= 1'b1;
 
       // A failed load gives its half back at once, as no decode will release it
       if (done_valid && done_has_half) begin
@@ -150,9 +215,10 @@ module cfec_ingress
   cfec_ingress_map u_map (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_start      (accept && !i_load.drain_only),
+      .i_start      (accept && !i_load.drain_only && !(i_load.block && abort_r)),
       .i_interleave (i_load.code.link == LINK_UL),
       .i_e          (i_load.code.e),
+      .i_offset     (i_load.block ? LANE_W'(i_load.code.e) : '0),
       .i_flush      ((state_r == JOB_RUN) && finish),
       .o_group_valid(group_valid),
       .o_group_index(group_index),
@@ -171,18 +237,20 @@ module cfec_ingress
   logic                     stream_finish;
   status_e                  stream_status;
 
-  assign stream_active = (state_r == JOB_RUN) && from_stream;
+  assign stream_active = (state_r == JOB_RUN) && from_stream && !cmd_abort_r;
   assign o_llr_tready  = stream_ready && i_rst_n;
   assign o_stream_drop = stream_drop && i_rst_n;
 
   cfec_ingress_stream u_stream (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_start        (claim && from_stream),
+      .i_start        (claim && from_stream && first_block),
       .i_active       (stream_active),
-      .i_active_nxt   ((state_nxt == JOB_RUN) && from_stream),
+      .i_active_nxt   ((state_nxt == JOB_RUN) && from_stream && !cmd_abort_r),
       .i_tag          (cmd_r.job.stream_tag),
-      .i_e            (cmd_r.code.e),
+      .i_e            (cmd_r.job.e),
+      .i_pause        (!last_block),
+      .i_pause_at     (block_hi_r),
       .i_drain_only   (cmd_r.drain_only),
       .i_timeout      (i_stream_timeout),
       .i_advance      (advance),
@@ -196,6 +264,7 @@ module cfec_ingress
       .o_beat_valid   (stream_beat),
       .o_beat_mask    (stream_mask),
       .o_beat_data    (stream_data),
+      .o_position     (stream_position),
       .o_finish       (stream_finish),
       .o_finish_status(stream_status),
       .o_stream_drop  (stream_drop)
@@ -204,34 +273,29 @@ module cfec_ingress
   // ---------------------------------------------------------------------------
   // MEMORY SOURCE
   // ---------------------------------------------------------------------------
-  logic             memory_run;
-  logic             memory_take;
-  logic             memory_error;
-  logic [LANES-1:0] memory_mask;
+  logic memory_run;
+  logic memory_enter;
+  logic memory_take;
+  logic memory_error;
 
-  // Every beat of the request takes its group of indices, even a failed one
-  assign memory_run = (state_r == JOB_RUN) && !from_stream && !cmd_r.drain_only;
-  assign o_rd_data_ready = memory_run && advance && group_valid && i_rst_n;
+  // Every beat of the request takes its group of indices, even a failed one. A beat that
+  // straddles the block end is written without the handshake and taken by the next block.
+  assign memory_run = (state_r == JOB_RUN) && !from_stream && !hollow;
+  assign o_rd_data_ready = memory_run && advance && group_valid && !straddle && i_rst_n;
+  assign memory_enter = memory_run && advance && group_valid && i_rd_data_valid;
   assign memory_take = i_rd_data_valid && o_rd_data_ready;
   assign memory_error = read_error_r || i_rd_data_err;
-
-  always_comb begin
-    memory_mask = '1;
-    if (remaining_r < (E_W + 1)'(LANES)) begin
-      memory_mask = LANES'((1 << remaining_r[$clog2(LANES)-1:0]) - 1);
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_error_r <= 1'b0;
-      remaining_r  <= '0;
-    end else if (claim) begin
+      memory_position_r <= '0;
+    end else if (claim && first_block) begin
       read_error_r <= 1'b0;
-      remaining_r  <= (E_W + 1)'(cmd_r.code.e);
+      memory_position_r <= '0;
     end else if (memory_take) begin
       read_error_r <= memory_error;
-      remaining_r  <= remaining_r - (E_W + 1)'(LANES);
+      memory_position_r <= memory_position_r + (E_W + 1)'(LANES);
     end
   end
 
@@ -242,12 +306,15 @@ module cfec_ingress
     finish = 1'b0;
     finish_status = ST_OK;
     if (state_r == JOB_RUN) begin
-      if (from_stream) begin
+      if (cmd_abort_r) begin
+        finish = advance;
+        finish_status = abort_status_r;
+      end else if (from_stream) begin
         finish = stream_finish;
         finish_status = stream_status;
       end else if (cmd_r.drain_only) begin
         finish = advance;
-      end else if (memory_take && i_rd_data_last) begin
+      end else if (memory_enter && (block_ends || (last_block && i_rd_data_last))) begin
         finish = 1'b1;
         finish_status = memory_error ? ST_LLR_READ_ERR : ST_OK;
       end
@@ -268,7 +335,7 @@ module cfec_ingress
   logic    [ LANES-1:0][   GRP_W-1:0] wr_entry;
   ch_llr_t [ LANES-1:0]               wr_llr;
 
-  assign group_pop   = stream_beat || memory_take;
+  assign group_pop   = stream_beat || memory_enter;
   assign entry_valid = group_pop || finish;
   assign punctured   = IDX_W'((1 << cmd_r.code.log2n) - int'(cmd_r.code.e));
 
@@ -277,9 +344,9 @@ module cfec_ingress
     entry_llr  = i_rd_data;
     if (from_stream) begin
       entry_llr = stream_data;
-      if (stream_beat) entry_mask = stream_mask;
-    end else if (memory_take && !memory_error) begin
-      entry_mask = memory_mask;
+      if (stream_beat) entry_mask = stream_mask & range_mask;
+    end else if (memory_enter && !memory_error) begin
+      entry_mask = range_mask;
     end
   end
 
@@ -299,7 +366,7 @@ module cfec_ingress
       .i_half         (cmd_r.half),
       .i_done         (finish),
       .i_status       (finish_status),
-      .i_has_half     (!cmd_r.drain_only),
+      .i_has_half     (!hollow),
       .o_wr_valid     (wr_valid),
       .o_wr_half      (wr_half),
       .o_wr_lane      (wr_lane),
@@ -315,7 +382,7 @@ module cfec_ingress
   cfec_chbuf u_chbuf (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_clear_valid(claim && !cmd_r.drain_only),
+      .i_clear_valid(claim && !hollow),
       .i_clear_half (cmd_r.half),
       .i_clear_fill ((cmd_r.code.mode == RM_SHORTEN) ? ch_llr_t'(CH_LLR_MAX) : ch_llr_t'(0)),
       .i_wr_valid   (wr_valid),
@@ -386,7 +453,14 @@ module cfec_ingress
   ));
   a_data_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    memory_take |-> (i_rd_data_last == (remaining_r <= (E_W + 1)'(LANES))));
+    memory_take |-> (i_rd_data_last == (memory_position_r + (E_W + 1)'(LANES) >= (E_W + 1)'(cmd_r.job.e))));
+  a_straddle_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == JOB_RUN) && finish && straddle && !from_stream && (finish_status == ST_OK) |=>
+        i_rd_data_valid);
+  a_second_follows_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == JOB_RUN) && finish && !last_block |=> !accept until (accept && i_load.block));
   a_data_after_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) memory_take |-> !request_r);
   a_done_after_command :
@@ -400,6 +474,6 @@ module cfec_ingress
     i_half_release_valid |-> half_loaded_r[i_half_release]);
   a_load_valid_code :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    accept && !i_load.drain_only |-> i_load.code.valid && !i_load.code.segmented);
+    accept && !i_load.drain_only |-> i_load.code.valid && (i_load.block -> i_load.code.segmented));
 
 endmodule

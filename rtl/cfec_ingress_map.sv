@@ -8,6 +8,7 @@ module cfec_ingress_map
     input logic           i_start,       // pulse
     input logic           i_interleave,  // uplink triangle
     input logic [E_W-1:0] i_e,
+    input logic [$clog2(STREAM_LANES)-1:0] i_offset,  // lanes of the first beat before index 0
     input logic           i_flush,       // pulse
 
     output logic                             o_group_valid,
@@ -106,8 +107,9 @@ module cfec_ingress_map
     walk_step = (state_r == MAP_WALK) && ring_room;
   end
 
-  assign o_group_valid = (ring_count_r >= (RING_SLOT_W + 1)'(LANES)) ||
-      ((state_r == MAP_DONE) && (ring_count_r != '0));
+  // Once the walk is done every beat gets a group, even an empty one, so that a beat that only
+  // carries the dropped odd LLR of a segmented job can leave.
+  assign o_group_valid = (ring_count_r >= (RING_SLOT_W + 1)'(LANES)) || (state_r == MAP_DONE);
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -191,10 +193,14 @@ module cfec_ingress_map
       end
 
       // Ring occupancy
+      // The first group of a second code block starts with the lanes of the first block
       if (i_flush) begin
         ring_count_r <= '0;
         write_slot_r <= '0;
         read_group_r <= '0;
+      end else if (i_start && (state_r == MAP_IDLE)) begin
+        ring_count_r <= (RING_SLOT_W + 1)'(i_offset);
+        write_slot_r <= RING_SLOT_W'(i_offset);
       end else begin
         ring_count_r <= ring_count_r - pop_count +
             (walk_step ? (RING_SLOT_W + 1)'(lane_count) : '0);
@@ -265,6 +271,9 @@ module cfec_ingress_map
     ring_count_r <= (RING_SLOT_W + 1)'(SLOTS));
   a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_group_pop |-> o_group_valid);
+  a_start_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_start && (state_r == MAP_IDLE) |-> (ring_count_r == '0) && !i_group_pop);
   a_column_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == MAP_WALK) && interleave_r |-> column_r < side_r);

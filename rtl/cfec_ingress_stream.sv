@@ -11,6 +11,8 @@ module cfec_ingress_stream
     input logic                    i_active_nxt,
     input logic [STREAM_TAG_W-1:0] i_tag,
     input logic [         E_W-1:0] i_e,
+    input logic                    i_pause,       // the code block ends before the frame
+    input logic [         E_W-1:0] i_pause_at,    // LLRs of the frame up to the block end
     input logic                    i_drain_only,
     input logic [            31:0] i_timeout,
     input logic                    i_advance,     // pipeline takes an entry
@@ -28,6 +30,7 @@ module cfec_ingress_stream
     output logic                       o_beat_valid,
     output logic    [STREAM_LANES-1:0] o_beat_mask,
     output logic    [  AXI_DATA_W-1:0] o_beat_data,
+    output logic    [         E_W:0]   o_position,     // frame LLRs before the head beat
     output logic                       o_finish,
     output status_e                    o_finish_status,
     output logic                       o_stream_drop
@@ -191,6 +194,15 @@ module cfec_ingress_stream
         drain_nxt = !head.last;
         o_finish = 1'b1;
         o_finish_status = ST_LENGTH_ERR;
+      end else if (i_pause && (total >= (E_W + 2)'(i_pause_at))) begin
+        // A beat that straddles the block end stays at the head for the next block
+        if (i_group_valid) begin
+          pop = (total == (E_W + 2)'(i_pause_at));
+          o_beat_valid = 1'b1;
+          o_finish = 1'b1;
+          if (pop) loaded_nxt = (E_W + 1)'(total);
+        end
+        frame_nxt = 1'b1;
       end else if (i_group_valid) begin
         pop = 1'b1;
         o_beat_valid = 1'b1;
@@ -209,6 +221,7 @@ module cfec_ingress_stream
 
   assign o_beat_mask   = head.keep;
   assign o_beat_data   = head.data;
+  assign o_position    = loaded_r;
   assign o_stream_drop = drop_r;
 
   always_ff @(posedge i_clk) begin
@@ -262,6 +275,9 @@ module cfec_ingress_stream
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_llr_tready |-> i_active);
   a_beat_advance :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_beat_valid |-> i_advance && i_group_valid && pop);
+    o_beat_valid |-> i_advance && i_group_valid && (pop || i_pause));
+  a_pause_inside_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_active && i_pause |-> (E_W + 1)'(i_pause_at) + (E_W + 1)'(LANES) < (E_W + 1)'(i_e));
 
 endmodule

@@ -232,7 +232,7 @@ module cfec_jobq_fetch
   // DESCRIPTOR CHECKS
   // ---------------------------------------------------------------------------
   /* verilator lint_off UNUSEDSIGNAL */
-  code_t      code;  // only the range and segmentation flags are used here
+  code_t      code;  // only the range flag is used here
   /* verilator lint_on UNUSEDSIGNAL */
   logic       reserved_set;
   logic       address_bad;
@@ -302,7 +302,7 @@ module cfec_jobq_fetch
       chk_side_r <= side_fields;
       chk_read_err_r <= desc_err_r;
       chk_param_err_r <= reserved_set || address_bad || !code.valid;
-      chk_unsupported_r <= code.segmented || desc_r.w0.tail_en;
+      chk_unsupported_r <= desc_r.w0.tail_en;
     end
   end
 

@@ -83,7 +83,7 @@ package cfec_pkg;
   localparam int unsigned CH_HALVES = 2;
   localparam int unsigned DEC_CTX = 3;  // decoder code contexts
   localparam int unsigned CTX_W = 2;
-  localparam int unsigned DM_JOBS = 2;  // decision-memory job slots
+  localparam int unsigned DM_JOBS = 4;  // decision-memory code-block slots, two segmented jobs
   localparam int unsigned DM_ROW_W = 64;
   localparam int unsigned DM_ROWS_PER_CB = N_MAX / DM_ROW_W;
   localparam int unsigned DM_RD_LAT = 2;  // decision-memory read latency
@@ -450,7 +450,7 @@ package cfec_pkg;
   // DECODER JOB PIPELINE
   // ---------------------------------------------------------------------------
   localparam int unsigned HALF_W = 1;
-  localparam int unsigned DM_SLOT_W = 1;
+  localparam int unsigned DM_SLOT_W = $clog2(DM_JOBS);
 
   // Ingress load of one code block into a channel-buffer half
   typedef struct packed {
@@ -458,6 +458,7 @@ package cfec_pkg;
     code_t             code;
     logic [HALF_W-1:0] half;
     logic              drain_only;  // consume the stream frame, load nothing
+    logic              block;       // second code block of a segmented job
   } load_cmd_t;
 
   typedef struct packed {
@@ -488,6 +489,10 @@ package cfec_pkg;
     logic [CTX_W-1:0]     ctx;
     logic [DM_SLOT_W-1:0] dm_slot;
     status_e              status;
+    logic                 split;       // segmented job decoded as two code blocks
+    logic [1:0]           decoded;     // code blocks that hold a decode capture
+    logic [CTX_W-1:0]     ctx_second;  // second code block
+    logic [DM_SLOT_W-1:0] dm_second;
   } dcs_start_t;
 
   // Result of one job, handed to write-back; the payload follows as beats

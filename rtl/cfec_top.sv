@@ -79,8 +79,8 @@ module cfec_top
   // ---------------------------------------------------------------------------
   // CAPABILITIES
   // ---------------------------------------------------------------------------
-  // Blind search, the encoder, tail mode, segmentation and fast nodes are not
-  // built in this release, so their bits read 0 in every build.
+  // Blind search, the encoder, tail mode and fast nodes are not built in this
+  // release, so their bits read 0 in every build.
   localparam logic [31:0] CAPABILITY = {
     12'd0,
     4'(RING_LOG2_MAX),
@@ -88,7 +88,7 @@ module cfec_top
     4'(L),
     2'b00,
     1'b0,  // fast nodes
-    1'b0,  // segmentation
+    1'b1,  // segmentation
     1'b0,  // tail mode
     1'b0,  // encoder
     1'b0,  // blind search

@@ -597,6 +597,8 @@ module tb;
   int dm_releases;
   int last_ctx_release;
   int last_dm_release;
+  int ctx_release_q[$];
+  int dm_release_q[$];
   int beats_seen;
   int ready_percent;
   logic [AXI_DATA_W-1:0] beats[$];
@@ -606,10 +608,12 @@ module tb;
       if (ctx_release_valid) begin
         ctx_releases++;
         last_ctx_release = int'(ctx_release);
+        ctx_release_q.push_back(int'(ctx_release));
       end
       if (dm_release_valid) begin
         dm_releases++;
         last_dm_release = int'(dm_release);
+        dm_release_q.push_back(int'(dm_release));
       end
       if (pay_valid && pay_ready) begin
         beats.push_back(pay_data);
@@ -713,6 +717,7 @@ module tb;
     start.ctx = CTX_W'(job_ctx);
     start.dm_slot = DM_SLOT_W'(job_slot);
     start.status = status;
+    start.decoded = {1'b0, status == ST_OK};
     start_valid = 1'b1;
     wait_cycles = 0;
     do begin
@@ -752,12 +757,6 @@ module tb;
     if (status != ST_OK) begin
       if (got.status != status) begin
         $error("%s: status %s, expected %s", name, got.status.name(), status.name());
-        errors++;
-      end
-      beat_total = 0;
-    end else if (job_code.segmented) begin
-      if (got.status != ST_UNSUPPORTED) begin
-        $error("%s: segmented job gave status %s", name, got.status.name());
         errors++;
       end
       beat_total = 0;
@@ -860,6 +859,306 @@ module tb;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // SEGMENTED JOBS
+  // ---------------------------------------------------------------------------
+  string segmented_file;
+
+  // split job that failed its second load: one decoded block, two releases
+  task automatic run_split_empty();
+    dec_result_t got;
+    int          wait_cycles;
+    $display("%0t: split job with a failed second load", $time);
+    next_slots();
+    default_paths(20);
+    ctx_release_q.delete();
+    dm_release_q.delete();
+    @(posedge clk);
+    #1;
+    end_valid   = 1'b1;
+    end_dm_slot = DM_SLOT_W'(job_slot);
+    @(posedge clk);
+    #1;
+    end_valid = 1'b0;
+    start = '0;
+    start.job.tag = 16'h5E61;
+    start.job.status = ST_LENGTH_ERR;
+    start.code = make_code(LINK_UL, 400, 10);
+    start.code.segmented = 1'b1;
+    start.status = ST_LENGTH_ERR;
+    start.ctx = CTX_W'(job_ctx);
+    start.dm_slot = DM_SLOT_W'(job_slot);
+    start.split = 1'b1;
+    start.decoded = 2'b01;
+    start_valid = 1'b1;
+    do @(posedge clk); while (!start_ready);
+    #1;
+    start_valid = 1'b0;
+    wait_cycles = 0;
+    do begin
+      @(posedge clk);
+      wait_cycles++;
+    end while (!(res_valid && res_ready) && (wait_cycles < 1000));
+    got = res;
+    repeat (10) @(posedge clk);
+    if ((got.status != ST_LENGTH_ERR) || (got.job.tag != 16'h5E61) || (got.cycles != 0) ||
+        (ctx_release_q.size() != 2) || (dm_release_q.size() != 2)) begin
+      $error("split empty job: status %s, %0d and %0d releases", got.status.name(),
+             ctx_release_q.size(), dm_release_q.size());
+      errors++;
+    end else if ((ctx_release_q[0] != job_ctx) || (dm_release_q[0] != job_slot) ||
+                 (ctx_release_q[1] != 0) || (dm_release_q[1] != 0)) begin
+      $error("split empty job: released ctx %0d, %0d and slots %0d, %0d", ctx_release_q[0],
+             ctx_release_q[1], dm_release_q[0], dm_release_q[1]);
+      errors++;
+    end
+
+    // the decoded block's capture is given back with its release
+    start = '0;
+    start.status = ST_OK;
+    start.dm_slot = DM_SLOT_W'(job_slot);
+    start.decoded = 2'b01;
+    repeat (2) @(posedge clk);
+    #1;
+    if (start_ready) begin
+      $error("split empty job: capture of slot %0d still held", job_slot);
+      errors++;
+    end
+    start = '0;
+    jobs_run++;
+  endtask
+
+  typedef struct {
+    string            name;
+    int               a;
+    int               e;
+    code_t            code;
+    logic [N_MAX-1:0] info;
+    logic [N_MAX-1:0] pc;
+    logic [N_MAX-1:0] u          [2][L];
+    logic             live       [2][L];
+    metric_t          metric     [2][L];
+    logic [15:0]      cycles     [2];
+    status_e          status;
+    int               path;
+    int               best_metric;
+    int               total_cycles;
+    vec_t             payload;
+  } split_job_t;
+
+  split_job_t split_jobs[$];
+
+  task automatic read_segmented(input string file);
+    int         handle;
+    string      line;
+    string      word;
+    split_job_t job;
+    int         block;
+    int         path;
+    int         live;
+    int         metric;
+    int         value;
+    int         crc_code;
+    int         log2n;
+    int         k;
+    int         n_pc;
+    int         filler;
+    int         status;
+    int         vector_paths;
+    logic [N_MAX-1:0] bits;
+    handle = $fopen(file, "r");
+    if (handle == 0) begin
+      $error("cannot open %s", file);
+      errors++;
+      return;
+    end
+    job.name = "";
+    while ($fgets(line, handle) != 0) begin
+      if ($sscanf(line, "%s", word) != 1) continue;
+      if (word == "#") begin
+        job.name = line.substr(2, line.len() - 2);
+      end else if (word == "param") begin
+        void'($sscanf(line, "param L %d", vector_paths));
+        if (vector_paths != L) begin
+          $error("%s holds paths for L=%0d", file, vector_paths);
+          errors++;
+        end
+      end else if (word == "job") begin
+        void'($sscanf(line, "job %d %d %d %d %d %d %d", job.a, job.e, log2n, k, crc_code, n_pc,
+                      filler));
+        job.code = '0;
+        job.code.valid = 1'b1;
+        job.code.segmented = 1'b1;
+        job.code.link = LINK_UL;
+        job.code.crc = crc_e'(crc_code);
+        job.code.n_pc = 2'(n_pc);
+        job.code.a = A_W'(job.a);
+        job.code.k = K_W'(k);
+        job.code.e = E_W'(job.e / 2);
+        job.code.log2n = LOG2_W'(log2n);
+      end else if (word == "map") begin
+        void'($sscanf(line, "map %h %h", job.info, job.pc));
+      end else if (word == "path") begin
+        void'($sscanf(line, "path %d %d %d %d %h", block, path, live, metric, bits));
+        job.u[block][path] = bits;
+        job.live[block][path] = live[0];
+        job.metric[block][path] = metric_t'(metric);
+      end else if (word == "cycles") begin
+        void'($sscanf(line, "cycles %d %d", block, value));
+        job.cycles[block] = 16'(value);
+      end else if (word == "expect") begin
+        job.payload = '0;
+        void'($sscanf(line, "expect %d %d %d %d %h", status, job.path, job.best_metric,
+                      job.total_cycles, job.payload));
+        job.status = status_e'(status);
+      end else if (word == "end") begin
+        split_jobs.push_back(job);
+      end
+    end
+    $fclose(handle);
+  endtask
+
+  task automatic capture_block(input int slot, input split_job_t job, input int block);
+    @(posedge clk);
+    #1;
+    end_valid   = 1'b1;
+    end_dm_slot = DM_SLOT_W'(slot);
+    end_cycles  = job.cycles[block];
+    for (int p = 0; p < L; p++) begin
+      end_metric[p] = job.metric[block][p];
+      end_live[p]   = job.live[block][p];
+      dm_bits[slot][p] = job.u[block][p];
+    end
+    @(posedge clk);
+    #1;
+    end_valid = 1'b0;
+  endtask
+
+  task automatic decide_split(input split_job_t job, input int ctx_first, input int ctx_second,
+                              input int slot_first, input int slot_second);
+    dec_result_t got;
+    int          wait_cycles;
+    int          beat_total;
+    logic [15:0] tag_sent;
+    $display("%0t: %s", $time, job.name);
+    ctx_release_q.delete();
+    dm_release_q.delete();
+    beats_seen = 0;
+    beats.delete();
+    @(posedge clk);
+    #1;
+    tag_sent = 16'($urandom);
+    start = '0;
+    start.job.tag = tag_sent;
+    start.job.link = LINK_UL;
+    start.job.a = A_W'(job.a);
+    start.job.e = E_W'(job.e);
+    start.code = job.code;
+    start.status = ST_OK;
+    start.ctx = CTX_W'(ctx_first);
+    start.dm_slot = DM_SLOT_W'(slot_first);
+    start.split = 1'b1;
+    start.decoded = 2'b11;
+    start.ctx_second = CTX_W'(ctx_second);
+    start.dm_second = DM_SLOT_W'(slot_second);
+    start_valid = 1'b1;
+    wait_cycles = 0;
+    do begin
+      @(posedge clk);
+      wait_cycles++;
+    end while (!start_ready && (wait_cycles < 100));
+    #1;
+    start_valid = 1'b0;
+    start = '0;
+    if (wait_cycles >= 100) begin
+      $error("%s: start never accepted", job.name);
+      errors++;
+      return;
+    end
+
+    wait_cycles = 0;
+    do begin
+      @(posedge clk);
+      wait_cycles++;
+    end while (!(res_valid && res_ready) && (wait_cycles < 10000));
+    got = res;
+    if (wait_cycles >= 10000) begin
+      $error("%s: no result", job.name);
+      errors++;
+      return;
+    end
+    if ((got.status != job.status) || (got.job.tag != tag_sent) ||
+        (int'(got.path) != job.path) || (int'(got.metric) != job.best_metric) ||
+        (int'(got.cycles) != job.total_cycles) || got.rnti_hit) begin
+      $error("%s: got status %s path %0d metric %0d cycles %0d, expected %s path %0d metric %0d cycles %0d",
+             job.name, got.status.name(), got.path, got.metric, got.cycles, job.status.name(),
+             job.path, job.best_metric, job.total_cycles);
+      errors++;
+    end
+    beat_total = (job.status == ST_OK) ? (job.a + 127) / 128 : 0;
+
+    wait_cycles = 0;
+    while ((beats_seen < beat_total) && (wait_cycles < 5000)) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    repeat (20) @(posedge clk);
+    if (beats_seen != beat_total) begin
+      $error("%s: %0d payload beats, expected %0d", job.name, beats_seen, beat_total);
+      errors++;
+    end else begin
+      for (int i = 0; i < 128 * beat_total; i++) begin
+        if (beats[i/128][i%128] !== ((i < job.a) ? job.payload[i] : 1'b0)) begin
+          $error("%s: payload bit %0d is %b", job.name, i, beats[i/128][i%128]);
+          errors++;
+          break;
+        end
+      end
+    end
+
+    // one release per code block, the first block first
+    if ((ctx_release_q.size() != 2) || (dm_release_q.size() != 2) ||
+        (ctx_release_q[0] != ctx_first) || (ctx_release_q[1] != ctx_second) ||
+        (dm_release_q[0] != slot_first) || (dm_release_q[1] != slot_second)) begin
+      $error("%s: releases ctx %p dm %p, expected %0d, %0d and %0d, %0d", job.name, ctx_release_q,
+             dm_release_q, ctx_first, ctx_second, slot_first, slot_second);
+      errors++;
+    end
+    if (job.status == ST_OK) jobs_ok++;
+    else jobs_failed++;
+    jobs_run++;
+  endtask
+
+  // Jobs run in pairs with all four code blocks captured before the first decision starts.
+  task automatic run_segmented_file(input string file);
+    read_segmented(file);
+    if (split_jobs.size() == 0) begin
+      $error("no segmented jobs in %s", file);
+      errors++;
+      return;
+    end
+    for (int index = 0; index < split_jobs.size(); index += 2) begin
+      info_map[0] = split_jobs[index].info;
+      pc_map[0] = split_jobs[index].pc;
+      info_map[1] = split_jobs[index].info;
+      pc_map[1] = split_jobs[index].pc;
+      capture_block(0, split_jobs[index], 0);
+      capture_block(1, split_jobs[index], 1);
+      if (index + 1 < split_jobs.size()) begin
+        info_map[2] = split_jobs[index+1].info;
+        pc_map[2] = split_jobs[index+1].pc;
+        capture_block(2, split_jobs[index+1], 0);
+        capture_block(3, split_jobs[index+1], 1);
+      end
+      decide_split(split_jobs[index], 0, 1, 0, 1);
+      if (index + 1 < split_jobs.size()) begin
+        info_map[0] = split_jobs[index+1].info;
+        pc_map[0] = split_jobs[index+1].pc;
+        decide_split(split_jobs[index+1], 2, 0, 2, 3);
+      end
+    end
+  endtask
+
   int dl_cycles_worst;
   int ul_cycles_worst;
   int dl_done;
@@ -887,267 +1186,271 @@ module tb;
       end_live[p]   = 1'b0;
     end
     program_rnti();
+    if (!$value$plusargs("segmented=%s", segmented_file)) segmented_file = "";
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
     repeat (2) @(posedge clk);
 
-    // DCI, every path good, lowest metric wins
-    default_paths(20);
-    for (int p = 0; p < L; p++) job_rnti_entry[p] = p % RNTI_ENTRIES;
-    job_mask = 8'hFF;
-    build_job(LINK_DL, 40, 9, TOP_ROWS);
-    run_job(ST_OK, "dl all pass");
+    if (segmented_file == "") begin
+      // DCI, every path good, lowest metric wins
+      default_paths(20);
+      for (int p = 0; p < L; p++) job_rnti_entry[p] = p % RNTI_ENTRIES;
+      job_mask = 8'hFF;
+      build_job(LINK_DL, 40, 9, TOP_ROWS);
+      run_job(ST_OK, "dl all pass");
 
-    // the slot of a finished job waits for its next capture
-    start = '0;
-    start.status = ST_OK;
-    start.dm_slot = DM_SLOT_W'(job_slot);
-    repeat (2) @(posedge clk);
-    #1;
-    if (start_ready) begin
-      $error("start ready on decision-memory slot %0d without a capture", job_slot);
-      errors++;
-    end
-    start = '0;
-
-    // DCI, two passing paths with equal metrics, the lower slot wins
-    next_slots();
-    default_paths(0);
-    for (int p = 0; p < L; p++) job_metric[p] = metric_t'(5 + 10 * (L - 1 - p));
-    job_metric[L-1] = metric_t'(5);
-    job_metric[L-2] = metric_t'(5);
-    build_job(LINK_DL, 57, 9, ALL_ROWS);
-    run_job(ST_OK, "dl tie");
-
-    // DCI, every path fails its CRC
-    next_slots();
-    default_paths(50);
-    for (int p = 0; p < L; p++) job_kind[p] = PATH_BAD_CRC;
-    build_job(LINK_DL, 40, 9, TOP_ROWS);
-    run_job(ST_OK, "dl all fail");
-
-    // DCI, best path scrambled with an RNTI outside the table
-    next_slots();
-    default_paths(20);
-    job_metric[0] = '0;
-    job_kind[0] = PATH_OTHER_RNTI;
-    job_rnti_entry[0] = -1;
-    build_job(LINK_DL, 40, 9, TOP_ROWS);
-    run_job(ST_OK, "dl unprogrammed rnti");
-
-    // DCI, entry disabled or masked off for every path
-    next_slots();
-    default_paths(20);
-    for (int p = 0; p < L; p++) job_rnti_entry[p] = (p % 2 == 0) ? 3 : 4;
-    rnti_en[3] = 1'b0;
-    job_mask   = 8'hEF;
-    build_job(LINK_DL, 64, 8, ALL_ROWS);
-    run_job(ST_OK, "dl disabled and masked rnti");
-    rnti_en[3] = 1'b1;
-    job_mask   = 8'hFF;
-
-    // DCI, the same RNTI in two entries gives the lower entry
-    next_slots();
-    default_paths(20);
-    rnti[6] = rnti[2];
-    for (int p = 0; p < L; p++) job_rnti_entry[p] = 6;
-    build_job(LINK_DL, 100, 9, ALL_ROWS);
-    run_job(ST_OK, "dl duplicate rnti");
-    program_rnti();
-
-    // DCI, the best path is dead
-    next_slots();
-    default_paths(20);
-    job_metric[0] = '0;
-    job_live[0]   = 1'b0;
-    build_job(LINK_DL, 140, 9, ALL_ROWS);
-    run_job(ST_OK, "dl dead best path");
-
-    // UCI with CRC11, best path damaged
-    next_slots();
-    default_paths(20);
-    job_metric[0] = '0;
-    job_kind[0]   = PATH_BAD_CRC;
-    build_job(LINK_UL, 200, 10, TOP_ROWS);
-    run_job(ST_OK, "ul crc11");
-
-    // UCI with CRC6 and PC bits, best path violates a PC bit
-    next_slots();
-    default_paths(20);
-    job_metric[0] = '0;
-    job_kind[0]   = PATH_BAD_PC;
-    build_job(LINK_UL, 16, 8, ALL_ROWS);
-    run_job(ST_OK, "ul pc violation");
-
-    // UCI with CRC6, every path violates a PC bit
-    next_slots();
-    default_paths(20);
-    for (int p = 0; p < L; p++) job_kind[p] = PATH_BAD_PC;
-    build_job(LINK_UL, 12, 6, ALL_ROWS);
-    run_job(ST_OK, "ul all pc violation");
-
-    // UCI, eight payload beats
-    next_slots();
-    default_paths(3);
-    build_job(LINK_UL, 1000, 10, ALL_ROWS);
-    run_job(ST_OK, "ul long payload");
-
-    // empty jobs, and a segmented job that this release does not decide
-    next_slots();
-    job_code = make_code(LINK_DL, 40, 9);
-    run_job(ST_LLR_READ_ERR, "empty job");
-    next_slots();
-    job_code = make_code(LINK_UL, 40, 9);
-    run_job(ST_TIMEOUT, "empty uplink job");
-    next_slots();
-    default_paths(20);
-    job_code = make_code(LINK_UL, 600, 10);
-    job_code.segmented = 1'b1;
-    job_code.k = K_W'(300 + 11);
-    run_job(ST_OK, "segmented job");
-
-    // reset in the middle of an uplink job, then a job right after it
-    next_slots();
-    default_paths(20);
-    build_job(LINK_UL, 200, 10, ALL_ROWS);
-    @(posedge clk);
-    #1;
-    end_valid   = 1'b1;
-    end_dm_slot = DM_SLOT_W'(job_slot);
-    for (int p = 0; p < L; p++) begin
-      end_metric[p] = job_metric[p];
-      end_live[p]   = 1'b1;
-    end
-    @(posedge clk);
-    #1;
-    end_valid = 1'b0;
-    start = '0;
-    start.code = job_code;
-    start.ctx = CTX_W'(job_ctx);
-    start.dm_slot = DM_SLOT_W'(job_slot);
-    start.status = ST_OK;
-    start_valid = 1'b1;
-    do @(posedge clk); while (!start_ready);
-    #1;
-    start_valid = 1'b0;
-    repeat (30) @(posedge clk);
-    #1;
-    rst_n = 1'b0;
-    for (int c = 0; c < 4; c++) begin
-      @(posedge clk);
+      // the slot of a finished job waits for its next capture
+      start = '0;
+      start.status = ST_OK;
+      start.dm_slot = DM_SLOT_W'(job_slot);
+      start.decoded = 2'b01;
+      repeat (2) @(posedge clk);
       #1;
-      if (c == 3) rst_n = 1'b1;
-      if (start_ready || res_valid || pay_valid || ctx_release_valid || dm_release_valid) begin
-        $error("reset: an output is active %0d cycles into reset", c);
+      if (start_ready) begin
+        $error("start ready on decision-memory slot %0d without a capture", job_slot);
         errors++;
       end
-    end
-    if (start_ready || res_valid || pay_valid || ctx_release_valid || dm_release_valid) begin
-      $error("reset: an output is active in the first cycle after reset");
-      errors++;
-    end
-    repeat (3) @(posedge clk);
-    if (res_valid || pay_valid || ctx_release_valid || dm_release_valid) begin
-      $error("reset: the abandoned job still reports");
-      errors++;
-    end
-    next_slots();
-    default_paths(20);
-    build_job(LINK_DL, 40, 9, ALL_ROWS);
-    run_job(ST_OK, "dl after reset");
+      start = '0;
 
-    // cycle figures on the row layouts of the target codes
-    ready_percent = 100;
-    next_slots();
-    default_paths(20);
-    build_job(LINK_DL, 40, 9, DCI_ROWS);
-    run_job(ST_OK, "dci budget");
-    dl_cycles_worst = last_latency;
-    dl_done = last_done - 20;
-    next_slots();
-    default_paths(20);
-    build_job(LINK_UL, 200, 10, UCI_ROWS);
-    run_job(ST_OK, "uci budget");
-    ul_cycles_worst = last_latency;
-    ul_done = last_done - 20;
-    ready_percent = 70;
-    if (dl_done > DCI_BUDGET) begin
-      $error("DCI decision done after %0d cycles, budget %0d", dl_done, DCI_BUDGET);
-      errors++;
-    end
-    if (ul_done > UCI_BUDGET) begin
-      $error("UCI decision done after %0d cycles, budget %0d", ul_done, UCI_BUDGET);
-      errors++;
-    end
-
-    // every downlink payload size, so that every K of the interleaver is decided
-    for (int a = A_MIN; a <= A_MAX_DL; a++) begin
-      int log2n;
+      // DCI, two passing paths with equal metrics, the lower slot wins
       next_slots();
-      default_paths(1023);
-      for (int p = 0; p < L; p++) begin
-        job_rnti_entry[p] = $urandom_range(RNTI_ENTRIES - 1);
-        if ($urandom_range(3) == 0) job_kind[p] = PATH_BAD_CRC;
-      end
-      log2n = 6;
-      while ((1 << log2n) < a + 24) log2n++;
-      build_job(LINK_DL, a, log2n + $urandom_range(9 - log2n), ALL_ROWS);
-      run_job(ST_OK, $sformatf("dl size %0d", a));
-    end
+      default_paths(0);
+      for (int p = 0; p < L; p++) job_metric[p] = metric_t'(5 + 10 * (L - 1 - p));
+      job_metric[L-1] = metric_t'(5);
+      job_metric[L-2] = metric_t'(5);
+      build_job(LINK_DL, 57, 9, ALL_ROWS);
+      run_job(ST_OK, "dl tie");
 
-    // random jobs
-    for (int index = 0; index < RANDOM_JOBS; index++) begin
-      link_e link;
-      int    a;
-      int    log2n;
-      int    k;
+      // DCI, every path fails its CRC
       next_slots();
-      link = link_e'($urandom_range(1));
-      if (link == LINK_DL) begin
-        a = $urandom_range(12, 140);
-        k = a + 24;
-      end else begin
-        a = ($urandom_range(3) == 0) ? $urandom_range(12, 19) : $urandom_range(20, 400);
-        k = a + ((a < 20) ? 9 : 11);
-      end
-      log2n = 5;
-      while ((1 << log2n) < k) log2n++;
-      log2n = log2n + $urandom_range((link == LINK_DL) ? 9 - log2n : 10 - log2n);
-      default_paths($urandom_range(1) ? 3 : 1023);
-      job_mask = 8'($urandom) | 8'h01;
+      default_paths(50);
+      for (int p = 0; p < L; p++) job_kind[p] = PATH_BAD_CRC;
+      build_job(LINK_DL, 40, 9, TOP_ROWS);
+      run_job(ST_OK, "dl all fail");
+
+      // DCI, best path scrambled with an RNTI outside the table
+      next_slots();
+      default_paths(20);
+      job_metric[0] = '0;
+      job_kind[0] = PATH_OTHER_RNTI;
+      job_rnti_entry[0] = -1;
+      build_job(LINK_DL, 40, 9, TOP_ROWS);
+      run_job(ST_OK, "dl unprogrammed rnti");
+
+      // DCI, entry disabled or masked off for every path
+      next_slots();
+      default_paths(20);
+      for (int p = 0; p < L; p++) job_rnti_entry[p] = (p % 2 == 0) ? 3 : 4;
+      rnti_en[3] = 1'b0;
+      job_mask   = 8'hEF;
+      build_job(LINK_DL, 64, 8, ALL_ROWS);
+      run_job(ST_OK, "dl disabled and masked rnti");
+      rnti_en[3] = 1'b1;
+      job_mask   = 8'hFF;
+
+      // DCI, the same RNTI in two entries gives the lower entry
+      next_slots();
+      default_paths(20);
+      rnti[6] = rnti[2];
+      for (int p = 0; p < L; p++) job_rnti_entry[p] = 6;
+      build_job(LINK_DL, 100, 9, ALL_ROWS);
+      run_job(ST_OK, "dl duplicate rnti");
+      program_rnti();
+
+      // DCI, the best path is dead
+      next_slots();
+      default_paths(20);
+      job_metric[0] = '0;
+      job_live[0]   = 1'b0;
+      build_job(LINK_DL, 140, 9, ALL_ROWS);
+      run_job(ST_OK, "dl dead best path");
+
+      // UCI with CRC11, best path damaged
+      next_slots();
+      default_paths(20);
+      job_metric[0] = '0;
+      job_kind[0]   = PATH_BAD_CRC;
+      build_job(LINK_UL, 200, 10, TOP_ROWS);
+      run_job(ST_OK, "ul crc11");
+
+      // UCI with CRC6 and PC bits, best path violates a PC bit
+      next_slots();
+      default_paths(20);
+      job_metric[0] = '0;
+      job_kind[0]   = PATH_BAD_PC;
+      build_job(LINK_UL, 16, 8, ALL_ROWS);
+      run_job(ST_OK, "ul pc violation");
+
+      // UCI with CRC6, every path violates a PC bit
+      next_slots();
+      default_paths(20);
+      for (int p = 0; p < L; p++) job_kind[p] = PATH_BAD_PC;
+      build_job(LINK_UL, 12, 6, ALL_ROWS);
+      run_job(ST_OK, "ul all pc violation");
+
+      // UCI, eight payload beats
+      next_slots();
+      default_paths(3);
+      build_job(LINK_UL, 1000, 10, ALL_ROWS);
+      run_job(ST_OK, "ul long payload");
+
+      // empty jobs, and a segmented job that this release does not decide
+      next_slots();
+      job_code = make_code(LINK_DL, 40, 9);
+      run_job(ST_LLR_READ_ERR, "empty job");
+      next_slots();
+      job_code = make_code(LINK_UL, 40, 9);
+      run_job(ST_TIMEOUT, "empty uplink job");
+      run_split_empty();
+
+      // reset in the middle of an uplink job, then a job right after it
+      next_slots();
+      default_paths(20);
+      build_job(LINK_UL, 200, 10, ALL_ROWS);
+      @(posedge clk);
+      #1;
+      end_valid   = 1'b1;
+      end_dm_slot = DM_SLOT_W'(job_slot);
       for (int p = 0; p < L; p++) begin
-        job_live[p] = ($urandom_range(7) != 0);
-        job_rnti_entry[p] = $urandom_range(RNTI_ENTRIES - 1);
-        case ($urandom_range(
-            5
-        ))
-          0: job_kind[p] = PATH_BAD_CRC;
-          1: begin
-            job_kind[p] = PATH_OTHER_RNTI;
-            job_rnti_entry[p] = -1;
-          end
-          2: job_kind[p] = (link == LINK_UL && a < 20) ? PATH_BAD_PC : PATH_GOOD;
-          default: job_kind[p] = PATH_GOOD;
-        endcase
-        if ((link == LINK_UL) && (job_kind[p] == PATH_OTHER_RNTI)) job_kind[p] = PATH_GOOD;
+        end_metric[p] = job_metric[p];
+        end_live[p]   = 1'b1;
       end
-      // upper half of the rows when the bits fit there
-      if ((log2n >= 7) && (2 * (k + 3) <= (1 << log2n)) && $urandom_range(1)) begin
-        build_job(link, a, log2n, ~((16'd1 << (1 << (log2n - 7))) - 16'd1));
-      end else begin
-        build_job(link, a, log2n, ALL_ROWS);
+      @(posedge clk);
+      #1;
+      end_valid = 1'b0;
+      start = '0;
+      start.code = job_code;
+      start.ctx = CTX_W'(job_ctx);
+      start.dm_slot = DM_SLOT_W'(job_slot);
+      start.status = ST_OK;
+      start.decoded = 2'b01;
+      start_valid = 1'b1;
+      do @(posedge clk); while (!start_ready);
+      #1;
+      start_valid = 1'b0;
+      repeat (30) @(posedge clk);
+      #1;
+      rst_n = 1'b0;
+      for (int c = 0; c < 4; c++) begin
+        @(posedge clk);
+        #1;
+        if (c == 3) rst_n = 1'b1;
+        if (start_ready || res_valid || pay_valid || ctx_release_valid || dm_release_valid) begin
+          $error("reset: an output is active %0d cycles into reset", c);
+          errors++;
+        end
       end
-      run_job(ST_OK, $sformatf("random %0d", index));
-      job_mask = 8'hFF;
+      if (start_ready || res_valid || pay_valid || ctx_release_valid || dm_release_valid) begin
+        $error("reset: an output is active in the first cycle after reset");
+        errors++;
+      end
+      repeat (3) @(posedge clk);
+      if (res_valid || pay_valid || ctx_release_valid || dm_release_valid) begin
+        $error("reset: the abandoned job still reports");
+        errors++;
+      end
+      next_slots();
+      default_paths(20);
+      build_job(LINK_DL, 40, 9, ALL_ROWS);
+      run_job(ST_OK, "dl after reset");
+
+      // cycle figures on the row layouts of the target codes
+      ready_percent = 100;
+      next_slots();
+      default_paths(20);
+      build_job(LINK_DL, 40, 9, DCI_ROWS);
+      run_job(ST_OK, "dci budget");
+      dl_cycles_worst = last_latency;
+      dl_done = last_done - 20;
+      next_slots();
+      default_paths(20);
+      build_job(LINK_UL, 200, 10, UCI_ROWS);
+      run_job(ST_OK, "uci budget");
+      ul_cycles_worst = last_latency;
+      ul_done = last_done - 20;
+      ready_percent = 70;
+      if (dl_done > DCI_BUDGET) begin
+        $error("DCI decision done after %0d cycles, budget %0d", dl_done, DCI_BUDGET);
+        errors++;
+      end
+      if (ul_done > UCI_BUDGET) begin
+        $error("UCI decision done after %0d cycles, budget %0d", ul_done, UCI_BUDGET);
+        errors++;
+      end
+
+      // every downlink payload size, so that every K of the interleaver is decided
+      for (int a = A_MIN; a <= A_MAX_DL; a++) begin
+        int log2n;
+        next_slots();
+        default_paths(1023);
+        for (int p = 0; p < L; p++) begin
+          job_rnti_entry[p] = $urandom_range(RNTI_ENTRIES - 1);
+          if ($urandom_range(3) == 0) job_kind[p] = PATH_BAD_CRC;
+        end
+        log2n = 6;
+        while ((1 << log2n) < a + 24) log2n++;
+        build_job(LINK_DL, a, log2n + $urandom_range(9 - log2n), ALL_ROWS);
+        run_job(ST_OK, $sformatf("dl size %0d", a));
+      end
+
+      // random jobs
+      for (int index = 0; index < RANDOM_JOBS; index++) begin
+        link_e link;
+        int    a;
+        int    log2n;
+        int    k;
+        next_slots();
+        link = link_e'($urandom_range(1));
+        if (link == LINK_DL) begin
+          a = $urandom_range(12, 140);
+          k = a + 24;
+        end else begin
+          a = ($urandom_range(3) == 0) ? $urandom_range(12, 19) : $urandom_range(20, 400);
+          k = a + ((a < 20) ? 9 : 11);
+        end
+        log2n = 5;
+        while ((1 << log2n) < k) log2n++;
+        log2n = log2n + $urandom_range((link == LINK_DL) ? 9 - log2n : 10 - log2n);
+        default_paths($urandom_range(1) ? 3 : 1023);
+        job_mask = 8'($urandom) | 8'h01;
+        for (int p = 0; p < L; p++) begin
+          job_live[p] = ($urandom_range(7) != 0);
+          job_rnti_entry[p] = $urandom_range(RNTI_ENTRIES - 1);
+          case ($urandom_range(
+              5
+          ))
+            0: job_kind[p] = PATH_BAD_CRC;
+            1: begin
+              job_kind[p] = PATH_OTHER_RNTI;
+              job_rnti_entry[p] = -1;
+            end
+            2: job_kind[p] = (link == LINK_UL && a < 20) ? PATH_BAD_PC : PATH_GOOD;
+            default: job_kind[p] = PATH_GOOD;
+          endcase
+          if ((link == LINK_UL) && (job_kind[p] == PATH_OTHER_RNTI)) job_kind[p] = PATH_GOOD;
+        end
+        // upper half of the rows when the bits fit there
+        if ((log2n >= 7) && (2 * (k + 3) <= (1 << log2n)) && $urandom_range(1)) begin
+          build_job(link, a, log2n, ~((16'd1 << (1 << (log2n - 7))) - 16'd1));
+        end else begin
+          build_job(link, a, log2n, ALL_ROWS);
+        end
+        run_job(ST_OK, $sformatf("random %0d", index));
+        job_mask = 8'hFF;
+      end
+    end else begin
+      run_segmented_file(segmented_file);
     end
 
     $display("decision L=%0d: %0d jobs (%0d selected a path, %0d CRC_FAIL), %0d errors", L,
              jobs_run, jobs_ok, jobs_failed, errors);
-    $display("decision L=%0d: DCI result after %0d cycles, last beat by %0d", L, dl_cycles_worst,
-             dl_done);
-    $display("decision L=%0d: UCI result after %0d cycles, last beat by %0d", L, ul_cycles_worst,
-             ul_done);
+    if (segmented_file == "") begin
+      $display("decision L=%0d: DCI result after %0d cycles, last beat by %0d", L, dl_cycles_worst,
+               dl_done);
+      $display("decision L=%0d: UCI result after %0d cycles, last beat by %0d", L, ul_cycles_worst,
+               ul_done);
+    end
     if ((errors != 0) || (jobs_run == 0)) begin
       $error("decision bench failed");
       $display("TEST FAILED");

@@ -4,7 +4,7 @@ module tb;
   // ---------------------------------------------------------------------------
   // SETTINGS
   // ---------------------------------------------------------------------------
-  localparam int MAX_JOBS = 128;
+  localparam int MAX_JOBS = 192;
   localparam int MAX_LLRS = E_MAX + 64;
   localparam int MAX_FRAMES = 192;
   localparam int LANES = STREAM_LANES;
@@ -13,6 +13,7 @@ module tb;
   localparam int TIMEOUT_SLACK = 12;  // job end to load done through the pipeline
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int RANDOM_JOBS = 48;
+  localparam int RANDOM_SPLIT_JOBS = 10;
   localparam int FIRST_TAG = 250;  // wraps modulo 256 during the run
 
   typedef enum int {
@@ -156,6 +157,36 @@ module tb;
   int job_last_beat[MAX_JOBS];
   int job_accept[MAX_JOBS];
   int job_done[MAX_JOBS];
+  int job_second[MAX_JOBS];  // entry of the second code block, or -1
+  bit job_accepted[MAX_JOBS];
+  bit job_done_seen[MAX_JOBS];
+  int half_queue[CH_HALVES][$];  // accepted loads of each half, owner first
+  int job_release_hold[MAX_JOBS];  // cycles the checker keeps the half, 0 for random
+  int split_gap_errors;
+  int split_wait_cycles[2];  // beats offered while a second block waited, memory and stream
+
+  // Between the first block's load done and the second block owning its half, no LLR of the
+  // job may be taken.
+  function automatic bit split_waiting(int job);
+    int second;
+    int half;
+    second = job_second[job];
+    if ((second < 0) || !job_done_seen[job] || job_done_seen[second]) return 1'b0;
+    if (!job_accepted[second]) return 1'b1;
+    half = int'(job_cmd[second].half);
+    return (half_queue[half].size() == 0) || (half_queue[half][0] != second);
+  endfunction
+
+  function automatic void drop_from_half(int job);
+    int half;
+    half = int'(job_cmd[job].half);
+    foreach (half_queue[half][index]) begin
+      if (half_queue[half][index] == job) begin
+        half_queue[half].delete(index);
+        return;
+      end
+    end
+  endfunction
 
   int frame_count;
   int frame_tid[MAX_FRAMES];
@@ -283,7 +314,7 @@ module tb;
     if (!drain_only) begin
       cmd.half = HALF_W'(half_count % 2);
       half_count++;
-      if (!cmd.code.valid || cmd.code.segmented) $error("case %s: code out of range", name);
+      if (!cmd.code.valid) $error("case %s: code out of range", name);
     end
     tag = next_tag;
     if (stream) begin
@@ -299,6 +330,10 @@ module tb;
     job_measure[job] = 1'b0;
     job_first_beat[job] = -1;
     job_last_beat[job] = -1;
+    job_second[job] = -1;
+    job_accepted[job] = 1'b0;
+    job_done_seen[job] = 1'b0;
+    job_release_hold[job] = 0;
 
     for (int index = 0; index < MAX_LLRS; index++) begin
       case (fill)
@@ -348,6 +383,58 @@ module tb;
     end
     if (fault == FAULT_TIMEOUT) pending_after = job + 1;
     return job;
+  endfunction
+
+  // A segmented job is two commands on one request or frame. The first entry holds the job's
+  // LLRs and the second block's buffer is built from the LLRs at E/2 onwards.
+  function automatic int add_split_job(string name, bit stream, int a, int e, int factor,
+                                       int shift, fault_e fault, int fault_arg, bit hold_second);
+    int first;
+    int second;
+    int e_block;
+    int last_beat_of_first;
+    int frame_length;
+
+    first = add_job({name, "_block1"}, stream, LINK_UL, a, e, factor, shift, FILL_RANDOM, fault,
+                    fault_arg, 1'b0, -1, 0);
+    if (!job_cmd[first].code.segmented) $error("case %s: not segmented", name);
+    e_block = int'(job_cmd[first].code.e);
+
+    second = job_count;
+    job_count++;
+    job_name[second] = {name, "_block2"};
+    job_cmd[second] = job_cmd[first];
+    job_cmd[second].block = 1'b1;
+    job_cmd[second].half = HALF_W'(half_count % 2);
+    half_count++;
+    job_error_beat[second] = -1;
+    job_after[second] = hold_second ? (first + 1) : -1;
+    job_steady[second] = 1'b0;
+    job_measure[second] = 1'b0;
+    job_second[first] = second;
+    job_second[second] = -1;
+    job_accepted[second] = 1'b0;
+    job_done_seen[second] = 1'b0;
+    job_release_hold[second] = 0;
+    for (int index = 0; index < e_block; index++) begin
+      job_llr[second][index] = job_llr[first][e_block+index];
+    end
+    build_model(second);
+
+    // The first block fails only when its own LLRs are hit, and a failed first block of a
+    // stream job fails the second with the same status.
+    last_beat_of_first = (e_block - 1) / LANES;
+    job_expect[second] = job_expect[first];
+    case (fault)
+      FAULT_READ_ERR: if (fault_arg > last_beat_of_first) job_expect[first] = ST_OK;
+      FAULT_SHORT: begin
+        frame_length = e - fault_arg;
+        if (frame_length > LANES * (last_beat_of_first + 1)) job_expect[first] = ST_OK;
+      end
+      FAULT_LONG, FAULT_NO_TLAST: job_expect[first] = ST_OK;
+      default: ;
+    endcase
+    return first;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -504,6 +591,45 @@ module tb;
         "after_timeout", 1, LINK_DL, 40, 432, 1, 0, FILL_RANDOM, FAULT_NONE, 0, 0, -1, 0
     ));
 
+    // Segmented jobs: the split falls inside a beat or on a beat edge, and an odd E leaves a
+    // dropped LLR, alone in the last beat for E/2 of 552 and 560.
+    void'(add_split_job("split_memory_straddle_odd", 0, 400, 1101, 1, 0, FAULT_NONE, 0, 0));
+    void'(add_split_job("split_stream_straddle_odd", 1, 400, 1101, 3, 1, FAULT_NONE, 0, 0));
+    void'(add_split_job("split_memory_edge_odd", 0, 401, 1121, 1, 0, FAULT_NONE, 0, 0));
+    void'(add_split_job("split_stream_edge_odd", 1, 401, 1121, 1, 0, FAULT_NONE, 0, 0));
+    void'(add_split_job("split_memory_lone_odd", 0, 380, 1105, 1, 0, FAULT_NONE, 0, 0));
+    void'(add_split_job("split_stream_lone_odd", 1, 380, 1105, 1, 0, FAULT_NONE, 0, 0));
+    void'(add_split_job("split_stream_even", 1, 1013, 2100, 1, 0, FAULT_NONE, 0, 0));
+    void'(add_split_job("split_memory_largest", 0, 1706, 8192, 1, 0, FAULT_NONE, 0, 0));
+    void'(add_split_job("split_stream_largest", 1, 1706, 8191, 1, 0, FAULT_NONE, 0, 0));
+    void'(add_split_job("split_memory_held", 0, 500, 1203, 1, 0, FAULT_NONE, 0, 1));
+    void'(add_split_job("split_stream_held", 1, 500, 1203, 1, 0, FAULT_NONE, 0, 1));
+    void'(add_split_job("split_stream_held_edge", 1, 401, 1121, 1, 0, FAULT_NONE, 0, 1));
+
+    // The second block's half stays with an earlier job long after the first block is loaded,
+    // so the second block waits in mid-frame with no half.
+    job = add_job("half_owner_memory", 0, LINK_DL, 40, 432, 1, 0, FILL_RANDOM, FAULT_NONE, 0, 0,
+                  -1, 0);
+    job_release_hold[job] = 600;
+    void'(add_split_job("split_memory_no_half", 0, 500, 1203, 1, 0, FAULT_NONE, 0, 0));
+    job = add_job("half_owner_stream", 1, LINK_DL, 40, 432, 1, 0, FILL_RANDOM, FAULT_NONE, 0, 0,
+                  -1, 0);
+    job_release_hold[job] = 600;
+    void'(add_split_job("split_stream_no_half", 1, 500, 1203, 1, 0, FAULT_NONE, 0, 0));
+
+    // Segmented jobs with faults in either block
+    void'(add_split_job("split_read_error_first", 0, 400, 1101, 1, 0, FAULT_READ_ERR, 20, 0));
+    void'(add_split_job("split_read_error_split_beat", 0, 400, 1101, 1, 0, FAULT_READ_ERR, 34, 0));
+    void'(add_split_job("split_read_error_second", 0, 400, 1101, 1, 0, FAULT_READ_ERR, 60, 1));
+    void'(add_split_job("split_short_in_first", 1, 400, 1101, 1, 0, FAULT_SHORT, 700, 0));
+    void'(add_split_job("split_short_at_split", 1, 400, 1101, 1, 0, FAULT_SHORT, 551, 1));
+    void'(add_split_job("split_short_in_second", 1, 400, 1101, 1, 0, FAULT_SHORT, 100, 0));
+    void'(add_split_job("split_short_by_one", 1, 400, 1101, 1, 0, FAULT_SHORT, 1, 0));
+    void'(add_split_job("split_long", 1, 400, 1101, 1, 0, FAULT_LONG, 20, 1));
+    void'(add_split_job("split_long_by_one", 1, 401, 1121, 1, 0, FAULT_LONG, 1, 0));
+    void'(add_split_job("split_missing", 1, 400, 1101, 1, 0, FAULT_MISSING, 0, 0));
+    void'(add_split_job("after_split_missing", 1, 400, 1101, 1, 0, FAULT_NONE, 0, 0));
+
     // Random codes, sources and faults, back to back
     for (int index = 0; index < RANDOM_JOBS; index++) begin
       do begin
@@ -548,6 +674,17 @@ module tb;
           0
       ));
     end
+
+    for (int index = 0; index < RANDOM_SPLIT_JOBS; index++) begin
+      do begin
+        a = int'($urandom_range(360, 1706));
+        e = int'($urandom_range(1088, 8192));
+        code = code_params(LINK_UL, A_W'(a), E_W'(e));
+      end while (!code.valid || !code.segmented);
+      void'(add_split_job($sformatf("random_split_%0d", index), $urandom_range(0, 1) != 0, a, e,
+                          int'($urandom_range(1, 12)), int'($urandom_range(0, 4)), FAULT_NONE, 0,
+                          $urandom_range(0, 3) == 0));
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -567,6 +704,10 @@ module tb;
     end else begin
       if (load_valid && load_ready) begin
         job_accept[command_index] = cycle;
+        job_accepted[command_index] = 1'b1;
+        if (!job_cmd[command_index].drain_only) begin
+          half_queue[job_cmd[command_index].half].push_back(command_index);
+        end
         command_index++;
         load_valid <= 1'b0;
         command_presented = 1'b0;
@@ -610,8 +751,16 @@ module tb;
       end
       rd_req_ready <= ($urandom_range(0, 2) != 0);
 
+      if (data_presented && !rd_data_ready && split_waiting(request_addr[0] / ADDR_STEP)) begin
+        split_wait_cycles[0]++;
+      end
       if (data_presented && rd_data_ready) begin
         job = request_addr[0] / ADDR_STEP;
+        if (split_waiting(job)) begin
+          $error("job %0d (%s): LLR beat taken while the second block waits for its half", job,
+                 job_name[job]);
+          split_gap_errors++;
+        end
         if (job_first_beat[job] < 0) job_first_beat[job] = cycle;
         job_last_beat[job] = cycle;
         data_presented = 1'b0;
@@ -681,8 +830,17 @@ module tb;
         tready_length = cycle - tready_rise;
       end
       tready_seen = tready;
+      if (stream_presented && !tready && (frame_job[stream_frame] >= 0) &&
+          split_waiting(frame_job[stream_frame])) begin
+        split_wait_cycles[1]++;
+      end
       if (stream_presented && tready) begin
         job = frame_job[stream_frame];
+        if ((job >= 0) && split_waiting(job)) begin
+          $error("job %0d (%s): stream beat taken while the second block waits for its half", job,
+                 job_name[job]);
+          split_gap_errors++;
+        end
         if (job >= 0) begin
           if (job_first_beat[job] < 0) job_first_beat[job] = cycle;
           job_last_beat[job] = cycle;
@@ -741,6 +899,10 @@ module tb;
       if (load_done_valid) begin
         job = done_count;
         job_done[job] = cycle;
+        job_done_seen[job] = 1'b1;
+        if ((job < job_count) && (load_done.status != ST_OK) && !job_cmd[job].drain_only) begin
+          drop_from_half(job);
+        end
         if (job >= job_count) begin
           $error("load done without a command");
         end else begin
@@ -778,13 +940,15 @@ module tb;
       ch_rd_grp[1] <= '0;
       check_busy = 1'b0;
       check_queue.delete();
+      for (int half = 0; half < CH_HALVES; half++) half_queue[half].delete();
     end else begin
       release_valid <= 1'b0;
       if (!check_busy && (check_queue.size() != 0)) begin
         check_job  = check_queue.pop_front();
         check_step = 0;
         check_busy = 1'b1;
-        check_hold = int'($urandom_range(0, 40));
+        check_hold = (job_release_hold[check_job] != 0) ? job_release_hold[check_job] :
+            int'($urandom_range(0, 40));
         ch_rd_half <= job_cmd[check_job].half;
       end else if (check_busy) begin
         if (check_step < 16) begin
@@ -813,6 +977,7 @@ module tb;
           if (check_hold == 0) begin
             release_valid <= 1'b1;
             release_half  <= job_cmd[check_job].half;
+            drop_from_half(check_job);
             checked_jobs++;
             check_busy = 1'b0;
           end else begin
@@ -853,6 +1018,8 @@ module tb;
     checked_jobs = 0;
     mismatches = 0;
     status_errors = 0;
+    split_gap_errors = 0;
+    split_wait_cycles = '{0, 0};
     stream_timeout = TIMEOUT_CYCLES;
     build_cases();
     expected_checks = 0;
@@ -905,13 +1072,22 @@ module tb;
     if (!reset_checked) $error("outputs were not checked after the reset in mid-traffic");
     if (drops != expected_drops) $error("%0d stream drops, expected %0d", drops, expected_drops);
     if (mismatches != 0) $error("%0d buffer mismatches", mismatches);
+    if (split_gap_errors != 0) $error("%0d beats taken between code blocks", split_gap_errors);
+    if ((split_wait_cycles[0] == 0) || (split_wait_cycles[1] == 0)) begin
+      $error("no second block waited for its half with LLRs offered (memory %0d, stream %0d cycles)",
+             split_wait_cycles[0], split_wait_cycles[1]);
+      split_gap_errors++;
+    end
+    $display("second blocks waited for a half with LLRs offered: memory %0d, stream %0d cycles",
+             split_wait_cycles[0], split_wait_cycles[1]);
     if (status_errors != 0) $error("%0d status mismatches", status_errors);
     $display("%0d jobs, %0d buffers checked, %0d stream drops, %0d mismatches, %0d status errors",
              job_count, checked_jobs, drops, mismatches, status_errors);
     $display("%0d passed, %0d failed", job_count - status_errors - ((mismatches != 0) ? 1 : 0),
              status_errors + ((mismatches != 0) ? 1 : 0));
     if (cycle < WATCHDOG_CYCLES && done_count == job_count && checked_jobs == expected_checks &&
-        reset_checked && drops == expected_drops && mismatches == 0 && status_errors == 0)
+        reset_checked && drops == expected_drops && mismatches == 0 && status_errors == 0 &&
+        split_gap_errors == 0)
       $display("TEST PASSED");
     else
       $display("TEST FAILED");
