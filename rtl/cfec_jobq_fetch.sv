@@ -244,7 +244,7 @@ module cfec_jobq_fetch
   // DESCRIPTOR CHECKS
   // ---------------------------------------------------------------------------
   /* verilator lint_off UNUSEDSIGNAL */
-  code_t                          code;  // only the range and segmentation flags are used here
+  code_t                          code;  // only the range flag is used here
   /* verilator lint_on UNUSEDSIGNAL */
   logic                           is_blind;
   logic        [CAND_COUNT_W-1:0] count;
@@ -287,7 +287,7 @@ module cfec_jobq_fetch
       unsupported = desc_r.w0.tail_en;
     end else begin
       param_bad = reserved_set || address_bad || !code.valid;
-      unsupported = code.segmented || desc_r.w0.tail_en;
+      unsupported = desc_r.w0.tail_en;
     end
   end
 

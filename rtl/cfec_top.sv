@@ -79,7 +79,7 @@ module cfec_top
   // ---------------------------------------------------------------------------
   // CAPABILITIES
   // ---------------------------------------------------------------------------
-  // The encoder, tail mode and segmentation are not built in this
+  // The encoder and tail mode are not built in this
   // release, so their bits read 0 in every build.
   localparam logic [31:0] CAPABILITY = {
     12'd0,
@@ -88,7 +88,7 @@ module cfec_top
     4'(L),
     2'b00,
     1'b1,  // fast nodes
-    1'b0,  // segmentation
+    1'b1,  // segmentation
     1'b0,  // tail mode
     1'b0,  // encoder
     1'b1,  // blind search
