@@ -106,18 +106,23 @@ module cfec_metric
   logic       [L-1:0] live_r;
   leaf_bits_t hard           [L];
   magnitude_t lane_magnitude [L][LEAF_MAX];
+  magnitude_t order_input    [L][LEAF_MAX];
   magnitude_t against_zero   [L][LEAF_MAX];
   magnitude_t against_one    [L][LEAF_MAX];
   logic       [L-1:0] parity;
 
-  // Dead paths read as zero, so their contents never matter. The size mask is applied after the
-  // magnitude, which keeps the late leaf size off the path into the least-reliable search.
+  // Dead paths are not gated here, to keep the live flags off the path into the candidate adders.
+  // Whatever a dead path computes is masked by its live flag before the sorter, the minimum and
+  // the update. Only the least-reliable search sees dead paths as zero, because its order checks
+  // hold for every path. The size mask is applied after the magnitude, which keeps the late leaf
+  // size off the path into that search.
   always_comb begin
     for (int path = 0; path < L; path++) begin
       for (int lane = 0; lane < LEAF_MAX; lane++) begin
         llr_t value;
-        value = live_r[path] ? i_llr[path][lane] : '0;
+        value = i_llr[path][lane];
         lane_magnitude[path][lane] = value[LLR_W-1] ? LEAF_MAG_W'(-value) : LEAF_MAG_W'(value);
+        order_input[path][lane] = live_r[path] ? lane_magnitude[path][lane] : '0;
         hard[path][lane] = value[LLR_W-1] && lane_used[lane];
         against_zero[path][lane] = hard[path][lane] ? lane_magnitude[path][lane] : '0;
         against_one[path][lane] = (!value[LLR_W-1] && lane_used[lane]) ? lane_magnitude[path][lane] : '0;
@@ -198,7 +203,7 @@ module cfec_metric
       .i_rst_n    (i_rst_n),
       .i_valid    (order_leaf),
       .i_log2size (i_leaf_log2size),
-      .i_magnitude(lane_magnitude),
+      .i_magnitude(order_input),
       .o_valid    (order_valid),
       .o_offset   (order_offset),
       .o_magnitude(order_magnitude)
@@ -311,6 +316,7 @@ module cfec_metric
   logic       [L-1:0] flag_r;
   path_t      origin_r  [L];
   metric_t    forced_r  [L];
+  metric_t    forced_key_r[L];  // forced_r, or METRIC_MAX on a dead path
 
   metric_t    metric_nxt[L];
   logic       [L-1:0] live_nxt;
@@ -329,12 +335,13 @@ module cfec_metric
 
   // Smallest live metric after a one-candidate step
   // A compare tree in heap order keeps this and the subtract inside one cycle at L = 8. Node n is
-  // the smaller of nodes 2n+1 and 2n+2, path p is leaf L-1+p, and a dead path enters as METRIC_MAX.
+  // the smaller of nodes 2n+1 and 2n+2, path p is leaf L-1+p, and a dead path enters as METRIC_MAX
+  // through a key masked when forced_r is written, so no live gate sits in front of the tree.
   metric_t    min_node  [2*L-1];
 
   always_comb begin
     for (int path = 0; path < L; path++) begin
-      min_node[L-1+path] = live_r[path] ? forced_r[path] : metric_t'(METRIC_MAX);
+      min_node[L-1+path] = forced_key_r[path];
     end
     for (int node = L - 2; node >= 0; node--) begin
       if (min_node[2*node+2] < min_node[2*node+1]) begin
@@ -452,6 +459,9 @@ module cfec_metric
     flag_r   <= flag_nxt;
     origin_r <= origin_nxt;
     forced_r <= forced_nxt;
+    for (int path = 0; path < L; path++) begin
+      forced_key_r[path] <= live_nxt[path] ? forced_nxt[path] : metric_t'(METRIC_MAX);
+    end
   end
 
   assign o_metric = metric_r;
@@ -621,6 +631,11 @@ module cfec_metric
     survivor_order_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (i_sort_valid && i_surv_valid[slot]) |-> (i_surv_metric[slot] >= i_surv_metric[0]));
+
+    forced_key_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        norm_pending_r |-> (forced_key_r[slot] == (live_r[slot] ? forced_r[slot] :
+                                                   metric_t'(METRIC_MAX))));
 
     forced_no_wrap_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
