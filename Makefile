@@ -4,9 +4,10 @@ RTL_LIST    := rtl/cfec.f
 MACRO_LIST  := dv/macros/macros.f
 MACRO_MODELS := dv/macros/fakeram7_64x256.sv dv/macros/fakeregfile_128x64.sv
 TOP         := cfec_top
-BUILDS      := default decoder_only
+BUILDS      := default decoder_only no_tail
 PARAMS_default      := -GENCODER=1
 PARAMS_decoder_only := -GENCODER=0
+PARAMS_no_tail      := -GTAIL=0
 CASE_DIR    := build/cases
 CASE_L      := 8
 PYTHON      ?= python3
@@ -18,7 +19,8 @@ all: lint test elab
 # LINT
 lint:
 	@status=0; for build in $(BUILDS); do \
-	  case $$build in default) params="$(PARAMS_default)";; *) params="$(PARAMS_decoder_only)";; esac; \
+	  case $$build in default) params="$(PARAMS_default)";; decoder_only) params="$(PARAMS_decoder_only)";; \
+	    no_tail) params="$(PARAMS_no_tail)";; esac; \
 	  if verilator --lint-only -Wall rtl/cfec.vlt -f $(RTL_LIST) -f $(MACRO_LIST) --top-module $(TOP) $$params >build/lint_verilator_$$build.log 2>&1; \
 	  then echo "PASS lint_verilator_$$build"; else echo "FAIL lint_verilator_$$build (see build/lint_verilator_$$build.log)"; status=1; fi; \
 	  if slang -f $(RTL_LIST) -f $(MACRO_LIST) --top $(TOP) $$(echo $$params | sed 's/-G/-G /') >build/lint_slang_$$build.log 2>&1; \
@@ -49,6 +51,8 @@ cases:
 	$(PYTHON) dv/units/core/gen_core_cases.py --out $(CASE_DIR)/core_cases.txt --count 20 --seed 7
 	$(PYTHON) dv/units/core/gen_core_cases.py --L 4 --out $(CASE_DIR)/core_cases_l4.txt --count 20 --seed 8
 	$(PYTHON) dv/units/core/gen_core_cases.py --L 8 --out $(CASE_DIR)/core_cases_l8.txt --count 20 --seed 9
+	$(PYTHON) dv/units/core/gen_core_cases.py --L 2 --out $(CASE_DIR)/core_tail_l2.txt --count 0 --tail 24 --seed 10
+	$(PYTHON) dv/units/core/gen_core_cases.py --L 8 --out $(CASE_DIR)/core_tail_l8.txt --count 0 --tail 24 --seed 11
 	$(PYTHON) dv/units/codecon/expected.py --seed 1 --out $(CASE_DIR)/codecon
 	$(PYTHON) dv/units/encoder/gen_vectors.py --out $(CASE_DIR)/encoder
 	$(PYTHON) dv/units/metric/gen_metric_cases.py --out $(CASE_DIR)/metric --seed 1
@@ -62,7 +66,8 @@ test: cases
 # SYNTHESIS LINT
 elab:
 	@status=0; for build in $(BUILDS); do \
-	  case $$build in default) params="$(PARAMS_default)";; *) params="$(PARAMS_decoder_only)";; esac; \
+	  case $$build in default) params="$(PARAMS_default)";; decoder_only) params="$(PARAMS_decoder_only)";; \
+	    no_tail) params="$(PARAMS_no_tail)";; esac; \
 	  if $(call syn_lint,$(TOP),$$params,$(MACRO_MODELS),$(RTL_LIST)) >build/elab_$$build.log 2>&1; \
 	  then echo "PASS elab_$$build"; else echo "FAIL elab_$$build (see build/elab_$$build.log)"; status=1; fi; \
 	done; exit $$status
@@ -101,9 +106,10 @@ SYNTH_ENCODER_decoder_only := 0
 
 synth:
 	@status=0; for build in $(BUILDS); do for size in $(SYNTH_SIZES); do \
-	  case $$build in default) encoder=$(SYNTH_ENCODER_default);; *) encoder=$(SYNTH_ENCODER_decoder_only);; esac; \
+	  case $$build in default) encoder=$(SYNTH_ENCODER_default) tail=1;; \
+	    decoder_only) encoder=$(SYNTH_ENCODER_decoder_only) tail=1;; no_tail) encoder=1 tail=0;; esac; \
 	  name=$${build}_L$$size; \
-	  $(call synth,$$name,$(TOP),L=$$size ENCODER=$$encoder,$(SYNTH_DIR)/$$name) || status=1; \
+	  $(call synth,$$name,$(TOP),L=$$size ENCODER=$$encoder TAIL=$$tail,$(SYNTH_DIR)/$$name) || status=1; \
 	done; done; exit $$status
 
 # Units alone, each with the port delays of the top-level constraints

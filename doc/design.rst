@@ -192,6 +192,53 @@ keeps each path's open 64-bit row in flops and writes completed rows to one
 and live flags are captured per decision slot, so the next decode can start
 at once.
 
+Tail mode
+~~~~~~~~~
+
+We build the whole-leaf rule. Tail mode leaves the leaf schedule as it is and
+only changes how a leaf is decided. A leaf is in tail mode when its first
+index is at least N - T and it holds no index of S, so a leaf that crosses
+N - T or holds an index of S is decoded in list mode, whole.
+
+The tail entry travels in the build command and is kept in the code context
+from the start of construction, with N - T already formed, so a later write
+to the tail table does not reach a job that is already being built. The read
+port marks the leaf it decodes. Each S index is compared with the leaf's first
+index at every node size beside the pattern tree, and the leaf size picks one
+compare at the end, which keeps the mark off the slow path of the port.
+
+``cfec_seq`` carries the mark to the execute cycle. A tail leaf bypasses
+``cfec_metric`` and goes to ``cfec_tail``, which decides it in that same cycle
+from the leaf's stage vector and sends the usual update bundle, with every
+slot its own parent, the live flags unchanged and no metric change. Each live
+path decides alone:
+
+================ ================================================================================
+Leaf             Decided codeword bits
+================ ================================================================================
+Rate-0           all 0
+information bit  the hard decision
+Rate-1           the hard decisions
+repetition       all 1 when the exact sum of the LLRs is negative, else all 0
+SPC              the hard decisions, with the least reliable bit flipped when their parity is odd
+parity-check bit ``y[0]`` of the path's PC register
+================ ================================================================================
+
+The least reliable bit comes from a six-level minimum tree over the 64
+magnitudes of the path, with ties to the lower offset. Node 0 of level k
+covers exactly a leaf of 2^k bits, so the leaf size only selects a level and
+lanes beyond the leaf need no mask. The repetition sum is an exact 14-bit
+adder tree. ``cfec_decmem`` advances the PC register over a tail leaf as over
+any other leaf.
+
+A tail leaf of any kind is updated in the cycle its stage vector arrives, so
+it costs 0 cycles from issue to update against the 3 cycles of its budget row
+(an assertion of ``cfec_dec_core`` checks this in ``unit_core_tail_l8``). The
+sequencer spends one issue cycle on it, as on a frozen bit. With ``TAIL`` = 0
+the generate blocks leave out ``cfec_tail`` and the tail storage of the code
+contexts, ``CAP.TAIL`` reads 0, and a decode or blind-search descriptor with
+TAIL_EN completes as ``UNSUPPORTED``.
+
 Decision
 ~~~~~~~~
 
@@ -303,6 +350,16 @@ and seven fork steps) (``unit_metric_l8``). Against the budget table, a fork
 step takes 3 cycles instead of 5 and the least-reliable search takes 5
 instead of 3, because the merge network needs five register stages at
 3,125 ps.
+
+With tail mode on, the decode cycles of the target codes at L = 8 are as
+follows, with the T and S of the tail-table search and the whole-leaf rule.
+
+================ == ============= ======== ======= ====== ====================================
+Code             T  S             Tail off Tail on Saving Measured by
+================ == ============= ======== ======= ====== ====================================
+DCI (40, 432)    32 483, 496      445      403     9.4%   ``make test``, ``unit_core_tail_l8``
+UCI (200, 1,024) 64 962, 964, 968 1,170    1,116   4.6%   ``make test``, ``unit_core_tail_l8``
+================ == ============= ======== ======= ====== ====================================
 
 Budget with fast nodes
 ----------------------

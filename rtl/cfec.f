@@ -30,6 +30,7 @@ rtl/cfec_codecon.sv
 rtl/cfec_sorter.sv
 rtl/cfec_leaf_order.sv
 rtl/cfec_metric.sv
+rtl/cfec_tail.sv
 rtl/cfec_array.sv
 rtl/cfec_llr_mem.sv
 rtl/cfec_psum.sv

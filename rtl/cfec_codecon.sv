@@ -2,12 +2,14 @@
 module cfec_codecon
   import cfec_pkg::*;
   import cfec_codecon_pkg::*;
-(
+#(
+    parameter bit TAIL = 1'b1
+) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     input  logic                          i_build_valid,
     output logic                          o_build_ready,
-    // Tail fields are unused until tail mode is built.
+    // Tail fields are unused when TAIL is 0.
     // verilator lint_off UNUSEDSIGNAL
     input  build_cmd_t                    i_build,
     // verilator lint_on UNUSEDSIGNAL
@@ -283,9 +285,92 @@ module cfec_codecon
     end
   end
 
+  leaf_t leaf_pattern;
+  logic  leaf_tail;
+
+  assign leaf_pattern = decode_leaf(leaf_row,
+                                    pc_row_bits(leaf_pc, i_leaf_addr[IDX_W-1:BIT_ADDR_W]),
+                                    i_leaf_addr, leaf_log2n);
+
   always_ff @(posedge i_clk) begin
-    o_leaf <= decode_leaf(leaf_row, pc_row_bits(leaf_pc, i_leaf_addr[IDX_W-1:BIT_ADDR_W]),
-                          i_leaf_addr, leaf_log2n);
+    o_leaf      <= leaf_pattern;
+    o_leaf.tail <= leaf_tail;
+  end
+
+  // ---------------------------------------------------------------------------
+  // TAIL MARKING
+  // ---------------------------------------------------------------------------
+  // A leaf is in tail mode when it starts at N - T or later and holds no index of S. The entry is
+  // kept from construction start, with N - T already formed, so a later table write has no effect.
+  if (TAIL) begin : g_tail
+    logic [DEC_CTX-1:0]                              tail_en_r;
+    logic [DEC_CTX-1:0][IDX_W:0]                     boundary_r;
+    logic [DEC_CTX-1:0][TAIL_S_MAX-1:0]              s_valid_r;
+    logic [DEC_CTX-1:0][TAIL_S_MAX-1:0][IDX_W-1:0]   s_r;
+    logic [IDX_W:0]                                  code_length;
+    logic                                            read_en;
+    logic [IDX_W:0]                                  read_boundary;
+    logic [TAIL_S_MAX-1:0]                           read_s_valid;
+    logic [TAIL_S_MAX-1:0][IDX_W-1:0]                read_s;
+    logic [TAIL_S_MAX-1:0][MAX_FAST_LOG2:0]          s_same;  // S entry in the node of 2^level bits
+    logic                                            holds_s;
+
+    assign code_length = (IDX_W + 1)'(1) << i_build.code.log2n;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        tail_en_r  <= '0;
+        boundary_r <= '0;
+        s_valid_r  <= '0;
+        s_r        <= '0;
+      end else begin
+        for (int slot = 0; slot < DEC_CTX; slot++) begin
+          if (accept && (i_build.slot == CTX_W'(slot))) begin
+            tail_en_r[slot]  <= i_build.tail_en;
+            boundary_r[slot] <= (i_build.tail.t >= code_length) ? '0 : code_length - i_build.tail.t;
+            s_valid_r[slot]  <= i_build.tail.s_valid;
+            s_r[slot]        <= i_build.tail.s;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      read_en       = tail_en_r[0];
+      read_boundary = boundary_r[0];
+      read_s_valid  = s_valid_r[0];
+      read_s        = s_r[0];
+      for (int slot = 1; slot < DEC_CTX; slot++) begin
+        if (i_leaf_slot == CTX_W'(slot)) begin
+          read_en       = tail_en_r[slot];
+          read_boundary = boundary_r[slot];
+          read_s_valid  = s_valid_r[slot];
+          read_s        = s_r[slot];
+        end
+      end
+    end
+
+    // The S compares run beside the pattern tree, and the leaf size only picks one at the end.
+    always_comb begin
+      for (int entry = 0; entry < TAIL_S_MAX; entry++) begin
+        for (int level = 0; level <= MAX_FAST_LOG2; level++) begin
+          s_same[entry][level] = read_s_valid[entry] &&
+              ((read_s[entry] >> level) == (i_leaf_addr >> level));
+        end
+      end
+      holds_s = 1'b0;
+      for (int entry = 0; entry < TAIL_S_MAX; entry++) begin
+        for (int level = 0; level <= MAX_FAST_LOG2; level++) begin
+          if (leaf_pattern.log2size == LOG2_W'(level)) begin
+            holds_s = holds_s || s_same[entry][level];
+          end
+        end
+      end
+    end
+
+    assign leaf_tail = read_en && ({1'b0, i_leaf_addr} >= read_boundary) && !holds_s;
+  end else begin : g_no_tail
+    assign leaf_tail = 1'b0;
   end
 
   // Maps

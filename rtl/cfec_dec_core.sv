@@ -2,7 +2,8 @@
 module cfec_dec_core
   import cfec_pkg::*;
 #(
-    parameter int unsigned L = L_MAX
+    parameter int unsigned L    = L_MAX,
+    parameter bit          TAIL = 1'b1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -70,6 +71,7 @@ module cfec_dec_core
   logic       [   LOG2_W-1:0] exec_leaf_log2size;
   logic                       exec_leaf_to_slot;
   logic                       exec_leaf_last;
+  logic                       exec_leaf_tail;
 
   logic                       upd_valid;
   logic       [   PATH_W-1:0] upd_parent         [L];
@@ -81,7 +83,9 @@ module cfec_dec_core
   logic                       upd_last;
   leaf_type_e                 upd_kind;
 
-  cfec_seq u_seq (
+  cfec_seq #(
+      .TAIL(TAIL)
+  ) u_seq (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_start_valid       (i_start_valid),
@@ -119,6 +123,7 @@ module cfec_dec_core
       .o_exec_leaf_log2size(exec_leaf_log2size),
       .o_exec_leaf_to_slot (exec_leaf_to_slot),
       .o_exec_leaf_last    (exec_leaf_last),
+      .o_exec_leaf_tail    (exec_leaf_tail),
       .i_upd_valid         (upd_valid),
       .i_upd_last          (upd_last),
       .o_end_valid         (o_end_valid),
@@ -231,6 +236,27 @@ module cfec_dec_core
   logic    [CAND_W-1:0] surv_cand      [  L];
   metric_t              surv_metric    [  L];
 
+  logic                       list_leaf;
+  logic                       tail_leaf;
+  logic                       list_upd_valid;
+  logic       [   PATH_W-1:0] list_upd_parent  [L];
+  leaf_bits_t                 list_upd_beta    [L];
+  logic       [        L-1:0] list_upd_live;
+  logic       [    IDX_W-1:0] list_upd_first;
+  logic       [   LOG2_W-1:0] list_upd_log2size;
+  logic                       list_upd_to_slot;
+  logic                       list_upd_last;
+  leaf_type_e                 list_upd_kind;
+  logic                       tail_upd_valid;
+  logic       [   PATH_W-1:0] tail_upd_parent  [L];
+  leaf_bits_t                 tail_upd_beta    [L];
+  logic       [        L-1:0] tail_upd_live;
+  logic       [    IDX_W-1:0] tail_upd_first;
+  logic       [   LOG2_W-1:0] tail_upd_log2size;
+  logic                       tail_upd_to_slot;
+  logic                       tail_upd_last;
+  leaf_type_e                 tail_upd_kind;
+
   // ---------------------------------------------------------------------------
   // LEAF LLRS
   // ---------------------------------------------------------------------------
@@ -286,7 +312,7 @@ module cfec_dec_core
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_init           (init),
-      .i_leaf_valid     (exec_leaf),
+      .i_leaf_valid     (list_leaf),
       .i_leaf_kind      (exec_leaf_kind),
       .i_leaf_first     (exec_leaf_first),
       .i_leaf_log2size  (exec_leaf_log2size),
@@ -301,18 +327,92 @@ module cfec_dec_core
       .i_surv_valid     (surv_valid),
       .i_surv_cand      (surv_cand),
       .i_surv_metric    (surv_metric),
-      .o_upd_valid      (upd_valid),
-      .o_upd_parent     (upd_parent),
-      .o_upd_beta       (upd_beta),
-      .o_upd_live       (upd_live),
-      .o_upd_first      (upd_first),
-      .o_upd_log2size   (upd_log2size),
-      .o_upd_to_slot    (upd_to_slot),
-      .o_upd_last       (upd_last),
-      .o_upd_kind       (upd_kind),
+      .o_upd_valid      (list_upd_valid),
+      .o_upd_parent     (list_upd_parent),
+      .o_upd_beta       (list_upd_beta),
+      .o_upd_live       (list_upd_live),
+      .o_upd_first      (list_upd_first),
+      .o_upd_log2size   (list_upd_log2size),
+      .o_upd_to_slot    (list_upd_to_slot),
+      .o_upd_last       (list_upd_last),
+      .o_upd_kind       (list_upd_kind),
       .o_metric         (metric),
       .o_live           (live)
   );
+
+  // ---------------------------------------------------------------------------
+  // TAIL MODE
+  // ---------------------------------------------------------------------------
+  // A tail leaf is decided in its execute cycle and never reaches the metric unit, so the two
+  // update sources are never active together. The bundle select comes straight from flops, to keep
+  // it off the metric unit's update path.
+  assign tail_leaf = TAIL && exec_leaf && exec_leaf_tail;
+  assign list_leaf = exec_leaf && !tail_leaf;
+
+  if (TAIL) begin : g_tail
+    cfec_tail #(
+        .L(L)
+    ) u_tail (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_leaf_valid   (tail_leaf),
+        .i_leaf_kind    (exec_leaf_kind),
+        .i_leaf_first   (exec_leaf_first),
+        .i_leaf_log2size(exec_leaf_log2size),
+        .i_leaf_to_slot (exec_leaf_to_slot),
+        .i_leaf_last    (exec_leaf_last),
+        .i_llr          (leaf_llr),
+        .i_pc_bit       (pc_bit),
+        .i_live         (live),
+        .o_upd_valid    (tail_upd_valid),
+        .o_upd_parent   (tail_upd_parent),
+        .o_upd_beta     (tail_upd_beta),
+        .o_upd_live     (tail_upd_live),
+        .o_upd_first    (tail_upd_first),
+        .o_upd_log2size (tail_upd_log2size),
+        .o_upd_to_slot  (tail_upd_to_slot),
+        .o_upd_last     (tail_upd_last),
+        .o_upd_kind     (tail_upd_kind)
+    );
+  end else begin : g_no_tail
+    always_comb begin
+      tail_upd_valid    = 1'b0;
+      tail_upd_live     = '0;
+      tail_upd_first    = '0;
+      tail_upd_log2size = '0;
+      tail_upd_to_slot  = 1'b0;
+      tail_upd_last     = 1'b0;
+      tail_upd_kind     = LEAF_RATE0;
+      for (int slot = 0; slot < L; slot++) begin
+        tail_upd_parent[slot] = PATH_W'(slot);
+        tail_upd_beta[slot]   = '0;
+      end
+    end
+  end
+
+  // Update bundle
+  always_comb begin
+    upd_valid = list_upd_valid || tail_upd_valid;
+    if (tail_leaf) begin
+      upd_parent   = tail_upd_parent;
+      upd_beta     = tail_upd_beta;
+      upd_live     = tail_upd_live;
+      upd_first    = tail_upd_first;
+      upd_log2size = tail_upd_log2size;
+      upd_to_slot  = tail_upd_to_slot;
+      upd_last     = tail_upd_last;
+      upd_kind     = tail_upd_kind;
+    end else begin
+      upd_parent   = list_upd_parent;
+      upd_beta     = list_upd_beta;
+      upd_live     = list_upd_live;
+      upd_first    = list_upd_first;
+      upd_log2size = list_upd_log2size;
+      upd_to_slot  = list_upd_to_slot;
+      upd_last     = list_upd_last;
+      upd_kind     = list_upd_kind;
+    end
+  end
 
   cfec_sorter #(
       .L(L)
@@ -382,6 +482,12 @@ module cfec_dec_core
       end_best[path] = o_end_live[path] && (o_end_metric[path] == '0);
     end
   end
+
+  one_update_source_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(tail_upd_valid && list_upd_valid));
+
+  tail_update_in_leaf_cycle_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_upd_valid == tail_leaf);
 
   end_best_zero_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_end_valid |-> (end_best != '0));

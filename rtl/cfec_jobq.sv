@@ -1,7 +1,9 @@
 // Job queues: request ring fetch, dispatch and completion write-back.
 module cfec_jobq
   import cfec_pkg::*;
-(
+#(
+    parameter bit TAIL = 1'b1
+) (
     input  logic                                         i_clk,
     input  logic                                         i_rst_n,
     input  regs_cfg_t                                    i_cfg,
@@ -76,7 +78,9 @@ module cfec_jobq
   logic        table_idle;
   logic        cpl_idle;
 
-  cfec_jobq_fetch u_fetch (
+  cfec_jobq_fetch #(
+      .TAIL(TAIL)
+  ) u_fetch (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_cfg            (i_cfg),

@@ -1,7 +1,9 @@
 // Request ring descriptor prefetch and descriptor checks.
 module cfec_jobq_fetch
   import cfec_pkg::*;
-(
+#(
+    parameter bit TAIL = 1'b1
+) (
     input logic i_clk,
     input logic i_rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -252,6 +254,7 @@ module cfec_jobq_fetch
   logic                           address_bad;
   logic                           param_bad;
   logic                           unsupported;
+  logic                           tail_unsupported;
   job_t                           job_fields;
   cpl_t                           side_fields;
   logic                           chk_valid_r;
@@ -281,13 +284,14 @@ module cfec_jobq_fetch
           (desc_r.in_addr[3:0] != '0);
     end
 
+    tail_unsupported = desc_r.w0.tail_en && !TAIL;
     if (is_blind) begin
       param_bad = reserved_set || address_bad || (count == '0) ||
           (count > CAND_COUNT_W'(BLIND_CAND_MAX));
-      unsupported = desc_r.w0.tail_en;
+      unsupported = tail_unsupported;
     end else begin
       param_bad = reserved_set || address_bad || !code.valid;
-      unsupported = code.segmented || desc_r.w0.tail_en;
+      unsupported = code.segmented || tail_unsupported;
     end
   end
 

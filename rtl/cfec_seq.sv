@@ -1,7 +1,9 @@
 // Decoder sequencer walking the leaf schedule and issuing array, combine and leaf operations.
 module cfec_seq
   import cfec_pkg::*;
-(
+#(
+    parameter bit TAIL = 1'b1
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -51,6 +53,7 @@ module cfec_seq
     output logic       [LOG2_W-1:0] o_exec_leaf_log2size,
     output logic                    o_exec_leaf_to_slot,
     output logic                    o_exec_leaf_last,
+    output logic                    o_exec_leaf_tail,
 
     // SURVIVOR UPDATE
     input logic i_upd_valid,
@@ -103,6 +106,7 @@ module cfec_seq
   logic       [  STAGE_W-1:0] cur_size_r;
   logic                       cur_last_r;
   logic                       cur_to_slot_r;
+  logic                       cur_tail_r;
 
   logic       [  STAGE_W-1:0] stage_r;
   logic       [  STAGE_W-1:0] stage_nxt;
@@ -404,6 +408,7 @@ module cfec_seq
       cur_size_r    <= '0;
       cur_last_r    <= 1'b0;
       cur_to_slot_r <= 1'b0;
+      cur_tail_r    <= 1'b0;
     end else begin
       if (accept) begin
         ctx_r     <= i_start.ctx;
@@ -418,6 +423,7 @@ module cfec_seq
         cur_size_r    <= buf_leaf_r.log2size;
         cur_last_r    <= buf_last_r;
         cur_to_slot_r <= buf_left_child && !buf_last_r;
+        cur_tail_r    <= TAIL && buf_leaf_r.tail;
       end
     end
   end
@@ -491,6 +497,7 @@ module cfec_seq
     o_exec_leaf_log2size <= cur_size_r;
     o_exec_leaf_to_slot  <= cur_to_slot_r;
     o_exec_leaf_last     <= cur_last_r;
+    o_exec_leaf_tail     <= cur_tail_r;
   end
 
   assign o_end_valid   = (state_r == ST_END);
@@ -517,8 +524,8 @@ module cfec_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == ST_IDLE) |-> !buf_valid_r && !fetch_pending_r);
 
-  tail_not_built_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) buf_valid_r |-> !buf_leaf_r.tail);
+  tail_built_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) buf_valid_r && !TAIL |-> !buf_leaf_r.tail);
 
   leaf_kind_size_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

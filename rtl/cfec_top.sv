@@ -3,12 +3,12 @@ module cfec_top
   import cfec_pkg::*;
 #(
     parameter int unsigned L       = 8,
-    // The encoder and tail control are not built yet, so both builds hold the
-    // same logic until they are.
+    // The encoder is not built yet, so both encoder builds hold the same logic
+    // until it is.
     /* verilator lint_off UNUSEDPARAM */
     parameter bit          ENCODER = 1'b1,
-    parameter bit          TAIL    = 1'b1
     /* verilator lint_on UNUSEDPARAM */
+    parameter bit          TAIL    = 1'b1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -79,8 +79,8 @@ module cfec_top
   // ---------------------------------------------------------------------------
   // CAPABILITIES
   // ---------------------------------------------------------------------------
-  // The encoder, tail mode and segmentation are not built in this
-  // release, so their bits read 0 in every build.
+  // The encoder and segmentation are not built in this release, so their
+  // bits read 0 in every build.
   localparam logic [31:0] CAPABILITY = {
     12'd0,
     4'(RING_LOG2_MAX),
@@ -89,7 +89,7 @@ module cfec_top
     2'b00,
     1'b1,  // fast nodes
     1'b0,  // segmentation
-    1'b0,  // tail mode
+    TAIL,  // tail mode
     1'b0,  // encoder
     1'b1,  // blind search
     1'b1  // decoder
@@ -265,7 +265,9 @@ module cfec_top
   logic jobq_idle;
   logic dec_busy;
 
-  cfec_jobq u_jobq (
+  cfec_jobq #(
+      .TAIL(TAIL)
+  ) u_jobq (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
       .i_cfg                (cfg),
@@ -436,7 +438,9 @@ module cfec_top
   logic [DM_ROW_W-1:0] info_row;
   logic [DM_ROW_W-1:0] pc_row;
 
-  cfec_codecon u_codecon (
+  cfec_codecon #(
+      .TAIL(TAIL)
+  ) u_codecon (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_build_valid     (build_valid),
@@ -470,7 +474,8 @@ module cfec_top
   logic [DM_ROW_W-1:0] dm_rd_data;
 
   cfec_dec_core #(
-      .L(L)
+      .L   (L),
+      .TAIL(TAIL)
   ) u_dec_core (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),

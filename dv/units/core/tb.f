@@ -7,6 +7,7 @@ rtl/cfec_array.sv
 rtl/cfec_psum.sv
 rtl/cfec_leaf_order.sv
 rtl/cfec_metric.sv
+rtl/cfec_tail.sv
 rtl/cfec_sorter.sv
 rtl/cfec_decmem.sv
 rtl/cfec_dec_core.sv

@@ -2,7 +2,8 @@
 module tb
   import cfec_pkg::*;
 #(
-    parameter int unsigned L = 2
+    parameter int unsigned L    = 2,
+    parameter bit          TAIL = 1'b1
 );
 
   localparam int unsigned LEAVES_MAX = N_MAX;
@@ -58,7 +59,8 @@ module tb
   logic       [   DM_ROW_W-1:0] dm_rd_data;
 
   cfec_dec_core #(
-      .L(L)
+      .L   (L),
+      .TAIL(TAIL)
   ) u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
@@ -97,6 +99,8 @@ module tb
   logic                exp_live   [CASES_MAX] [         L];
   int                  exp_metric [CASES_MAX] [         L];
   logic    [N_MAX-1:0] exp_u      [CASES_MAX] [         L];
+  logic    [    L-1:0] exp_pass   [CASES_MAX];  // model CRC and PC check of each path
+  int                  exp_select [CASES_MAX];
   string               case_title [CASES_MAX];
 
   task automatic load_cases(input string file_name);
@@ -121,17 +125,21 @@ module tb
         if (value != L) $fatal(1, "cases were written for L = %0d", value);
       end else if (word == "case") begin
         void'($sscanf(line, "case %d %d", case_log2n[case_count], case_leaves[case_count]));
+        exp_select[case_count] = -2;
         index = 0;
       end else if (word == "leaf") begin
         int kind;
         int log2size;
         int first;
-        void'($sscanf(line, "leaf %d %d %d", kind, log2size, first));
+        int tail;
+        if ($sscanf(line, "leaf %d %d %d %d", kind, log2size, first, tail) != 4) begin
+          $fatal(1, "case %0d: leaf line %s", case_count, line);
+        end
         case_leaf[case_count][index] = '{
             kind: leaf_type_e'(kind),
             log2size: LOG2_W'(log2size),
             first: IDX_W'(first),
-            tail: 1'b0
+            tail: tail[0]
         };
         index++;
       end else if (word == "ch") begin
@@ -151,8 +159,13 @@ module tb
         exp_live[case_count][path]   = live[0];
         exp_metric[case_count][path] = metric;
         exp_u[case_count][path]      = bits;
+      end else if (word == "pass") begin
+        void'($sscanf(line, "pass %h", exp_pass[case_count]));
+      end else if (word == "select") begin
+        void'($sscanf(line, "select %d", exp_select[case_count]));
       end else if (word == "end") begin
         if (index != case_leaves[case_count]) $fatal(1, "case %0d: leaf count", case_count);
+        if (exp_select[case_count] < -1) $fatal(1, "case %0d: no selection line", case_count);
         case_count++;
       end
     end
@@ -221,6 +234,23 @@ module tb
         end else if (exp_live[index][path] && (int'(end_metric[path]) != exp_metric[index][path])) begin
           $error("case %0d path %0d: metric %0d, model %0d", index, path, end_metric[path],
                  exp_metric[index][path]);
+          errors++;
+        end
+      end
+
+      // Selection as the decision unit makes it, from the core's metrics and live flags
+      begin
+        int chosen;
+        chosen = -1;
+        for (int path = 0; path < L; path++) begin
+          if (end_live[path] && exp_pass[index][path] &&
+              ((chosen < 0) || (end_metric[path] < end_metric[chosen]))) begin
+            chosen = path;
+          end
+        end
+        checks++;
+        if (chosen != exp_select[index]) begin
+          $error("case %0d: selected path %0d, model %0d", index, chosen, exp_select[index]);
           errors++;
         end
       end
