@@ -254,7 +254,6 @@ module cfec_jobq_fetch
   logic                           address_bad;
   logic                           param_bad;
   logic                           unsupported;
-  logic                           tail_unsupported;
   job_t                           job_fields;
   cpl_t                           side_fields;
   logic                           chk_valid_r;
@@ -284,14 +283,12 @@ module cfec_jobq_fetch
           (desc_r.in_addr[3:0] != '0);
     end
 
-    tail_unsupported = desc_r.w0.tail_en && !TAIL;
+    unsupported = desc_r.w0.tail_en && !TAIL;
     if (is_blind) begin
       param_bad = reserved_set || address_bad || (count == '0) ||
           (count > CAND_COUNT_W'(BLIND_CAND_MAX));
-      unsupported = tail_unsupported;
     end else begin
       param_bad = reserved_set || address_bad || !code.valid;
-      unsupported = tail_unsupported;
     end
   end
 
