@@ -55,8 +55,10 @@ several descriptors because the DMA's error flag stays set for the rest of a
 request, so one bad descriptor would mark its neighbours. Decode and
 blind-search descriptors are checked and turned into ``job_t``. A descriptor
 read error, a parameter error or an unsupported field makes an empty job that
-keeps its place in ring order. Encode descriptors complete as unsupported in
-this release.
+keeps its place in ring order. Encode descriptors are checked against the
+ranges of their link in the same way, with both addresses checked. Every bit of
+words 0 and 2 outside TAG, LINK and RNTI is reserved. A segmented uplink encode
+descriptor is accepted, because the encoder runs the two blocks itself.
 
 ``cfec_jobq_table`` reads the candidate table of each blind descriptor with one
 request on the table client, up to 1 KB, while the previous descriptor's
@@ -68,8 +70,15 @@ table position and a last flag. ``cfec_jobq`` picks the decode and blind rings
 in turn and holds the blind ring until the last candidate of a descriptor has
 been dispatched. LLR_SCALE is applied there, as each job leaves.
 
-``cfec_jobq_cpl`` writes the payload of each result through the DMA write
-client, waits for its done, then writes the completion record. The next job's
+``cfec_jobq`` also hands checked encode jobs to the encoder, one at a time. An
+empty encode job waits until the encoder has returned its job and then goes
+straight to write-back, so encode records stay in ring order. In a build
+without the encoder, every encode job that passes the checks completes as
+``UNSUPPORTED``. CYCLES of an encode record reads 0.
+
+``cfec_jobq_cpl`` takes decode results and encode completions in turn. It
+writes the payload of each result through the DMA write client, waits for its
+done, then writes the completion record. The next job's
 payload write overlaps the current record write. A blind candidate writes its
 32-byte result entry instead, in two beats that place the payload 8 bytes in,
 and adds to the descriptor's CAND_PASS, error flag and cycle count. Only the
@@ -190,12 +199,32 @@ budget of 60 (``unit_decision_l8``).
 Encoder
 ~~~~~~~
 
-``cfec_encoder`` is built and tested as a unit (``unit_encoder``) and is not
-yet connected at the top, so encode descriptors still complete as
-unsupported. It takes one encode job at a time, reads the payload into a flop
-buffer over the DMA, asks code construction for the job's code, and writes
-the E rate-matched bits with one write request. A segmented uplink job runs
-its two code blocks one after the other into the same write.
+``cfec_encoder`` takes one encode job at a time from ``cfec_jobq``. It reads
+the payload into a flop buffer over its own DMA read client, asks code
+construction for the job's code, and writes the E rate-matched bits with one
+request on its own write client. A segmented uplink job runs its two code
+blocks one after the other into the same write. The encoder raises done only
+after the write's last B response, and the completion record is queued after
+that, so the record always follows the codeword.
+
+Code construction keeps one encoder context beside the three decoder contexts
+(``cfec_codecon_enc``). The decoder and the encoder share the frozen-set scan
+and the row walk, and the grant alternates when both wait, so a decoder build
+waits for at most one encoder build. The encoder reads its context through a
+port of its own, one bitmap row or one group of 16 interleaver entries per
+request, answered in the next cycle. Row bits beyond N read 0. For a downlink
+code the context also holds Pi(k) for the job's K. While the frozen set is
+scanned, the 164-entry table of TS 38.212 is read 16 entries per cycle, the
+entries below 164 - K are dropped, and the rest are packed in table order,
+less 164 - K, into 11 groups of 16. The build is done once the walk and the
+packing have both finished.
+
+================== ============= ===============================================
+Code               Encoder build Measured by
+================== ============= ===============================================
+DCI (40, 432)      45 cycles     ``make test``, ``unit_codecon``
+UCI (200, 1,024)   47 cycles     ``make test``, ``unit_codecon``
+================== ============= ===============================================
 
 Each block passes through four steps. ``cfec_enc_info`` attaches the CRC
 (CRC24C over 24 ones with the RNTI on the last 16 bits on the downlink, a
@@ -293,15 +322,14 @@ whole top, L = 2               231,760  45,082    +131 ps    ``make synth SYNTH_
 ``cfec_dec_core``, L = 8       192,321  23,581    +32 ps     ``make synth-units``
 ``cfec_decision``, L = 8       34,266   6,521     +617 ps    ``make synth-units``
 ``cfec_ingress``               97,594   18,031    +32 ps     ``make synth-units``
-``cfec_codecon``               27,845   5,423     +427 ps    ``make synth-units``
+``cfec_codecon``               41,383   8,647     +214 ps    ``make synth-units``
 ``cfec_dma``                   37,997   9,929     +767 ps    ``make synth-units``
 ``cfec_encoder``               62,304   6,154     +218 ps    ``make synth-units``
 ``cfec_regs``                  7,769    1,533     +806 ps    ``make synth-units``
-``cfec_jobq``                  9,043    2,356     -81 ps     ``make synth-units``
+``cfec_jobq``                  14,122   3,931     +232 ps    ``make synth-units``
 ============================== ======== ========= ========== ==========================
 
 The whole top at L = 2 held 4 ``fakeram7_64x256`` and 2 ``fakeregfile_128x64``
 macros when it was synthesized. The LLR read buffer of the DMA has since
 added 2 ``fakeram7_64x256``, and ``cfec_dec_core`` at L = 8 holds 16 and 8.
-The misses of ``cfec_jobq`` run from its register-file inputs, which are
-flops at the top, where the same paths pass. Layout has not been run.
+Layout has not been run.

@@ -26,6 +26,7 @@ rtl/cfec_ingress_pipe.sv
 rtl/cfec_ingress.sv
 rtl/cfec_codecon_frozen.sv
 rtl/cfec_codecon_walk.sv
+rtl/cfec_codecon_enc.sv
 rtl/cfec_codecon.sv
 rtl/cfec_sorter.sv
 rtl/cfec_leaf_order.sv

@@ -1,29 +1,49 @@
-// Code construction into the decoder code contexts.
+// Code construction into the decoder and encoder code contexts.
 module cfec_codecon
   import cfec_pkg::*;
   import cfec_codecon_pkg::*;
-(
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic                          i_build_valid,
-    output logic                          o_build_ready,
+#(
+    parameter bit ENCODER = 1'b1
+) (
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  logic                                      i_build_valid,
+    output logic                                      o_build_ready,
     // Tail fields are unused until tail mode is built.
     // verilator lint_off UNUSEDSIGNAL
-    input  build_cmd_t                    i_build,
+    input  build_cmd_t                                i_build,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                          o_build_done_valid,
-    output logic       [       CTX_W-1:0] o_build_done_slot,
-    output code_t                         o_ctx_code        [DEC_CTX],
-    output logic       [LEAF_COUNT_W-1:0] o_leaf_count      [DEC_CTX],
-    output logic                          o_sched_done      [DEC_CTX],
-    input  logic       [       CTX_W-1:0] i_leaf_slot,
-    input  logic       [ LEAF_ADDR_W-1:0] i_leaf_addr,
-    output leaf_t                         o_leaf,
-    input  logic       [       CTX_W-1:0] i_map_slot,
-    input  logic       [  ROW_ADDR_W-1:0] i_map_row,
-    output logic       [       ROW_W-1:0] o_info_row,
-    output logic       [       ROW_W-1:0] o_pc_row
+    output logic                                      o_build_done_valid,
+    output logic       [         CTX_W-1:0]           o_build_done_slot,
+    output code_t                                     o_ctx_code         [DEC_CTX],
+    output logic       [  LEAF_COUNT_W-1:0]           o_leaf_count       [DEC_CTX],
+    output logic                                      o_sched_done       [DEC_CTX],
+    input  logic       [         CTX_W-1:0]           i_leaf_slot,
+    input  logic       [   LEAF_ADDR_W-1:0]           i_leaf_addr,
+    output leaf_t                                     o_leaf,
+    input  logic       [         CTX_W-1:0]           i_map_slot,
+    input  logic       [    ROW_ADDR_W-1:0]           i_map_row,
+    output logic       [         ROW_W-1:0]           o_info_row,
+    output logic       [         ROW_W-1:0]           o_pc_row,
+    // Encoder build and context reads
+    input  logic                                      i_enc_build_valid,
+    output logic                                      o_enc_build_ready,
+    input  code_t                                     i_enc_build_code,
+    output logic                                      o_enc_build_done,
+    // The read request is left unread in a build without the encoder.
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                                      i_enc_ctx_req_valid,
+    output logic                                      o_enc_ctx_req_ready,
+    input  logic                                      i_enc_ctx_req_il,
+    input  logic       [ENC_CTX_ADDR_W-1:0]           i_enc_ctx_req_addr,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                                      o_enc_ctx_rsp_valid,
+    output logic       [         ROW_W-1:0]           o_enc_ctx_info_row,
+    output logic       [         ROW_W-1:0]           o_enc_ctx_pc_row,
+    output logic       [  ENC_IL_LANES-1:0][IL_W-1:0] o_enc_ctx_il
 );
+
+  localparam logic [CTX_W-1:0] ENC_SLOT = CTX_W'(DEC_CTX);
 
   // ---------------------------------------------------------------------------
   // BUILD CONTROL
@@ -33,9 +53,11 @@ module cfec_codecon
   logic ready_r;
   logic done_r;
   logic [CTX_W-1:0] slot_r;
+  logic enc_build_r;  // the build in progress is the encoder's
   logic walk_done_r;
   logic accept;
   logic finish;
+  logic pattern_busy;
 
   logic frozen_done;
   exclusion_t exclusion;
@@ -48,8 +70,38 @@ module cfec_codecon
   logic [LEAF_COUNT_W-1:0] row_leaf_count;
   logic row_last;
 
-  assign accept = i_build_valid && o_build_ready;
-  assign finish = (state_r == CC_BUILD) && walk_done_r;
+  // ---------------------------------------------------------------------------
+  // BUILD ARBITER
+  // ---------------------------------------------------------------------------
+  // The decoder and the encoder take the construction steps in turn when both wait.
+  logic enc_turn_r;
+  logic grant_enc;
+  // Tail fields are unused until tail mode is built.
+  // verilator lint_off UNUSEDSIGNAL
+  build_cmd_t start;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign grant_enc = ENCODER && i_enc_build_valid && (!i_build_valid || enc_turn_r);
+
+  always_comb begin
+    start = i_build;
+    if (grant_enc) begin
+      start = '0;
+      start.slot = ENC_SLOT;
+      start.code = i_enc_build_code;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enc_turn_r <= 1'b0;
+    end else if (accept) begin
+      enc_turn_r <= !grant_enc;
+    end
+  end
+
+  assign accept = ready_r && i_rst_n && (i_build_valid || grant_enc);
+  assign finish = (state_r == CC_BUILD) && walk_done_r && !pattern_busy;
 
   always_comb begin
     state_nxt = state_r;
@@ -89,15 +141,19 @@ module cfec_codecon
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_r <= '0;
+      enc_build_r <= 1'b0;
     end else if (accept) begin
-      slot_r <= i_build.slot;
+      slot_r <= start.slot;
+      enc_build_r <= grant_enc;
     end
   end
 
   // Handshakes stay low through reset, the first cycle included.
-  assign o_build_ready = ready_r && i_rst_n;
-  assign o_build_done_valid = done_r && i_rst_n;
+  assign o_build_ready = ready_r && i_rst_n && !grant_enc;
+  assign o_build_done_valid = done_r && i_rst_n && !enc_build_r;
   assign o_build_done_slot = slot_r;
+  assign o_enc_build_ready = ready_r && i_rst_n && grant_enc;
+  assign o_enc_build_done = done_r && i_rst_n && enc_build_r;
 
   // ---------------------------------------------------------------------------
   // CONSTRUCTION STEPS
@@ -106,7 +162,7 @@ module cfec_codecon
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_start    (accept),
-      .i_code     (i_build.code),
+      .i_code     (start.code),
       .o_done     (frozen_done),
       .o_exclusion(exclusion),
       .o_threshold(threshold),
@@ -143,8 +199,8 @@ module cfec_codecon
       end
     end else begin
       for (int slot = 0; slot < DEC_CTX; slot++) begin
-        if (accept && (i_build.slot == CTX_W'(slot))) begin
-          code_r[slot] <= i_build.code;
+        if (accept && (start.slot == CTX_W'(slot))) begin
+          code_r[slot] <= start.code;
           leaf_count_r[slot] <= '0;
           sched_done_r[slot] <= 1'b0;
         end else if (row_valid && (slot_r == CTX_W'(slot))) begin
@@ -171,33 +227,54 @@ module cfec_codecon
   pc_set_t pc_r[DEC_CTX];
 
   always_ff @(posedge i_clk) begin
-    if (row_valid) begin
+    if (row_valid && !enc_build_r) begin
       info_r[slot_r][row] <= info_row;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (frozen_done) begin
+    if (frozen_done && !enc_build_r) begin
       pc_r[slot_r] <= pc_set;
     end
   end
 
   // ---------------------------------------------------------------------------
+  // ENCODER CONTEXT
+  // ---------------------------------------------------------------------------
+  if (ENCODER) begin : g_encoder
+    cfec_codecon_enc u_enc (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_start       (accept && grant_enc),
+        .i_link        (i_enc_build_code.link),
+        .i_k           (i_enc_build_code.k),
+        .i_row_valid   (row_valid && enc_build_r),
+        .i_row         (row),
+        .i_info_row    (info_row),
+        .i_pc_valid    (frozen_done && enc_build_r),
+        .i_pc          (pc_set),
+        .o_pattern_busy(pattern_busy),
+        .i_req_valid   (i_enc_ctx_req_valid),
+        .o_req_ready   (o_enc_ctx_req_ready),
+        .i_req_il      (i_enc_ctx_req_il),
+        .i_req_addr    (i_enc_ctx_req_addr),
+        .o_rsp_valid   (o_enc_ctx_rsp_valid),
+        .o_info_row    (o_enc_ctx_info_row),
+        .o_pc_row      (o_enc_ctx_pc_row),
+        .o_il          (o_enc_ctx_il)
+    );
+  end else begin : g_no_encoder
+    assign pattern_busy = 1'b0;
+    assign o_enc_ctx_req_ready = 1'b0;
+    assign o_enc_ctx_rsp_valid = 1'b0;
+    assign o_enc_ctx_info_row = '0;
+    assign o_enc_ctx_pc_row = '0;
+    assign o_enc_ctx_il = '0;
+  end
+
+  // ---------------------------------------------------------------------------
   // READ PORTS
   // ---------------------------------------------------------------------------
-  // Slots are picked by compare so that slot 3 reads slot 0, never an undefined entry.
-  function automatic logic [ROW_W-1:0] pc_row_bits(input pc_set_t pc_set_in,
-                                                   input logic [ROW_ADDR_W-1:0] row_addr);
-    logic [ROW_W-1:0] bits;
-    bits = '0;
-    for (int entry = 0; entry < N_PC; entry++) begin
-      if (pc_set_in.valid[entry] && (pc_set_in.index[entry][IDX_W-1:BIT_ADDR_W] == row_addr)) begin
-        bits[pc_set_in.index[entry][BIT_ADDR_W-1:0]] = 1'b1;
-      end
-    end
-    return bits;
-  endfunction
-
   // The leaf that starts at an index is the largest aligned node of the row that holds it whose
   // bits form a pattern, found from per-node pattern flags built up the row as a tree.
   function automatic leaf_t decode_leaf(
@@ -270,6 +347,7 @@ module cfec_codecon
   pc_set_t leaf_pc;
   logic [LOG2_W-1:0] leaf_log2n;
 
+  // Slots are picked by compare so that slot 3 reads slot 0, never an undefined entry.
   always_comb begin
     leaf_row   = info_r[0][i_leaf_addr[IDX_W-1:BIT_ADDR_W]];
     leaf_pc    = pc_r[0];
@@ -346,6 +424,24 @@ module cfec_codecon
   a_build_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_build_valid |-> (i_build.slot < CTX_W'(DEC_CTX)) && i_build.code.valid);
+
+  // A build without the encoder ignores the encoder port.
+  a_enc_build_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !ENCODER)
+      i_enc_build_valid && !o_enc_build_ready |=> i_enc_build_valid && $stable(
+      i_enc_build_code
+  ));
+
+  a_enc_build_code :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !ENCODER)
+      i_enc_build_valid |-> i_enc_build_code.valid);
+
+  a_builds_alternate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept && i_build_valid && i_enc_build_valid |-> (grant_enc == enc_turn_r));
+
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_build_ready && o_enc_build_ready));
 
   a_build_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_build_done_valid |=> !o_build_done_valid);

@@ -100,4 +100,17 @@ package cfec_codecon_pkg;
     return hit;
   endfunction
 
+  // Parity-check positions that fall in one bitmap row
+  function automatic logic [ROW_W-1:0] pc_row_bits(input pc_set_t pc_set,
+                                                   input logic [ROW_ADDR_W-1:0] row_addr);
+    logic [ROW_W-1:0] bits;
+    bits = '0;
+    for (int entry = 0; entry < N_PC; entry++) begin
+      if (pc_set.valid[entry] && (pc_set.index[entry][IDX_W-1:BIT_ADDR_W] == row_addr)) begin
+        bits[pc_set.index[entry][BIT_ADDR_W-1:0]] = 1'b1;
+      end
+    end
+    return bits;
+  endfunction
+
 endpackage

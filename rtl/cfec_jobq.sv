@@ -1,7 +1,9 @@
 // Job queues: request ring fetch, dispatch and completion write-back.
 module cfec_jobq
   import cfec_pkg::*;
-(
+#(
+    parameter bit ENCODER = 1'b1
+) (
     input  logic                                         i_clk,
     input  logic                                         i_rst_n,
     input  regs_cfg_t                                    i_cfg,
@@ -57,7 +59,14 @@ module cfec_jobq
     input  dec_result_t                                  i_dec_res,
     input  logic                                         i_pay_valid,
     output logic                                         o_pay_ready,
-    input  logic        [AXI_DATA_W-1:0]                 i_pay_data
+    input  logic        [AXI_DATA_W-1:0]                 i_pay_data,
+    // encoder
+    output logic                                         o_enc_job_valid,
+    input  logic                                         i_enc_job_ready,
+    output enc_job_t                                     o_enc_job,
+    input  logic                                         i_enc_done_valid,
+    output logic                                         o_enc_done_ready,
+    input  enc_done_t                                    i_enc_done
 );
 
   // ---------------------------------------------------------------------------
@@ -69,6 +78,11 @@ module cfec_jobq
   logic        blind_valid;
   logic        blind_ready;
   blind_desc_t blind;
+  logic        enc_fetch_valid;
+  logic        enc_fetch_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  job_t        enc_fetch;  // decoder fields unused
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        enc_cpl_valid;
   logic        enc_cpl_ready;
   cpl_t        enc_cpl;
@@ -96,9 +110,9 @@ module cfec_jobq
       .o_blind_valid    (blind_valid),
       .i_blind_ready    (blind_ready),
       .o_blind          (blind),
-      .o_enc_cpl_valid  (enc_cpl_valid),
-      .i_enc_cpl_ready  (enc_cpl_ready),
-      .o_enc_cpl        (enc_cpl),
+      .o_enc_job_valid  (enc_fetch_valid),
+      .i_enc_job_ready  (enc_fetch_ready),
+      .o_enc_job        (enc_fetch),
       .o_idle           (fetch_idle)
   );
 
@@ -185,6 +199,76 @@ module cfec_jobq
   end
 
   // ---------------------------------------------------------------------------
+  // ENCODE JOBS
+  // ---------------------------------------------------------------------------
+  // The encoder holds one job, and a failed descriptor waits until it is out, so encode
+  // completions stay in ring order. Without the encoder every checked job is unsupported.
+  logic                     enc_out_r;  // a job is in the encoder
+  logic    [RING_IDX_W-1:0] enc_index_r;
+  status_e                  enc_status;
+  logic                     enc_run;
+  logic                     enc_job_fire;
+  logic                     enc_done_fire;
+  logic                     enc_empty_fire;
+
+  always_comb begin
+    enc_status = enc_fetch.status;
+    if (!ENCODER && (enc_fetch.status == ST_OK)) begin
+      enc_status = ST_UNSUPPORTED;
+    end
+  end
+
+  assign enc_run = enc_fetch_valid && (enc_status == ST_OK);
+  assign o_enc_job_valid = enc_run && !enc_out_r;
+  assign enc_job_fire = o_enc_job_valid && i_enc_job_ready;
+  assign enc_fetch_ready = enc_job_fire || enc_empty_fire;
+
+  always_comb begin
+    o_enc_job.tag = enc_fetch.tag;
+    o_enc_job.link = enc_fetch.link;
+    o_enc_job.a = enc_fetch.a;
+    o_enc_job.e = enc_fetch.e;
+    o_enc_job.rnti = enc_fetch.rnti;
+    o_enc_job.in_addr = enc_fetch.in_addr;
+    o_enc_job.out_addr = enc_fetch.out_addr;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enc_out_r <= 1'b0;
+    end else if (enc_job_fire) begin
+      enc_out_r <= 1'b1;
+    end else if (enc_done_fire) begin
+      enc_out_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (enc_job_fire) begin
+      enc_index_r <= enc_fetch.index;
+    end
+  end
+
+  always_comb begin
+    enc_cpl = '0;
+    enc_cpl.ring = RING_ENC;
+    if (enc_out_r) begin
+      enc_cpl.tag = i_enc_done.tag;
+      enc_cpl.index = enc_index_r;
+      enc_cpl.status = i_enc_done.status;
+    end else begin
+      enc_cpl.tag = enc_fetch.tag;
+      enc_cpl.index = enc_fetch.index;
+      enc_cpl.status = enc_status;
+    end
+  end
+
+  assign enc_cpl_valid = enc_out_r ? i_enc_done_valid : (enc_fetch_valid && !enc_run);
+  assign o_enc_done_ready = enc_out_r && enc_cpl_ready;
+  assign enc_done_fire = i_enc_done_valid && o_enc_done_ready;
+  assign enc_empty_fire = !enc_out_r && enc_fetch_valid && !enc_run && enc_cpl_ready;
+
+  // ---------------------------------------------------------------------------
   // WRITE-BACK
   // ---------------------------------------------------------------------------
   cfec_jobq_cpl u_cpl (
@@ -241,7 +325,7 @@ module cfec_jobq
     end
   end
 
-  assign o_idle = fetch_idle && table_idle && cpl_idle && (dec_out_r == '0);
+  assign o_idle = fetch_idle && table_idle && cpl_idle && (dec_out_r == '0) && !enc_out_r;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -267,9 +351,26 @@ module cfec_jobq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       dec_job_fire && !dec_res_fire |-> (dec_out_r != '1));
 
+  a_enc_done_in_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_enc_done_valid |-> enc_out_r);
+
+  a_enc_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_enc_done_valid |-> i_enc_done.status inside {ST_OK, ST_LLR_READ_ERR, ST_WRITE_ERR});
+
+  a_enc_job_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_enc_job_valid && !i_enc_job_ready |=> o_enc_job_valid && $stable(
+      o_enc_job
+  ));
+
+  a_no_encoder_no_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !ENCODER |-> !o_enc_job_valid);
+
   a_no_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_rd_req_valid && !o_tbl_req_valid &&
-      !o_wr_req_valid && !o_wr_data_valid && !o_dec_job_valid && !o_pay_ready);
+      !o_wr_req_valid && !o_wr_data_valid && !o_dec_job_valid && !o_pay_ready &&
+      !o_enc_job_valid && !o_enc_done_ready);
 `endif
 
 endmodule

@@ -26,10 +26,10 @@ module cfec_jobq_fetch
     output logic o_blind_valid,
     input logic i_blind_ready,
     output blind_desc_t o_blind,
-    // encode completions
-    output logic o_enc_cpl_valid,
-    input logic i_enc_cpl_ready,
-    output cpl_t o_enc_cpl,
+    // encode jobs
+    output logic o_enc_job_valid,
+    input logic i_enc_job_ready,
+    output job_t o_enc_job,
     output logic o_idle
 );
 
@@ -247,18 +247,17 @@ module cfec_jobq_fetch
   code_t                          code;  // only the range and segmentation flags are used here
   /* verilator lint_on UNUSEDSIGNAL */
   logic                           is_blind;
+  logic                           is_encode;
   logic        [CAND_COUNT_W-1:0] count;
   logic                           reserved_set;
   logic                           address_bad;
   logic                           param_bad;
   logic                           unsupported;
   job_t                           job_fields;
-  cpl_t                           side_fields;
   logic                           chk_valid_r;
   ring_e                          chk_ring_r;
   job_t                           chk_job_r;
   logic        [CAND_COUNT_W-1:0] chk_count_r;
-  cpl_t                           chk_side_r;
   logic                           chk_read_err_r;
   logic                           chk_param_err_r;
   logic                           chk_unsupported_r;
@@ -267,6 +266,7 @@ module cfec_jobq_fetch
   // reserved. Its table is always read from memory, so both addresses are checked.
   always_comb begin
     is_blind = (desc_ring_r == RING_BLIND);
+    is_encode = (desc_ring_r == RING_ENC);
     count = desc_r.w1.a[CAND_COUNT_W-1:0];
     code = code_params(desc_r.w0.link, desc_r.w1.a, desc_r.w1.e);
     reserved_set = (desc_r.w1.rsvd0 != '0) || (desc_r.w1.rsvd1 != '0) ||
@@ -274,6 +274,12 @@ module cfec_jobq_fetch
     if (is_blind) begin
       reserved_set = reserved_set || (desc_r.w1.e != '0) ||
           (desc_r.w1.a[A_W-1:CAND_COUNT_W] != '0);
+    end
+    // Word 0 of an encode descriptor holds only TAG and LINK, and word 2 only the RNTI.
+    if (is_encode) begin
+      reserved_set = reserved_set || (desc_r.w0.stream_tag != '0) || desc_r.w0.src_stream ||
+          desc_r.w0.tail_en || desc_r.w0.scale_ovr || (desc_r.w0.tail_idx != '0) ||
+          (desc_r.w2.shift != '0);
     end
     address_bad = (desc_r.out_addr[63:AXI_ADDR_W] != '0) || (desc_r.out_addr[3:0] != '0);
     if (!desc_r.w0.src_stream || is_blind) begin
@@ -288,6 +294,11 @@ module cfec_jobq_fetch
     end else begin
       param_bad = reserved_set || address_bad || !code.valid;
       unsupported = code.segmented || desc_r.w0.tail_en;
+    end
+
+    // The encoder runs both code blocks of a segmented job itself.
+    if (is_encode) begin
+      unsupported = 1'b0;
     end
   end
 
@@ -315,13 +326,9 @@ module cfec_jobq_fetch
         job_fields.a = desc_r.w1.a;
         job_fields.e = desc_r.w1.e;
       end
-    end
-
-    side_fields = '0;
-    side_fields.ring = desc_ring_r;
-    side_fields.index = desc_index_r;
-    if (!desc_err_r) begin
-      side_fields.tag = desc_r.w0.tag;
+      if (is_encode) begin
+        job_fields.rnti = {desc_r.w2.factor, desc_r.w2.rnti_mask};  // word 2 [15:0]
+      end
     end
   end
 
@@ -338,7 +345,6 @@ module cfec_jobq_fetch
       chk_ring_r <= desc_ring_r;
       chk_job_r <= job_fields;
       chk_count_r <= count;
-      chk_side_r <= side_fields;
       chk_read_err_r <= desc_err_r;
       chk_param_err_r <= param_bad;
       chk_unsupported_r <= unsupported;
@@ -350,7 +356,6 @@ module cfec_jobq_fetch
   // ---------------------------------------------------------------------------
   job_t        dec_push_data;
   blind_desc_t blind_push_data;
-  cpl_t        side_push_data;
 
   always_comb begin
     dec_push_data = chk_job_r;
@@ -365,10 +370,6 @@ module cfec_jobq_fetch
     end
     blind_push_data.job = dec_push_data;
     blind_push_data.count = chk_count_r;
-
-    // The encoder is not built, so encode descriptors are not checked.
-    side_push_data = chk_side_r;
-    side_push_data.status = chk_read_err_r ? ST_DESC_READ_ERR : ST_UNSUPPORTED;
   end
 
   // ---------------------------------------------------------------------------
@@ -415,27 +416,27 @@ module cfec_jobq_fetch
   );
 
   cfec_fifo #(
-      .WIDTH($bits(cpl_t)),
+      .WIDTH($bits(job_t)),
       .DEPTH(PREFETCH_DEPTH)
   ) u_enc_fifo (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_push     (queue_push[RING_ENC]),
-      .i_push_data(side_push_data),
+      .i_push_data(dec_push_data),
       .o_full     (queue_full[RING_ENC]),
       .i_pop      (job_pop[RING_ENC]),
-      .o_pop_data (o_enc_cpl),
+      .o_pop_data (o_enc_job),
       .o_empty    (queue_empty[RING_ENC]),
       .o_count    ()
   );
 
   assign o_dec_job_valid = !queue_empty[RING_DEC];
   assign o_blind_valid = !queue_empty[RING_BLIND];
-  assign o_enc_cpl_valid = !queue_empty[RING_ENC];
+  assign o_enc_job_valid = !queue_empty[RING_ENC];
 
   assign job_pop[RING_DEC] = o_dec_job_valid && i_dec_job_ready;
   assign job_pop[RING_BLIND] = o_blind_valid && i_blind_ready;
-  assign job_pop[RING_ENC] = o_enc_cpl_valid && i_enc_cpl_ready;
+  assign job_pop[RING_ENC] = o_enc_job_valid && i_enc_job_ready;
 
   // ---------------------------------------------------------------------------
   // INDICES AND CREDITS
@@ -500,6 +501,12 @@ module cfec_jobq_fetch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_dec_job_valid && !i_dec_job_ready |=> o_dec_job_valid && $stable(
       o_dec_job
+  ));
+
+  a_enc_job_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_enc_job_valid && !i_enc_job_ready |=> o_enc_job_valid && $stable(
+      o_enc_job
   ));
 
   a_blind_stable :

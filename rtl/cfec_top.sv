@@ -3,10 +3,9 @@ module cfec_top
   import cfec_pkg::*;
 #(
     parameter int unsigned L       = 8,
-    // The encoder and tail control are not built yet, so both builds hold the
-    // same logic until they are.
-    /* verilator lint_off UNUSEDPARAM */
     parameter bit          ENCODER = 1'b1,
+    // Tail control is not built yet, so both values of TAIL hold the same logic.
+    /* verilator lint_off UNUSEDPARAM */
     parameter bit          TAIL    = 1'b1
     /* verilator lint_on UNUSEDPARAM */
 ) (
@@ -79,8 +78,8 @@ module cfec_top
   // ---------------------------------------------------------------------------
   // CAPABILITIES
   // ---------------------------------------------------------------------------
-  // The encoder, tail mode and segmentation are not built in this
-  // release, so their bits read 0 in every build.
+  // Tail mode and segmentation are not built in this release, so their bits
+  // read 0 in every build.
   localparam logic [31:0] CAPABILITY = {
     12'd0,
     4'(RING_LOG2_MAX),
@@ -90,7 +89,7 @@ module cfec_top
     1'b1,  // fast nodes
     1'b0,  // segmentation
     1'b0,  // tail mode
-    1'b0,  // encoder
+    ENCODER,
     1'b1,  // blind search
     1'b1  // decoder
   };
@@ -185,19 +184,6 @@ module cfec_top
   logic                  wr_done_valid[DMA_WR_CLIENTS];
   logic                  wr_done_err  [DMA_WR_CLIENTS];
 
-  // Clients of later releases
-  always_comb begin
-    rd_req_valid[RD_PAYLOAD] = 1'b0;
-    rd_req_addr[RD_PAYLOAD] = '0;
-    rd_req_bytes[RD_PAYLOAD] = '0;
-    rd_data_ready[RD_PAYLOAD] = 1'b1;
-    wr_req_valid[WR_ENC] = 1'b0;
-    wr_req_addr[WR_ENC] = '0;
-    wr_req_bytes[WR_ENC] = '0;
-    wr_data_valid[WR_ENC] = 1'b0;
-    wr_data[WR_ENC] = '0;
-  end
-
   cfec_dma u_dma (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -264,8 +250,32 @@ module cfec_top
   logic [AXI_DATA_W-1:0] pay_data;
   logic jobq_idle;
   logic dec_busy;
+  logic enc_job_ready;
+  logic enc_done_valid;
+  enc_done_t enc_done;
+  logic enc_busy;
+  logic enc_build_valid;
+  code_t enc_build_code;
+  logic enc_ctx_req_valid;
+  logic enc_ctx_req_il;
+  logic [ENC_CTX_ADDR_W-1:0] enc_ctx_req_addr;
+  // The encoder side is left unread in a build without the encoder.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic enc_job_valid;
+  enc_job_t enc_job;
+  logic enc_done_ready;
+  logic enc_build_ready;
+  logic enc_build_done;
+  logic enc_ctx_req_ready;
+  logic enc_ctx_rsp_valid;
+  logic [DM_ROW_W-1:0] enc_ctx_info_row;
+  logic [DM_ROW_W-1:0] enc_ctx_pc_row;
+  logic [ENC_IL_LANES-1:0][IL_W-1:0] enc_ctx_il;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  cfec_jobq u_jobq (
+  cfec_jobq #(
+      .ENCODER(ENCODER)
+  ) u_jobq (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
       .i_cfg                (cfg),
@@ -316,14 +326,86 @@ module cfec_top
       .i_dec_res            (dec_res),
       .i_pay_valid          (pay_valid),
       .o_pay_ready          (pay_ready),
-      .i_pay_data           (pay_data)
+      .i_pay_data           (pay_data),
+      .o_enc_job_valid      (enc_job_valid),
+      .i_enc_job_ready      (enc_job_ready),
+      .o_enc_job            (enc_job),
+      .i_enc_done_valid     (enc_done_valid),
+      .o_enc_done_ready     (enc_done_ready),
+      .i_enc_done           (enc_done)
   );
 
   always_comb begin
     hw.dec_busy = dec_busy;
-    hw.enc_busy = 1'b0;
-    hw.idle = jobq_idle && !dec_busy;
+    hw.enc_busy = enc_busy;
+    hw.idle = jobq_idle && !dec_busy && !enc_busy;
     hw.stat_stream_drop = stream_drop;
+  end
+
+  // ---------------------------------------------------------------------------
+  // ENCODER
+  // ---------------------------------------------------------------------------
+  if (ENCODER) begin : g_encoder
+    cfec_encoder u_encoder (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_job_valid    (enc_job_valid),
+        .o_job_ready    (enc_job_ready),
+        .i_job          (enc_job),
+        .o_done_valid   (enc_done_valid),
+        .i_done_ready   (enc_done_ready),
+        .o_done         (enc_done),
+        .o_busy         (enc_busy),
+        .o_build_valid  (enc_build_valid),
+        .i_build_ready  (enc_build_ready),
+        .o_build_code   (enc_build_code),
+        .i_build_done   (enc_build_done),
+        .o_ctx_req_valid(enc_ctx_req_valid),
+        .i_ctx_req_ready(enc_ctx_req_ready),
+        .o_ctx_req_il   (enc_ctx_req_il),
+        .o_ctx_req_addr (enc_ctx_req_addr),
+        .i_ctx_rsp_valid(enc_ctx_rsp_valid),
+        .i_ctx_info_row (enc_ctx_info_row),
+        .i_ctx_pc_row   (enc_ctx_pc_row),
+        .i_ctx_il       (enc_ctx_il),
+        .o_rd_req_valid (rd_req_valid[RD_PAYLOAD]),
+        .i_rd_req_ready (rd_req_ready[RD_PAYLOAD]),
+        .o_rd_req_addr  (rd_req_addr[RD_PAYLOAD]),
+        .o_rd_req_bytes (rd_req_bytes[RD_PAYLOAD]),
+        .i_rd_data_valid(rd_data_valid[RD_PAYLOAD]),
+        .o_rd_data_ready(rd_data_ready[RD_PAYLOAD]),
+        .i_rd_data      (rd_data[RD_PAYLOAD]),
+        .i_rd_data_last (rd_data_last[RD_PAYLOAD]),
+        .i_rd_data_err  (rd_data_err[RD_PAYLOAD]),
+        .o_wr_req_valid (wr_req_valid[WR_ENC]),
+        .i_wr_req_ready (wr_req_ready[WR_ENC]),
+        .o_wr_req_addr  (wr_req_addr[WR_ENC]),
+        .o_wr_req_bytes (wr_req_bytes[WR_ENC]),
+        .o_wr_data_valid(wr_data_valid[WR_ENC]),
+        .i_wr_data_ready(wr_data_ready[WR_ENC]),
+        .o_wr_data      (wr_data[WR_ENC]),
+        .i_wr_done_valid(wr_done_valid[WR_ENC]),
+        .i_wr_done_err  (wr_done_err[WR_ENC])
+    );
+  end else begin : g_no_encoder
+    assign enc_job_ready = 1'b0;
+    assign enc_done_valid = 1'b0;
+    assign enc_done = '0;
+    assign enc_busy = 1'b0;
+    assign enc_build_valid = 1'b0;
+    assign enc_build_code = '0;
+    assign enc_ctx_req_valid = 1'b0;
+    assign enc_ctx_req_il = 1'b0;
+    assign enc_ctx_req_addr = '0;
+    assign rd_req_valid[RD_PAYLOAD] = 1'b0;
+    assign rd_req_addr[RD_PAYLOAD] = '0;
+    assign rd_req_bytes[RD_PAYLOAD] = '0;
+    assign rd_data_ready[RD_PAYLOAD] = 1'b1;
+    assign wr_req_valid[WR_ENC] = 1'b0;
+    assign wr_req_addr[WR_ENC] = '0;
+    assign wr_req_bytes[WR_ENC] = '0;
+    assign wr_data_valid[WR_ENC] = 1'b0;
+    assign wr_data[WR_ENC] = '0;
   end
 
   // ---------------------------------------------------------------------------
@@ -436,24 +518,38 @@ module cfec_top
   logic [DM_ROW_W-1:0] info_row;
   logic [DM_ROW_W-1:0] pc_row;
 
-  cfec_codecon u_codecon (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_build_valid     (build_valid),
-      .o_build_ready     (build_ready),
-      .i_build           (build),
-      .o_build_done_valid(),
-      .o_build_done_slot (),
-      .o_ctx_code        (),
-      .o_leaf_count      (leaf_count),
-      .o_sched_done      (sched_done),
-      .i_leaf_slot       (leaf_slot),
-      .i_leaf_addr       (leaf_addr),
-      .o_leaf            (leaf),
-      .i_map_slot        (map_slot),
-      .i_map_row         (map_row),
-      .o_info_row        (info_row),
-      .o_pc_row          (pc_row)
+  cfec_codecon #(
+      .ENCODER(ENCODER)
+  ) u_codecon (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_build_valid      (build_valid),
+      .o_build_ready      (build_ready),
+      .i_build            (build),
+      .o_build_done_valid (),
+      .o_build_done_slot  (),
+      .o_ctx_code         (),
+      .o_leaf_count       (leaf_count),
+      .o_sched_done       (sched_done),
+      .i_leaf_slot        (leaf_slot),
+      .i_leaf_addr        (leaf_addr),
+      .o_leaf             (leaf),
+      .i_map_slot         (map_slot),
+      .i_map_row          (map_row),
+      .o_info_row         (info_row),
+      .o_pc_row           (pc_row),
+      .i_enc_build_valid  (enc_build_valid),
+      .o_enc_build_ready  (enc_build_ready),
+      .i_enc_build_code   (enc_build_code),
+      .o_enc_build_done   (enc_build_done),
+      .i_enc_ctx_req_valid(enc_ctx_req_valid),
+      .o_enc_ctx_req_ready(enc_ctx_req_ready),
+      .i_enc_ctx_req_il   (enc_ctx_req_il),
+      .i_enc_ctx_req_addr (enc_ctx_req_addr),
+      .o_enc_ctx_rsp_valid(enc_ctx_rsp_valid),
+      .o_enc_ctx_info_row (enc_ctx_info_row),
+      .o_enc_ctx_pc_row   (enc_ctx_pc_row),
+      .o_enc_ctx_il       (enc_ctx_il)
   );
 
   // ---------------------------------------------------------------------------

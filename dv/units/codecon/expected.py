@@ -10,10 +10,12 @@ from py3gpp import helper
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 
-from cfec_model.code import LINK_DL, LINK_UL, MODE_REPEAT, code_params, construct  # noqa: E402
+from cfec_model.code import (LINK_DL, LINK_UL, MODE_REPEAT, code_params, construct,  # noqa: E402
+                             input_interleaver)
 from cfec_model.schedule import build_schedule  # noqa: E402
 
 E_MAX = 8192
+K_MAX_DL = 164
 
 FIXED = [
     (LINK_DL, 40, 432),    # DCI target
@@ -102,6 +104,11 @@ def main():
             write_list(handle, "leaves", [value for leaf in leaves
                                           for value in (leaf.first, leaf.log2size, leaf.kind)])
         handle.write("end\n")
+
+    # Input-interleaver pattern of the model for every downlink K
+    with open(os.path.join(args.out, "patterns.txt"), "w", encoding="ascii") as handle:
+        for k in range(1, K_MAX_DL + 1):
+            write_list(handle, f"pattern{k}", input_interleaver(k))
 
 
 if __name__ == "__main__":

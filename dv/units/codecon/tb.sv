@@ -1,4 +1,6 @@
-module tb;
+module tb #(
+    parameter bit ENCODER = 1'b1
+);
   import cfec_pkg::*;
 
   localparam int unsigned ROWS = N_MAX / DM_ROW_W;
@@ -7,6 +9,7 @@ module tb;
   localparam int unsigned RANDOM_CASES = 240;
   localparam int unsigned BUILD_TIMEOUT = 400;
   localparam int unsigned CYCLE_LIMIT = 1_000_000;
+  localparam int unsigned IL_GROUPS = (K_MAX_DL + ENC_IL_LANES - 1) / ENC_IL_LANES;
 
   // ---------------------------------------------------------------------------
   // CLOCK AND RESET
@@ -43,7 +46,22 @@ module tb;
   logic [DM_ROW_W-1:0] info_row;
   logic [DM_ROW_W-1:0] pc_row;
 
-  cfec_codecon u_dut (
+  logic enc_build_valid = 1'b0;
+  logic enc_build_ready;
+  code_t enc_build_code = '0;
+  logic enc_build_done;
+  logic enc_req_valid = 1'b0;
+  logic enc_req_ready;
+  logic enc_req_il = 1'b0;
+  logic [ENC_CTX_ADDR_W-1:0] enc_req_addr = '0;
+  logic enc_rsp_valid;
+  logic [DM_ROW_W-1:0] enc_info_row;
+  logic [DM_ROW_W-1:0] enc_pc_row;
+  logic [ENC_IL_LANES-1:0][IL_W-1:0] enc_il;
+
+  cfec_codecon #(
+      .ENCODER(ENCODER)
+  ) u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_build_valid     (build_valid),
@@ -59,8 +77,20 @@ module tb;
       .o_leaf            (leaf),
       .i_map_slot        (map_slot),
       .i_map_row         (map_row),
-      .o_info_row        (info_row),
-      .o_pc_row          (pc_row)
+      .o_info_row         (info_row),
+      .o_pc_row           (pc_row),
+      .i_enc_build_valid  (enc_build_valid),
+      .o_enc_build_ready  (enc_build_ready),
+      .i_enc_build_code   (enc_build_code),
+      .o_enc_build_done   (enc_build_done),
+      .i_enc_ctx_req_valid(enc_req_valid),
+      .o_enc_ctx_req_ready(enc_req_ready),
+      .i_enc_ctx_req_il   (enc_req_il),
+      .i_enc_ctx_req_addr (enc_req_addr),
+      .o_enc_ctx_rsp_valid(enc_rsp_valid),
+      .o_enc_ctx_info_row (enc_info_row),
+      .o_enc_ctx_pc_row   (enc_pc_row),
+      .o_enc_ctx_il       (enc_il)
   );
 
   // ---------------------------------------------------------------------------
@@ -84,7 +114,8 @@ module tb;
   // Handshake outputs stay low through reset.
   always @(negedge clk) begin
     if (!rst_n) begin
-      check(!build_ready && !build_done_valid, "handshake output high in reset");
+      check(!build_ready && !build_done_valid && !enc_build_ready && !enc_build_done &&
+            !enc_req_ready && !enc_rsp_valid, "handshake output high in reset");
     end
   end
 
@@ -736,6 +767,316 @@ module tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // ENCODER CLIENT
+  // ---------------------------------------------------------------------------
+  int pattern[K_MAX_DL+1][$];
+  bit enc_info[N_MAX];
+  bit enc_pc[N_MAX];
+  code_t enc_code;
+  int enc_builds = 0;
+  int enc_row_reads = 0;
+  int enc_group_reads = 0;
+  int count_contended = 0;
+  int count_enc_overlap = 0;
+  int enc_build_cycles[LOG2_N_MAX+1];
+  int last_winner = 1;  // the decoder goes first after reset
+  int dec_accepts = 0;
+  int dec_dones = 0;
+  int enc_accepts = 0;
+  int enc_dones = 0;
+
+  task automatic load_patterns();
+    int file;
+    int count;
+    int values[$];
+    file = $fopen({expected_dir, "/patterns.txt"}, "r");
+    if (file == 0) begin
+      $fatal(1, "cannot open %s/patterns.txt", expected_dir);
+    end
+    for (int k = 1; k <= K_MAX_DL; k++) begin
+      read_list(file, $sformatf("pattern%0d", k), count, values);
+      pattern[k] = values;
+    end
+    $fclose(file);
+  endtask
+
+  // Grants, done pulses and the turn order of contended builds
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_winner = 1;
+      dec_accepts = 0;
+      dec_dones = 0;
+      enc_accepts = 0;
+      enc_dones = 0;
+    end else begin
+      if (build_valid && build_ready) dec_accepts++;
+      if (enc_build_valid && enc_build_ready) enc_accepts++;
+      if (build_done_valid) dec_dones++;
+      if (enc_build_done) enc_dones++;
+      check(!(build_ready && enc_build_ready), "both build clients granted");
+      check(ENCODER || (!enc_build_ready && !enc_build_done && !enc_rsp_valid),
+            "encoder port active without the encoder");
+      if ((build_valid && build_ready) || (enc_build_valid && enc_build_ready)) begin
+        if (build_valid && enc_build_valid) begin
+          count_contended++;
+          check(int'(enc_build_ready) != last_winner, $sformatf(
+                "contended build went to %s twice", enc_build_ready ? "the encoder" : "the decoder"));
+        end
+        last_winner = int'(enc_build_valid && enc_build_ready);
+      end
+    end
+  end
+
+  // Context reads answer one cycle after the request
+  typedef struct {
+    bit il;
+    int addr;
+  } enc_read_t;
+
+  enc_read_t enc_reads[$];
+
+  function automatic logic [DM_ROW_W-1:0] enc_row(input int row, input bit want_pc);
+    logic [DM_ROW_W-1:0] bits;
+    for (int column = 0; column < DM_ROW_W; column++) begin
+      bits[column] = want_pc ? enc_pc[row*DM_ROW_W+column] : enc_info[row*DM_ROW_W+column];
+    end
+    return bits;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enc_reads.delete();
+    end else begin
+      if (enc_rsp_valid) begin
+        enc_read_t read;
+        check(enc_reads.size() == 1, "encoder context response without one request");
+        if (enc_reads.size() != 0) begin
+          read = enc_reads.pop_front();
+          if (read.il) begin
+            int k;
+            k = int'(enc_code.k);
+            enc_group_reads++;
+            for (int lane = 0; lane < ENC_IL_LANES; lane++) begin
+              int position;
+              position = read.addr * ENC_IL_LANES + lane;
+              if (position < k) begin
+                check(int'(enc_il[lane]) == pattern[k][position], $sformatf(
+                      "K %0d: Pi(%0d) read %0d, model %0d", k, position, enc_il[lane],
+                      pattern[k][position]));
+              end
+            end
+          end else begin
+            enc_row_reads++;
+            check(enc_info_row == enc_row(read.addr, 1'b0), $sformatf(
+                  "encoder info row %0d %h, expected %h", read.addr, enc_info_row,
+                  enc_row(read.addr, 1'b0)));
+            check(enc_pc_row == enc_row(read.addr, 1'b1), $sformatf(
+                  "encoder pc row %0d %h, expected %h", read.addr, enc_pc_row,
+                  enc_row(read.addr, 1'b1)));
+          end
+        end
+      end
+      if (enc_req_valid && enc_req_ready) begin
+        enc_reads.push_back('{il: enc_req_il, addr: int'(enc_req_addr)});
+      end
+    end
+  end
+
+  // Every row, and the interleaver groups on the downlink, in a random order with gaps
+  task automatic enc_read_all();
+    enc_read_t order[$];
+    bit fired;
+    if (enc_code.link == LINK_DL) begin
+      for (int group = 0; group < (int'(enc_code.k) + ENC_IL_LANES - 1) / ENC_IL_LANES; group++) begin
+        order.push_back('{il: 1'b1, addr: group});
+      end
+    end
+    for (int row = 0; row < row_count(enc_code); row++) order.push_back('{il: 1'b0, addr: row});
+    order.shuffle();
+    foreach (order[entry]) begin
+      if ($urandom_range(0, 3) == 0) repeat ($urandom_range(1, 3)) tick();
+      enc_req_valid = 1'b1;
+      enc_req_il = order[entry].il;
+      enc_req_addr = ENC_CTX_ADDR_W'(order[entry].addr);
+      do begin
+        fired = enc_req_ready;
+        tick();
+      end while (!fired);
+      enc_req_valid = 1'b0;
+    end
+    tick();
+    check(enc_reads.size() == 0, "encoder context request without a response");
+  endtask
+
+  // A decoder build driven beside the encoder's, its maps checked at the end
+  task automatic side_build(input int slot, input code_t code, input int delay);
+    bit info[N_MAX];
+    bit pc[N_MAX];
+    bit ready_seen;
+    int start;
+    reference(code, info, pc);
+    slot_ready[slot] = 1'b0;
+    slot_code[slot] = code;
+    slot_info[slot] = info;
+    slot_pc[slot] = pc;
+    repeat (delay) tick();
+    build_valid = 1'b1;
+    build = '0;
+    build.slot = CTX_W'(slot);
+    build.code = code;
+    do begin
+      ready_seen = build_ready;
+      tick();
+    end while (!ready_seen);
+    build_valid = 1'b0;
+    build = '0;
+    start = cycle;
+    while (!build_done_valid) begin
+      if (cycle - start > 4 * (BUILD_TIMEOUT + N_MAX)) $fatal(1, "decoder build beside the encoder hung");
+      tick();
+    end
+    check(int'(build_done_slot) == slot, "done slot of the decoder build beside the encoder");
+    for (int row = 0; row < row_count(code); row++) begin
+      map_slot = CTX_W'(slot);
+      map_row  = ROW_ADDR_W'(row);
+      tick();
+      check(info_row == expected_row(slot, row, 1'b0) && pc_row == expected_row(slot, row, 1'b1),
+            $sformatf("slot %0d row %0d after a build beside the encoder", slot, row));
+    end
+    slot_ready[slot] = 1'b1;
+  endtask
+
+  // One encoder build, with a decoder build beside it and another one under its reads
+  task automatic enc_case(input code_t code, input bit has_model, input bit model_info[N_MAX],
+                          input bit model_pc[N_MAX], input string name);
+    bit ready_seen;
+    int accept_cycle;
+    int errors_before;
+    int side_slot;
+    bit side;
+    code_t side_code;
+    link_e link;
+    int a;
+    int e;
+
+    errors_before = errors;
+    reference(code, enc_info, enc_pc);
+    if (has_model) begin
+      foreach (enc_info[index]) begin
+        check((enc_info[index] == model_info[index]) && (enc_pc[index] == model_pc[index]),
+              $sformatf("%s: reference differs from the model at %0d", name, index));
+      end
+    end
+    enc_code = code;
+    side = ENCODER && ($urandom_range(0, 2) != 0);
+    side_slot = $urandom_range(0, DEC_CTX - 1);
+    random_code(link, a, e);
+    side_code = code_params(link, A_W'(a), E_W'(e));
+
+    fork
+      begin
+        repeat ($urandom_range(0, 2)) tick();
+        enc_build_valid = 1'b1;
+        enc_build_code = code;
+        do begin
+          ready_seen = enc_build_ready;
+          tick();
+        end while (!ready_seen && ENCODER);
+        enc_build_valid = 1'b0;
+        enc_build_code = '0;
+        accept_cycle = cycle;
+        while (ENCODER && !enc_build_done) begin
+          if (cycle - accept_cycle > 4 * (BUILD_TIMEOUT + N_MAX)) $fatal(1, "%s: encoder build hung", name);
+          tick();
+        end
+        if (ENCODER) begin
+          if (cycle - accept_cycle > enc_build_cycles[code.log2n]) begin
+            enc_build_cycles[code.log2n] = cycle - accept_cycle;
+          end
+          if (name.substr(0, 4) == "fixed") begin
+            $display("%s: encoder build %0d cycles", name, cycle - accept_cycle);
+          end
+        end
+      end
+      begin
+        if (side) side_build(side_slot, side_code, $urandom_range(0, 2));
+      end
+    join
+
+    if (ENCODER) begin
+      enc_builds++;
+      // Reads under a checked decoder build into another slot
+      if ($urandom_range(0, 3) == 0) begin
+        random_code(link, a, e);
+        fork
+          build_code($urandom_range(0, DEC_CTX - 1), link, a, e, {name, " under reads"});
+          enc_read_all();
+        join
+        count_enc_overlap++;
+      end else begin
+        enc_read_all();
+      end
+    end else begin
+      enc_req_valid = 1'b1;
+      tick();
+      enc_req_valid = 1'b0;
+      repeat (3) tick();
+      check(enc_reads.size() == 0, "encoder read answered without the encoder");
+    end
+    if (errors != errors_before) begin
+      $display("FAIL %s (encoder, link %0d A %0d E %0d K %0d)", name, code.link, code.a, code.e,
+               code.k);
+    end
+  endtask
+
+  task automatic enc_file_cases(input int limit);
+    int file;
+    int link;
+    int a;
+    int e;
+    int log2n;
+    int k;
+    int n_pc;
+    int n_wm;
+    int count;
+    int values[$];
+    int number;
+    string word;
+    code_t code;
+    bit model_info[N_MAX];
+    bit model_pc[N_MAX];
+
+    file = $fopen({expected_dir, "/cases.txt"}, "r");
+    if (file == 0) begin
+      $fatal(1, "cannot open %s/cases.txt", expected_dir);
+    end
+    number = 0;
+    forever begin
+      if (($fscanf(file, "%s", word) != 1) || (word == "end")) break;
+      if ($fscanf(file, "%d %d %d %d %d %d %d", link, a, e, log2n, k, n_pc, n_wm) != 7) begin
+        $fatal(1, "malformed case line");
+      end
+      foreach (model_info[index]) begin
+        model_info[index] = 1'b0;
+        model_pc[index]   = 1'b0;
+      end
+      read_list(file, "info", count, values);
+      foreach (values[entry]) model_info[values[entry]] = 1'b1;
+      read_list(file, "pc", count, values);
+      foreach (values[entry]) model_pc[values[entry]] = 1'b1;
+      read_list(file, "sel", count, values);
+      read_list(file, "leaves", count, values);
+      code = code_params(link_e'(link), A_W'(a), E_W'(e));
+      if (code.valid && (number < limit)) begin
+        enc_case(code, 1'b1, model_info, model_pc, $sformatf("%s %0d", (number < 2) ?
+                 "fixed encoder" : "encoder file", number));
+      end
+      number++;
+    end
+    $fclose(file);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // RESET IN MID-BUILD
   // ---------------------------------------------------------------------------
   task automatic reset_during_build();
@@ -786,7 +1127,9 @@ module tb;
     end
     foreach (builds_per_length[index]) builds_per_length[index] = 0;
     foreach (slot_ready[slot]) slot_ready[slot] = 1'b0;
+    foreach (enc_build_cycles[index]) enc_build_cycles[index] = 0;
     load_tables();
+    load_patterns();
 
     repeat (4) tick();
     rst_n = 1'b1;
@@ -812,6 +1155,26 @@ module tb;
       if (number == RANDOM_CASES / 2) begin
         reset_during_build();
       end
+    end
+
+    // Encoder builds beside decoder builds, then once more after a reset in mid-build
+    enc_file_cases(ENCODER ? 1000 : 4);
+    reset_during_build();
+    enc_file_cases(8);
+    check(dec_accepts == dec_dones && enc_accepts == enc_dones, $sformatf(
+          "builds %0d/%0d decoder, %0d/%0d encoder accepted and done", dec_accepts, dec_dones,
+          enc_accepts, enc_dones));
+    if (ENCODER) begin
+      check(enc_builds > 0 && enc_row_reads > 0 && enc_group_reads > 0, "encoder reads");
+      check(count_contended > 10, "contended builds");
+      check(count_enc_overlap > 0, "encoder reads under a decoder build");
+      for (int log2n = LOG2_N_MIN; log2n <= LOG2_N_MAX; log2n++) begin
+        if (enc_build_cycles[log2n] > 0) begin
+          $display("N %4d: encoder build <= %0d cycles", 1 << log2n, enc_build_cycles[log2n]);
+        end
+      end
+      $display("encoder: %0d builds, %0d row reads, %0d pattern reads, %0d contended grants",
+               enc_builds, enc_row_reads, enc_group_reads, count_contended);
     end
 
     // Every class of code was built.

@@ -1,5 +1,7 @@
 // Unit testbench of the job queues and the decoder job pipeline.
-module tb;
+module tb #(
+    parameter bit ENCODER = 1'b1
+);
   import cfec_pkg::*;
 
   // ---------------------------------------------------------------------------
@@ -7,7 +9,7 @@ module tb;
   // ---------------------------------------------------------------------------
   localparam int DEC_JOBS = 90;
   localparam int BLIND_JOBS = 0;  // blind search has its own bench
-  localparam int ENC_JOBS = 14;
+  localparam int ENC_JOBS = 48;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam logic [39:0] DEC_BASE = 40'h01_0000_1000;
   localparam logic [39:0] BLIND_BASE = 40'h01_0000_2000;
@@ -20,6 +22,8 @@ module tb;
   localparam int CPL_LOG2 = 3;
   localparam int CPL_SIZE = 1 << CPL_LOG2;
   localparam int TAG_ENC = 'h2000;
+  localparam logic [39:0] PAYLOAD_BASE = 40'h05_0000_0000;
+  localparam logic [39:0] CODEWORD_BASE = 40'h06_0000_0000;
   localparam logic [7:0] GUARD = 8'hA5;
 
   int unsigned ring_log2[REQ_RINGS] = '{3, 2, 2};
@@ -81,12 +85,16 @@ module tb;
     int unsigned rnti;
     int unsigned rnti_idx;
     int unsigned cycles;
+    int unsigned rnti_field;  // word 2 of an encode descriptor
+    status_e enc_status;  // answer of the encoder
+    longint enc_done_cycle = -1;
   endclass
 
   job_plan plans[int];
   job_plan cpl_expect[REQ_RINGS][$];
   int unsigned load_expect[$];
   int unsigned build_expect[$];
+  int unsigned enc_expect[$];
   int unsigned decode_expect[$];
   int unsigned dcs_expect[$];
   logic [7:0] cfg_factor;
@@ -95,7 +103,8 @@ module tb;
   int unsigned stream_tag_next = 0;
 
   // Independent statement of the descriptor range rules
-  function automatic status_e model_param(job_plan p, bit tail_en, bit reserved, bit addr_bad);
+  function automatic status_e model_param(job_plan p, bit tail_en, bit reserved, bit addr_bad,
+                                          bit encode = 1'b0);
     int unsigned crc_len;
     int unsigned n_pc;
     bit segmented;
@@ -110,6 +119,7 @@ module tb;
         (p.e == 0) || (p.e > 8192) || (e_block < k_block + n_pc) || reserved || addr_bad) begin
       return ST_PARAM_ERR;
     end
+    if (encode) return ENCODER ? ST_OK : ST_UNSUPPORTED;
     if (segmented || tail_en) return ST_UNSUPPORTED;
     return ST_OK;
   endfunction
@@ -295,6 +305,121 @@ module tb;
     return p;
   endfunction
 
+  // Encode descriptors, valid on both links and segmented, or with one fault each
+  function automatic job_plan make_encode(int unsigned number);
+    job_plan p;
+    int unsigned pick;
+    int unsigned k;
+    int unsigned n_pc;
+    bit reserved;
+    bit addr_bad;
+    logic [63:0] in_word;
+    logic [63:0] out_word;
+    logic [31:0] w0_extra;
+    logic [31:0] w1_extra;
+    logic [31:0] w2_extra;
+    logic [31:0] w3;
+
+    p = new();
+    p.ring = RING_ENC;
+    p.tag = TAG_ENC + number;
+    p.link = 1'($urandom_range(0, 1));
+    if (p.link == 0) begin
+      p.a = $urandom_range(12, 140);
+      k = p.a + 24;
+      n_pc = 0;
+    end else begin
+      p.a = $urandom_range(12, 359);
+      k = p.a + ((p.a < 20) ? 6 : 11);
+      n_pc = (p.a < 20) ? 3 : 0;
+    end
+    p.e = k + n_pc + $urandom_range(0, 900);
+    p.rnti_field = $urandom_range(0, 65535);
+    p.in_addr = PAYLOAD_BASE + 40'(number * 'h100);
+    p.out_addr = CODEWORD_BASE + 40'(number * 'h800);
+    in_word = 64'(p.in_addr);
+    out_word = 64'(p.out_addr);
+    w0_extra = '0;
+    w1_extra = '0;
+    w2_extra = '0;
+    w3 = '0;
+
+    pick = $urandom_range(0, 99);
+    if (number == 2) pick = 99;
+    if (number == 3) pick = 0;
+    if (pick < 7) begin
+      p.desc_fault = 1'b1;
+      p.fault_beat = $urandom_range(0, 1);
+    end else if (pick < 10) begin
+      p.a = (p.link == 0) ? $urandom_range(141, 600) : $urandom_range(1707, 2047);
+      if ($urandom_range(0, 1) == 0) p.a = $urandom_range(0, 11);
+    end else if (pick < 12) begin
+      p.e = ($urandom_range(0, 1) == 0) ? 0 : $urandom_range(8193, 16383);
+    end else if (pick < 15) begin
+      p.e = k + n_pc - 1 - $urandom_range(0, 3);
+    end else if (pick < 18) begin
+      // A segmented job whose blocks are one bit short
+      p.link = 1'b1;
+      p.a = $urandom_range(1013, 1200);
+      p.e = 2 * ((p.a + 1) / 2 + 11) - 1;
+    end else if (pick < 21) begin
+      w0_extra = 32'h1 << (($urandom_range(0, 1) == 0) ? $urandom_range(16, 24) :
+                           $urandom_range(26, 31));
+    end else if (pick < 23) begin
+      w2_extra = 32'h1 << $urandom_range(16, 31);
+    end else if (pick < 24) begin
+      w3 = 32'h1 << $urandom_range(0, 31);
+    end else if (pick < 25) begin
+      w1_extra = 32'h1 << (($urandom_range(0, 1) == 0) ? $urandom_range(11, 15) :
+                           $urandom_range(30, 31));
+    end else if (pick < 27) begin
+      in_word[($urandom_range(0, 1) == 0) ? $urandom_range(0, 3) : $urandom_range(40, 63)] = 1'b1;
+    end else if (pick < 29) begin
+      out_word[($urandom_range(0, 1) == 0) ? $urandom_range(0, 3) : $urandom_range(40, 63)] = 1'b1;
+    end else if (pick < 40) begin
+      // Segmented uplink, run by the encoder as two blocks
+      p.link = 1'b1;
+      if ($urandom_range(0, 1) == 0) begin
+        p.a = $urandom_range(360, 1012);
+        p.e = $urandom_range(1088, 4000);
+      end else begin
+        p.a = $urandom_range(1013, 1706);
+        p.e = $urandom_range(2 * ((1706 + 1) / 2 + 11), 8192);
+      end
+    end
+
+    reserved = (w0_extra != 0) || (w1_extra != 0) || (w2_extra != 0) || (w3 != 0);
+    addr_bad = (in_word[63:40] != 0) || (in_word[3:0] != 0) || (out_word[63:40] != 0) ||
+        (out_word[3:0] != 0);
+    p.word[0] = {6'b0, p.link, 9'b0, 16'(p.tag)} | w0_extra;
+    p.word[1] = {2'b00, 14'(p.e), 5'b0, 11'(p.a)} | w1_extra;
+    p.word[2] = {16'b0, 16'(p.rnti_field)} | w2_extra;
+    p.word[3] = w3;
+    p.word[4] = in_word[31:0];
+    p.word[5] = in_word[63:32];
+    p.word[6] = out_word[31:0];
+    p.word[7] = out_word[63:32];
+
+    if (p.desc_fault) begin
+      p.exp_status = ST_DESC_READ_ERR;
+    end else begin
+      p.exp_status = model_param(p, 1'b0, reserved, addr_bad, 1'b1);
+    end
+    p.full = (p.exp_status == ST_OK);
+
+    // Payload read and codeword write errors, each on a job of its own
+    p.enc_status = ST_OK;
+    if (p.full) begin
+      pick = $urandom_range(0, 99);
+      if (number == 2) pick = 0;
+      if (pick < 10) p.enc_status = ST_WRITE_ERR;
+      else if (pick < 20) p.enc_status = ST_LLR_READ_ERR;
+      p.exp_status = p.enc_status;
+    end
+    p.payload = new[0];
+    return p;
+  endfunction
+
   function automatic cpl_t expected_record(job_plan p);
     cpl_t record;
     record = '0;
@@ -302,7 +427,7 @@ module tb;
     record.index = RING_IDX_W'(p.index);
     record.ring = ring_e'(p.ring);
     record.status = p.exp_status;
-    if (p.exp_status == ST_OK) begin
+    if ((p.exp_status == ST_OK) && (p.ring == RING_DEC)) begin
       record.rnti_idx = 3'(p.rnti_idx);
       record.rnti_hit = 1'b1;
       record.rnti = 16'(p.rnti);
@@ -434,7 +559,16 @@ module tb;
     cfg.err_ack = err_ack;
   end
 
-  cfec_jobq u_jobq (
+  logic enc_job_valid;
+  logic enc_job_ready;
+  enc_job_t enc_job;
+  logic enc_done_valid;
+  logic enc_done_ready;
+  enc_done_t enc_done;
+
+  cfec_jobq #(
+      .ENCODER(ENCODER)
+  ) u_jobq (
       .i_clk                (clk),
       .i_rst_n              (rst_n),
       .i_cfg                (cfg),
@@ -485,7 +619,13 @@ module tb;
       .i_dec_res            (dec_res),
       .i_pay_valid          (pay_valid),
       .o_pay_ready          (pay_ready),
-      .i_pay_data           (pay_data)
+      .i_pay_data           (pay_data),
+      .o_enc_job_valid      (enc_job_valid),
+      .i_enc_job_ready      (enc_job_ready),
+      .o_enc_job            (enc_job),
+      .i_enc_done_valid     (enc_done_valid),
+      .o_enc_done_ready     (enc_done_ready),
+      .i_enc_done           (enc_done)
   );
 
   cfec_dec_ctl u_dec_ctl (
@@ -535,6 +675,8 @@ module tb;
     logic [39:0] addr;
     if (ring == RING_DEC) begin
       p = make_decode(posted[ring]);
+    end else if (ring == RING_ENC) begin
+      p = make_encode(posted[ring]);
     end else begin
       p = make_side(ring, posted[ring]);
     end
@@ -550,6 +692,7 @@ module tb;
       if (p.full) build_expect.push_back(p.tag);
       if (p.decoded) decode_expect.push_back(p.tag);
     end
+    if ((ring == RING_ENC) && p.full) enc_expect.push_back(p.tag);
     posted[ring]++;
     sw_prod[ring] = (sw_prod[ring] + 1) % (1 << ring_log2[ring]);
   endtask
@@ -939,6 +1082,7 @@ module tb;
     bit fault;
     bit caught;
     bit lost;  // error response that a ring clear makes void
+    longint request_cycle;
   } write_t;
 
   typedef struct {
@@ -948,6 +1092,8 @@ module tb;
   } done_t;
 
   write_t write_q[$];
+  cpl_t written_record;
+  int unsigned enc_records_checked = 0;
   done_t done_q[$];
   longint last_due = 0;
   int unsigned slot_writes[CPL_SIZE];
@@ -974,6 +1120,7 @@ module tb;
         request.fault = 0;
         request.caught = 0;
         request.lost = 0;
+        request.request_cycle = cycle;
         if (wr_req_addr[3:0] != 0 || request.bytes == 0) begin
           fail($sformatf("write %h of %0d bytes", wr_req_addr, request.bytes));
         end
@@ -1044,6 +1191,18 @@ module tb;
               mem[write_q[0].addr+40'(offset)] = wr_data[8*lane+:8];
             end
           end
+          // An encode record follows the encoder's done, which stands for its write response
+          written_record = cpl_t'(wr_data);
+          if (write_q[0].record && (written_record.ring == RING_ENC) &&
+              plans.exists(int'(written_record.tag)) && plans[int'(written_record.tag)].full) begin
+            longint done_cycle;
+            done_cycle = plans[int'(written_record.tag)].enc_done_cycle;
+            enc_records_checked++;
+            if ((done_cycle < 0) || (done_cycle >= write_q[0].request_cycle)) begin
+              fail($sformatf("encode record of tag %0h requested in cycle %0d, encoder done in %0d",
+                             written_record.tag, write_q[0].request_cycle, done_cycle));
+            end
+          end
           if (write_q[0].record && write_q[0].fault) begin
             record_faults++;
             fault_slot   = write_q[0].slot;
@@ -1111,6 +1270,60 @@ module tb;
         fail($sformatf("ERR_SLOT %0d, expected %0d", err_slot, fault_slot));
       if (err_rec != fault_record)
         fail($sformatf("ERR_REC %h, expected %h", err_rec, fault_record));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ENCODER
+  // ---------------------------------------------------------------------------
+  // One job at a time, as the encoder takes them, answered after a random time
+  job_plan enc_cur;
+  bit enc_busy = 1'b0;
+  int unsigned enc_wait = 0;
+  int unsigned enc_jobs_seen = 0;
+  int unsigned enc_done_held = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enc_job_ready <= 1'b0;
+      enc_done_valid <= 1'b0;
+      enc_done <= '0;
+      enc_busy = 1'b0;
+    end else begin
+      if (enc_job_valid && enc_job_ready) begin
+        enc_jobs_seen++;
+        if (!ENCODER) fail("encode job handed out without the encoder");
+        if (enc_busy) fail("encode job while the encoder holds one");
+        if (enc_expect.size() == 0) begin
+          fail($sformatf("encode job %0h not expected", enc_job.tag));
+        end else if (enc_expect[0] != int'(enc_job.tag)) begin
+          fail($sformatf("encode job %0h, expected %0h", enc_job.tag, enc_expect[0]));
+        end else begin
+          void'(enc_expect.pop_front());
+          enc_cur = plans[int'(enc_job.tag)];
+          if ((enc_job.link != link_e'(enc_cur.link)) || (32'(enc_job.a) != enc_cur.a) ||
+              (32'(enc_job.e) != enc_cur.e) || (32'(enc_job.rnti) != enc_cur.rnti_field) ||
+              (enc_job.in_addr != enc_cur.in_addr) || (enc_job.out_addr != enc_cur.out_addr)) begin
+            fail($sformatf("encode job %0h fields %p", enc_job.tag, enc_job));
+          end
+          enc_busy = 1'b1;
+          enc_wait = ($urandom_range(0, 3) == 0) ? $urandom_range(100, 900) : $urandom_range(0, 40);
+        end
+      end
+      if (enc_done_valid && enc_done_ready) begin
+        enc_done_valid <= 1'b0;
+        enc_cur.enc_done_cycle = cycle;
+        enc_busy = 1'b0;
+      end else if (enc_done_valid) begin
+        enc_done_held++;
+      end else if (enc_busy && (enc_wait != 0)) begin
+        enc_wait--;
+      end else if (enc_busy) begin
+        enc_done_valid <= 1'b1;
+        enc_done.tag <= 16'(enc_cur.tag);
+        enc_done.status <= enc_cur.enc_status;
+      end
+      enc_job_ready <= !enc_busy && ($urandom_range(0, 2) != 0);
     end
   end
 
@@ -1505,7 +1718,7 @@ module tb;
         fail($sformatf("ring %0d CONS %0d, PROD %0d", ring, req_cons[ring], sw_prod[ring]));
     end
     if (load_expect.size() != 0 || build_expect.size() != 0 || decode_expect.size() != 0 ||
-        dcs_expect.size() != 0) begin
+        dcs_expect.size() != 0 || enc_expect.size() != 0) begin
       fail("decoder pipeline left jobs behind");
     end
     if (!jobq_idle || dec_busy)
@@ -1535,6 +1748,10 @@ module tb;
 
     // The run must have reached the cases it claims to cover
     if (ring_full_cycles == 0) fail("completion ring never full");
+    if (ENCODER && ((enc_jobs_seen < 10) || (enc_records_checked < 10) || (enc_done_held == 0))) begin
+      fail($sformatf("%0d encode jobs, %0d records after done, %0d held dones", enc_jobs_seen,
+                     enc_records_checked, enc_done_held));
+    end
     if (loads_past_decisions == 0) fail("no load while both decision-memory slots were held");
     if (stray_acks == 0) fail("no ERR_ACK while the ring was running");
     foreach (status_seen[i]) begin
@@ -1547,6 +1764,8 @@ module tb;
     $display("jobq: %0d records, %0d CRC_FAIL, %0d other errors, %0d cycles, ring full %0d cycles",
              consumed, count_crc_fail, count_error, cycle, ring_full_cycles);
     $display("jobq: %0d loads while both decision-memory slots were held", loads_past_decisions);
+    $display("jobq: %0d encode jobs, %0d encode records after their done", enc_jobs_seen,
+             enc_records_checked);
     $display(
         "jobq: status counts OK %0d CRC %0d DESC %0d LLR %0d WRITE %0d PARAM %0d LEN %0d TIMEOUT %0d UNSUP %0d MISSING %0d",
         status_seen[0], status_seen[1], status_seen[2], status_seen[3], status_seen[4],
