@@ -1,6 +1,9 @@
 // Unit testbench of the job queues and the decoder job pipeline.
-module tb;
+module tb
   import cfec_pkg::*;
+#(
+    parameter bit TAIL = 1'b1
+);
 
   // ---------------------------------------------------------------------------
   // SETTINGS
@@ -64,7 +67,14 @@ module tb;
     bit full;  // reaches the decoder
     bit drain;
     bit decoded;
-    bit load_failed;  // its load error has been reported
+    bit segmented;
+    int unsigned blocks;  // code blocks dispatched to the decoder
+    status_e block_status[2];  // load status of each code block
+    bit block_failed[2];  // its load error has been reported
+    bit tail_en;
+    int unsigned tail_idx;
+    bit slow_decision;
+    longint dispatch_cycle;
     status_e exp_status;
     int unsigned a;
     int unsigned e;
@@ -85,34 +95,86 @@ module tb;
 
   job_plan plans[int];
   job_plan cpl_expect[REQ_RINGS][$];
-  int unsigned load_expect[$];
-  int unsigned build_expect[$];
-  int unsigned decode_expect[$];
-  int unsigned dcs_expect[$];
+  int unsigned load_expect[$];  // code block keys
+  int unsigned build_expect[$];  // code block keys
+  int unsigned decode_expect[$];  // code block keys
+  int unsigned dcs_expect[$];  // tags
   logic [7:0] cfg_factor;
   logic [3:0] cfg_shift;
   logic [TAIL_ENTRIES-1:0][$bits(tail_entry_t)-1:0] tail_table;
   int unsigned stream_tag_next = 0;
 
-  // Independent statement of the descriptor range rules
-  function automatic status_e model_param(job_plan p, bit tail_en, bit reserved, bit addr_bad);
+  function automatic int unsigned block_key(int unsigned tag, int unsigned block);
+    return tag * 2 + block;
+  endfunction
+
+  // Code of one block, TS 38.212 clauses 5.3.1, 5.4.1.1 and 6.3.1
+  typedef struct {
+    bit segmented;
     int unsigned crc_len;
     int unsigned n_pc;
-    bit segmented;
-    int unsigned e_block;
-    int unsigned k_block;
-    crc_len = (p.link == 0) ? 24 : ((p.a < 20) ? 6 : 11);
-    n_pc = ((p.link == 1) && (p.a < 20)) ? 3 : 0;
-    segmented = (p.link == 1) && ((p.a >= 1013) || ((p.a >= 360) && (p.e >= 1088)));
-    e_block = segmented ? p.e / 2 : p.e;
-    k_block = (segmented ? (p.a + 1) / 2 : p.a) + crc_len;
+    bit n_wm;
+    int unsigned k;
+    int unsigned e;
+    int unsigned log2n;
+    rm_mode_e mode;
+  } block_code_t;
+
+  function automatic block_code_t model_code(bit link, int unsigned a, int unsigned e);
+    block_code_t code;
+    int unsigned e_log;
+    int unsigned n1;
+    int unsigned n2;
+    int unsigned n_max;
+    code.crc_len = (link == 0) ? 24 : ((a < 20) ? 6 : 11);
+    code.n_pc = ((link == 1) && (a < 20)) ? 3 : 0;
+    code.segmented = (link == 1) && ((a >= 1013) || ((a >= 360) && (e >= 1088)));
+    code.e = code.segmented ? e / 2 : e;
+    code.k = (code.segmented ? (a + 1) / 2 : a) + code.crc_len;
+    code.n_wm = (code.n_pc != 0) && (code.e + 3 > code.k + 192);
+
+    // Mother code length
+    e_log = $clog2((code.e == 0) ? 1 : code.e);
+    n1 = e_log;
+    if ((e_log > 0) && (8 * code.e <= 9 * (1 << (e_log - 1))) && (16 * code.k < 9 * code.e)) begin
+      n1 = e_log - 1;
+    end
+    n2 = $clog2(code.k) + 3;
+    n_max = (link == 0) ? 9 : 10;
+    code.log2n = (n1 < n2) ? n1 : n2;
+    if (n_max < code.log2n) code.log2n = n_max;
+    if (code.log2n < 5) code.log2n = 5;
+
+    if (code.e >= (1 << code.log2n)) code.mode = RM_REPEAT;
+    else if (16 * code.k <= 7 * code.e) code.mode = RM_PUNCTURE;
+    else code.mode = RM_SHORTEN;
+    return code;
+  endfunction
+
+  // Independent statement of the descriptor range rules
+  function automatic status_e model_param(job_plan p, bit tail_en, bit reserved, bit addr_bad);
+    block_code_t code;
+    code = model_code(p.link, p.a, p.e);
     if ((p.a < 12) || ((p.link == 0) && (p.a > 140)) || ((p.link == 1) && (p.a > 1706)) ||
-        (p.e == 0) || (p.e > 8192) || (e_block < k_block + n_pc) || reserved || addr_bad) begin
+        (p.e == 0) || (p.e > 8192) || (code.e < code.k + code.n_pc) || reserved || addr_bad) begin
       return ST_PARAM_ERR;
     end
-    if (segmented || tail_en) return ST_UNSUPPORTED;
+    if (tail_en && !TAIL) return ST_UNSUPPORTED;
     return ST_OK;
   endfunction
+
+  task automatic check_code(string unit, job_plan p, int unsigned block, code_t code);
+    block_code_t want;
+    crc_e want_crc;
+    want = model_code(p.link, p.a, p.e);
+    want_crc = (want.crc_len == 24) ? CRC_24C : ((want.crc_len == 11) ? CRC_11 : CRC_6);
+    if (!code.valid || (code.segmented != want.segmented) || (code.link != link_e'(p.link)) ||
+        (code.crc != want_crc) || (32'(code.n_pc) != want.n_pc) || (code.n_wm != want.n_wm) ||
+        (code.mode != want.mode) || (32'(code.log2n) != want.log2n) || (32'(code.a) != p.a) ||
+        (32'(code.k) != want.k) || (32'(code.e) != want.e)) begin
+      fail($sformatf("tag %0h block %0d %s code %p", p.tag, block, unit, code));
+    end
+  endtask
 
   function automatic job_plan make_decode(int unsigned number);
     job_plan p;
@@ -123,6 +185,10 @@ module tb;
     bit scale_ovr;
     bit reserved;
     bit addr_bad;
+    int unsigned segment_case;
+    int unsigned choice;
+    int unsigned k_block;
+    bit second_only;
     logic [3:0] tail_idx;
     logic [7:0] rnti_mask;
     logic [7:0] stream_tag;
@@ -163,9 +229,24 @@ module tb;
 
     // Fixed cases on the first lap and after wraps, the rest at random
     pick = $urandom_range(0, 99);
+    segment_case = $urandom_range(0, 3);
     if (number == 3 || number == 40) pick = 0;
     if (number == 4 || number == 50 || number == 10) pick = 99;
     if (number == 10) p.src_stream = 1'b1;
+
+    // Segmented jobs whose second block fails to load, and a run of segmented jobs back to back
+    if (number == 20 || number == 21 || (number >= 60 && number <= 63)) begin
+      pick = 30;
+      segment_case = 0;
+    end
+    if (number == 20 || (number >= 60 && number <= 63)) p.src_stream = 1'b0;
+    if (number == 21) p.src_stream = 1'b1;
+
+    // Tail-mode jobs from memory and from the stream
+    if (number == 30 || number == 31) begin
+      pick = 23;
+      p.src_stream = (number == 31);
+    end
     if (pick < 6) begin
       p.desc_fault = 1'b1;
       p.fault_beat = $urandom_range(0, 1);
@@ -202,15 +283,36 @@ module tb;
       in_word[50]  = 1'b1;
     end else if (pick < 25) begin
       tail_en = 1'b1;
-    end else if (pick < 27) begin
-      p.link = 1'b1;
-      if ($urandom_range(0, 1) == 0) begin
+      if ($urandom_range(0, 2) == 0) begin
+        p.link = 1'b1;
         p.a = $urandom_range(360, 600);
         p.e = $urandom_range(1088, 1600);
-      end else begin
-        p.a = $urandom_range(1013, 1200);
-        p.e = $urandom_range(2500, 3200);
       end
+    end else if (pick < 32) begin
+      p.link = 1'b1;
+      case (segment_case)
+        0: begin
+          p.a = $urandom_range(360, 600);
+          p.e = $urandom_range(1088, 1600);
+        end
+        1: begin
+          p.a = $urandom_range(1013, 1200);
+          p.e = $urandom_range(2500, 3200);
+        end
+        2: begin
+          // Per-block length at K and one below it
+          p.a = $urandom_range(1013, 1706);
+          k_block = (p.a + 1) / 2 + 11;
+          p.e = 2 * k_block - $urandom_range(0, 1);
+        end
+        default: begin
+          // Either side of the segmentation thresholds
+          choice = $urandom_range(0, 3);
+          p.a = (choice < 2) ? 359 + choice : 1010 + choice;
+          choice = $urandom_range(0, 2);
+          p.e = (choice < 2) ? 1087 + choice : $urandom_range(1089, 2400);
+        end
+      endcase
     end
 
     reserved = (w1_extra != 0) || (w2_extra != 0) || (w3 != 0);
@@ -240,8 +342,13 @@ module tb;
       p.drain = p.src_stream && (p.exp_status != ST_OK);
       p.full = (p.exp_status == ST_OK);
     end
+    p.tail_en = tail_en;
+    p.tail_idx = tail_idx;
+    p.segmented = model_code(p.link, p.a, p.e).segmented;
+    p.slow_decision = (number >= 60 && number <= 63) || ($urandom_range(0, 3) == 0);
+    p.blocks = (p.full && p.segmented) ? 2 : 1;
     p.load_status = ST_OK;
-    if (p.full && ($urandom_range(0, 99) < 10)) begin
+    if (p.full && !(number >= 60 && number <= 63) && ($urandom_range(0, 99) < 10)) begin
       if (!p.src_stream) begin
         p.load_status = ST_LLR_READ_ERR;
       end else begin
@@ -258,6 +365,19 @@ module tb;
     if (number == 10) begin
       p.load_status = ST_MISSING_FRAME;
       p.exp_status  = ST_MISSING_FRAME;
+    end
+
+    // A failed first block fails the second with the same status. The second block alone can
+    // fail only inside its own share of the frame or the read.
+    second_only = (number == 20) || (number == 21) || ($urandom_range(0, 1) == 0);
+    p.block_status[0] = p.load_status;
+    p.block_status[1] = p.load_status;
+    if ((p.blocks == 2) && ((number == 20) || (number == 21) || (p.load_status != ST_OK)) &&
+        second_only) begin
+      p.block_status[0] = ST_OK;
+      p.block_status[1] = p.src_stream ? ST_LENGTH_ERR : ST_LLR_READ_ERR;
+      p.load_status = p.block_status[1];
+      p.exp_status = p.load_status;
     end
     p.decoded = p.full && (p.load_status == ST_OK);
     if (p.decoded) begin
@@ -434,7 +554,9 @@ module tb;
     cfg.err_ack = err_ack;
   end
 
-  cfec_jobq u_jobq (
+  cfec_jobq #(
+      .TAIL(TAIL)
+  ) u_jobq (
       .i_clk                (clk),
       .i_rst_n              (rst_n),
       .i_cfg                (cfg),
@@ -546,9 +668,14 @@ module tb;
     if (ring == RING_DEC) begin
       for (int i = 0; i <= p.payload.size(); i++) mem[p.out_addr+40'(i)] = GUARD;
       dcs_expect.push_back(p.desc_fault ? 0 : p.tag);
-      if (p.full || p.drain) load_expect.push_back(p.tag);
-      if (p.full) build_expect.push_back(p.tag);
-      if (p.decoded) decode_expect.push_back(p.tag);
+      if (p.drain) load_expect.push_back(block_key(p.tag, 0));
+      if (p.full) begin
+        for (int block = 0; block < p.blocks; block++) begin
+          load_expect.push_back(block_key(p.tag, block));
+          build_expect.push_back(block_key(p.tag, block));
+          if (p.block_status[block] == ST_OK) decode_expect.push_back(block_key(p.tag, block));
+        end
+      end
     end
     posted[ring]++;
     sw_prod[ring] = (sw_prod[ring] + 1) % (1 << ring_log2[ring]);
@@ -578,6 +705,51 @@ module tb;
   end
 
   // ---------------------------------------------------------------------------
+  // SOFTWARE: TAIL TABLE
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    longint from;  // first cycle in which the decoder can sample the value
+    logic [$bits(tail_entry_t)-1:0] value;
+  } tail_value_t;
+
+  tail_value_t tail_history[TAIL_ENTRIES][$];
+  int unsigned tail_rewrites = 0;
+  int unsigned tail_builds = 0;
+
+  // Entries are rewritten while jobs are queued, so a build may carry any value that its entry
+  // held between the job's hand-over to the decoder and the build command.
+  function automatic bit tail_held(int unsigned entry, tail_entry_t value, longint first,
+                                   longint last);
+    longint held_until;
+    for (int i = 0; i < tail_history[entry].size(); i++) begin
+      held_until = (i + 1 < tail_history[entry].size()) ? tail_history[entry][i+1].from - 1 : last;
+      if ((tail_history[entry][i].from <= last) && (held_until >= first) &&
+          (tail_entry_t'(tail_history[entry][i].value) == value)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && ($urandom_range(0, 299) == 0)) begin
+      int unsigned entry;
+      logic [$bits(tail_entry_t)-1:0] value;
+      entry = $urandom_range(0, TAIL_ENTRIES - 1);
+      value = $bits(tail_entry_t)'({$urandom, $urandom});
+      tail_table[entry] <= value;
+      tail_history[entry].push_back('{cycle + 1, value});
+      tail_rewrites++;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && dec_job_valid && dec_job_ready && plans.exists(dec_job.tag)) begin
+      plans[dec_job.tag].dispatch_cycle = cycle;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // SOFTWARE: COMPLETION RING
   // ---------------------------------------------------------------------------
   int unsigned sw_cons = 0;
@@ -587,6 +759,7 @@ module tb;
   int unsigned count_crc_fail = 0;
   int unsigned count_error = 0;
   int unsigned status_seen[16];
+  int unsigned tail_unsupported = 0;
 
   task automatic check_record(cpl_t record);
     job_plan p;
@@ -606,6 +779,7 @@ module tb;
       fail($sformatf("ring %0d record %h, expected %h", record.ring, record, expect_record));
     end
     status_seen[p.exp_status[3:0]]++;
+    if (p.tail_en && (p.ring == RING_DEC) && (p.exp_status == ST_UNSUPPORTED)) tail_unsupported++;
     if (p.exp_status == ST_CRC_FAIL) count_crc_fail++;
     else if (p.exp_status != ST_OK) count_error++;
     nbytes = p.payload.size();
@@ -1119,6 +1293,7 @@ module tb;
   // ---------------------------------------------------------------------------
   typedef struct {
     int unsigned tag;
+    int unsigned block;
     logic [HALF_W-1:0] half;
     bit drain;
     longint due;
@@ -1127,11 +1302,11 @@ module tb;
   ingress_t ingress_q[$];
   bit [CH_HALVES-1:0] half_busy;
   bit [CH_HALVES-1:0] half_done;  // decoded or failed, may be released
-  int unsigned half_tag[CH_HALVES];
+  int unsigned half_key[CH_HALVES];
   bit [DEC_CTX-1:0] ctx_busy;
-  int unsigned ctx_tag[DEC_CTX];
+  int unsigned ctx_key[DEC_CTX];
   bit [DM_JOBS-1:0] dm_busy;
-  int unsigned dm_tag[DM_JOBS];
+  int unsigned dm_key[DM_JOBS];
   int unsigned loads_past_decisions = 0;
 
   always @(posedge clk) begin
@@ -1147,11 +1322,12 @@ module tb;
         ingress_t entry;
         job_plan  p;
         entry.tag   = load.job.tag;
+        entry.block = load.block;
         entry.half  = load.half;
         entry.drain = load.drain_only;
         entry.due   = cycle + $urandom_range(2, 60);
-        if (load_expect.size() == 0 || load_expect[0] != load.job.tag) begin
-          fail($sformatf("load for tag %0h out of order", load.job.tag));
+        if (load_expect.size() == 0 || load_expect[0] != block_key(load.job.tag, load.block)) begin
+          fail($sformatf("load for tag %0h block %0d out of order", load.job.tag, load.block));
         end else begin
           void'(load_expect.pop_front());
           p = plans[entry.tag];
@@ -1173,13 +1349,13 @@ module tb;
             fail($sformatf("tag %0h load fields %p", p.tag, load.job));
           end
           if (!load.drain_only) begin
-            // Both decision-memory slots taken by earlier decodes: the third job loads anyway
+            // Every decision-memory slot held by earlier decodes, and a load goes ahead anyway
             if (&dm_busy) loads_past_decisions++;
             if (half_busy[load.half]) fail($sformatf("load into busy half %0d", load.half));
             half_busy[load.half] = 1'b1;
             half_done[load.half] = 1'b0;
-            half_tag[load.half]  = entry.tag;
-            if (load.code.valid != 1'b1 || 32'(load.code.a) != p.a) fail("load code fields");
+            half_key[load.half]  = block_key(entry.tag, entry.block);
+            check_code("load", p, entry.block, load.code);
           end
         end
         ingress_q.push_back(entry);
@@ -1193,13 +1369,14 @@ module tb;
         p = plans[entry.tag];
         load_done_valid  <= 1'b1;
         load_done.half   <= entry.half;
-        load_done.status <= entry.drain ? ST_OK : p.load_status;
-        if (!entry.drain && p.load_status != ST_OK) begin
+        load_done.status <= entry.drain ? ST_OK : p.block_status[entry.block];
+        if (!entry.drain && p.block_status[entry.block] != ST_OK) begin
           // The ingress frees the half of a failed load itself
-          p.load_failed = 1'b1;
+          p.block_failed[entry.block] = 1'b1;
           half_busy[entry.half] = 1'b0;
           for (int ctx = 0; ctx < DEC_CTX; ctx++) begin
-            if (ctx_busy[ctx] && ctx_tag[ctx] == entry.tag) ctx_busy[ctx] = 1'b0;
+            if (ctx_busy[ctx] && ctx_key[ctx] == block_key(entry.tag, entry.block))
+              ctx_busy[ctx] = 1'b0;
           end
         end
         if (ingress_q.size() != 0 && ingress_q[0].due <= cycle) ingress_q[0].due = cycle + 1;
@@ -1229,19 +1406,26 @@ module tb;
     end else begin
       if (build_valid && build_ready) begin
         job_plan p;
+        int unsigned key;
+        int unsigned block;
         if (build_expect.size() == 0) begin
           fail("build without a job");
         end else begin
-          p = plans[build_expect.pop_front()];
+          key = build_expect.pop_front();
+          block = key % 2;
+          p = plans[key/2];
           if (ctx_busy[build.slot]) fail($sformatf("build into busy context %0d", build.slot));
-          // A build that arrives after its job's load failed leaves the context free.
-          ctx_busy[build.slot] = !p.load_failed;
-          ctx_tag[build.slot]  = p.tag;
-          if (32'(build.code.a) != p.a || 32'(build.code.e) != p.e || build.code.link != link_e'(p.link) ||
-              !build.code.valid || build.code.segmented) begin
-            fail($sformatf("tag %0h build code %p", p.tag, build.code));
+          // A build that arrives after its block's load failed leaves the context free.
+          ctx_busy[build.slot] = !p.block_failed[block];
+          ctx_key[build.slot]  = key;
+          check_code("build", p, block, build.code);
+          if (build.tail_en != p.tail_en) begin
+            fail($sformatf("tag %0h block %0d build tail_en %0d", p.tag, block, build.tail_en));
           end
-          if (build.tail != tail_entry_t'(tail_table[p.word[0][31:28]])) fail("build tail entry");
+          if (!tail_held(p.tail_idx, build.tail, p.dispatch_cycle, cycle)) begin
+            fail($sformatf("tag %0h block %0d build tail entry %h", p.tag, block, build.tail));
+          end
+          if (build.tail_en) tail_builds++;
         end
       end
       build_ready <= ($urandom_range(0, 2) == 0);
@@ -1254,6 +1438,8 @@ module tb;
   bit core_busy = 0;
   int unsigned core_wait = 0;
   logic [HALF_W-1:0] core_half;
+  logic [DM_SLOT_W-1:0] core_dm;
+  bit [DM_JOBS-1:0] dm_done;  // decode finished into the slot
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1261,16 +1447,22 @@ module tb;
       dec_done_valid  <= 1'b0;
       dec_done_cycles <= '0;
       dm_busy   = '0;
+      dm_done   = '0;
       core_busy = 0;
     end else begin
       dec_done_valid <= 1'b0;
       if (dec_start_valid && dec_start_ready) begin
-        int unsigned tag;
-        tag = half_tag[dec_start.half];
-        if (decode_expect.size() == 0 || decode_expect[0] != tag) begin
-          fail($sformatf("decode of tag %0h out of order", tag));
+        int unsigned key;
+        block_code_t want;
+        key = half_key[dec_start.half];
+        if (decode_expect.size() == 0 || decode_expect[0] != key) begin
+          fail($sformatf("decode of tag %0h block %0d out of order", key / 2, key % 2));
         end else begin
           void'(decode_expect.pop_front());
+          want = model_code(plans[key/2].link, plans[key/2].a, plans[key/2].e);
+          if (32'(dec_start.log2n) != want.log2n) begin
+            fail($sformatf("decode of tag %0h with log2n %0d", key / 2, dec_start.log2n));
+          end
         end
         if (!half_busy[dec_start.half] || half_done[dec_start.half])
           fail("decode of an unloaded half");
@@ -1278,14 +1470,16 @@ module tb;
           if (!ingress_q[i].drain && ingress_q[i].half == dec_start.half)
             fail("decode before load done");
         end
-        if (!ctx_busy[dec_start.ctx] || ctx_tag[dec_start.ctx] != tag)
+        if (!ctx_busy[dec_start.ctx] || ctx_key[dec_start.ctx] != key)
           fail("decode with a wrong context");
         if (dm_busy[dec_start.dm_slot])
           fail($sformatf("decode into busy dm slot %0d", dec_start.dm_slot));
         dm_busy[dec_start.dm_slot] = 1'b1;
-        dm_tag[dec_start.dm_slot] = tag;
+        dm_done[dec_start.dm_slot] = 1'b0;
+        dm_key[dec_start.dm_slot] = key;
         core_busy = 1;
         core_half = dec_start.half;
+        core_dm = dec_start.dm_slot;
         core_wait = $urandom_range(10, 250);
       end else if (core_busy && core_wait != 0) begin
         core_wait--;
@@ -1294,6 +1488,7 @@ module tb;
         dec_done_valid  <= 1'b1;
         dec_done_cycles <= 16'($urandom);
         half_done[core_half] = 1'b1;
+        dm_done[core_dm] = 1'b1;
       end
       dec_start_ready <= !core_busy && ($urandom_range(0, 1) == 0);
     end
@@ -1314,8 +1509,14 @@ module tb;
   job_plan dcs_plan;
   int unsigned dcs_wait = 0;
   int unsigned pay_beat = 0;
-  bit ctx_released;
-  bit dm_released;
+  int unsigned dcs_blocks;
+  bit [1:0] dcs_held;  // code blocks that hold a context and a decision-memory slot
+  bit dcs_slow;  // frees the contexts at once and holds the decision-memory slots
+  bit dm_hold;
+  int unsigned split_decisions = 0;
+  int unsigned split_second_failures = 0;
+  int unsigned ctx_released;
+  int unsigned dm_released;
 
   function automatic logic [127:0] payload_beat(job_plan p, int unsigned beat);
     logic [127:0] value;
@@ -1359,16 +1560,51 @@ module tb;
             end
             dcs_plan = (plans.exists(tag) && tag != 0) ? plans[tag] : null;
             if (dcs_start.status != dcs_start.job.status) fail("decision status fields differ");
+
+            // Code blocks that decoded, and the slots that each must name
+            dcs_held = '0;
+            if (dcs_plan != null && dcs_plan.full) begin
+              for (int block = 0; block < dcs_plan.blocks; block++) begin
+                dcs_held[block] = (dcs_plan.block_status[block] == ST_OK);
+              end
+              check_code("decision", dcs_plan, 0, dcs_start.code);
+            end
+            if ((dcs_start.split != (dcs_plan != null && dcs_plan.blocks == 2)) ||
+                (dcs_start.decoded != dcs_held)) begin
+              fail($sformatf(
+                   "decision of tag %0h split %0d decoded %b, expected %b",
+                   tag,
+                   dcs_start.split,
+                   dcs_start.decoded,
+                   dcs_held
+                   ));
+            end
+            for (int block = 0; block < 2; block++) begin
+              logic [CTX_W-1:0] ctx;
+              logic [DM_SLOT_W-1:0] dm_slot;
+              ctx = block ? dcs_start.ctx_second : dcs_start.ctx;
+              dm_slot = block ? dcs_start.dm_second : dcs_start.dm_slot;
+              if (dcs_held[block]) begin
+                if (!ctx_busy[ctx] || ctx_key[ctx] != block_key(tag, block))
+                  fail($sformatf("decision context of tag %0h block %0d", tag, block));
+                if (!dm_busy[dm_slot] || dm_key[dm_slot] != block_key(tag, block))
+                  fail($sformatf("decision dm slot of tag %0h block %0d", tag, block));
+                if (!dm_done[dm_slot])
+                  fail($sformatf("decision of tag %0h before block %0d decoded", tag, block));
+              end
+            end
+            if (dcs_held == 2'b11) split_decisions++;
+            if (dcs_held == 2'b01 && dcs_start.split) split_second_failures++;
+            dcs_blocks   = dcs_start.split ? 2 : 1;
+            ctx_released = 0;
+            dm_released  = 0;
+
             if (dcs_start.status == ST_OK) begin
               if (dcs_plan == null || !dcs_plan.decoded)
                 fail($sformatf("decision of tag %0h", tag));
-              if (!ctx_busy[dcs_start.ctx] || ctx_tag[dcs_start.ctx] != tag)
-                fail("decision context");
-              if (!dm_busy[dcs_start.dm_slot] || dm_tag[dcs_start.dm_slot] != tag)
-                fail("decision dm slot");
-              ctx_released = 0;
-              dm_released = 0;
               dcs_wait = $urandom_range(3, 70);
+              dcs_slow = dcs_plan.slow_decision;
+              if (dcs_slow) dcs_wait = $urandom_range(200, 600);
             end else begin
               if (dcs_plan != null && dcs_start.status != dcs_plan.exp_status) begin
                 fail($sformatf(
@@ -1381,9 +1617,8 @@ module tb;
               if (dcs_plan == null && dcs_start.status != ST_DESC_READ_ERR)
                 fail("tag 0 without read error");
               // Empty jobs release the slots named in their start as well
-              ctx_released = 0;
-              dm_released = 0;
               dcs_wait = $urandom_range(0, 4);
+              dcs_slow = 1'b0;
             end
             dcs_state = DCS_WORK;
           end else begin
@@ -1391,20 +1626,29 @@ module tb;
           end
         end
         DCS_WORK: begin
-          if (!ctx_released && $urandom_range(0, 3) == 0) begin
-            ctx_released = 1;
+          // Releases per code block, first block first
+          dm_hold = dcs_slow && (dcs_wait != 0);
+          if ((ctx_released < dcs_blocks) && ($urandom_range(0, 3) == 0)) begin
+            logic [CTX_W-1:0] ctx;
+            ctx = (ctx_released == 1) ? dcs_cur.ctx_second : dcs_cur.ctx;
             ctx_release_valid <= 1'b1;
-            ctx_release <= dcs_cur.ctx;
-            if (dcs_cur.status == ST_OK) ctx_busy[dcs_cur.ctx] = 1'b0;
-          end else if (!dm_released && $urandom_range(0, 3) == 0) begin
-            dm_released = 1;
+            ctx_release <= ctx;
+            if (dcs_held[ctx_released]) ctx_busy[ctx] = 1'b0;
+            ctx_released++;
+          end else if ((dm_released < dcs_blocks) && !dm_hold && ($urandom_range(0, 3) == 0)) begin
+            logic [DM_SLOT_W-1:0] dm_slot;
+            dm_slot = (dm_released == 1) ? dcs_cur.dm_second : dcs_cur.dm_slot;
             dm_release_valid <= 1'b1;
-            dm_release <= dcs_cur.dm_slot;
-            if (dcs_cur.status == ST_OK) dm_busy[dcs_cur.dm_slot] = 1'b0;
+            dm_release <= dm_slot;
+            if (dcs_held[dm_released]) begin
+              dm_busy[dm_slot] = 1'b0;
+              dm_done[dm_slot] = 1'b0;
+            end
+            dm_released++;
           end
           if (dcs_wait != 0) begin
             dcs_wait--;
-          end else if (ctx_released && dm_released) begin
+          end else if ((ctx_released == dcs_blocks) && (dm_released == dcs_blocks)) begin
             dec_res_valid <= 1'b1;
             dec_res.job <= dcs_cur.job;
             dec_res.status <= dcs_cur.status;
@@ -1489,6 +1733,7 @@ module tb;
     cfg_shift  = 4'($urandom);
     for (int i = 0; i < TAIL_ENTRIES; i++) begin
       tail_table[i] = {$urandom, $urandom, $urandom};
+      tail_history[i].push_back('{0, tail_table[i]});
     end
     total = DEC_JOBS + BLIND_JOBS + ENC_JOBS;
     wait (rst_n);
@@ -1535,7 +1780,12 @@ module tb;
 
     // The run must have reached the cases it claims to cover
     if (ring_full_cycles == 0) fail("completion ring never full");
-    if (loads_past_decisions == 0) fail("no load while both decision-memory slots were held");
+    if (loads_past_decisions == 0) fail("no load while every decision-memory slot was held");
+    if (split_decisions == 0) fail("no segmented job decided");
+    if (split_second_failures == 0) fail("no segmented job with a failed second block");
+    if (tail_rewrites == 0) fail("no tail-table rewrite");
+    if (TAIL && (tail_builds == 0)) fail("no build in tail mode");
+    if (!TAIL && (tail_unsupported == 0)) fail("no tail-mode job completed as unsupported");
     if (stray_acks == 0) fail("no ERR_ACK while the ring was running");
     foreach (status_seen[i]) begin
       if ((i <= ST_UNSUPPORTED || i == ST_MISSING_FRAME) && i != ST_TIMEOUT && i != ST_LENGTH_ERR &&
@@ -1546,7 +1796,11 @@ module tb;
 
     $display("jobq: %0d records, %0d CRC_FAIL, %0d other errors, %0d cycles, ring full %0d cycles",
              consumed, count_crc_fail, count_error, cycle, ring_full_cycles);
-    $display("jobq: %0d loads while both decision-memory slots were held", loads_past_decisions);
+    $display("jobq: %0d loads while every decision-memory slot was held", loads_past_decisions);
+    $display("jobq: %0d segmented decisions, %0d with a failed second block", split_decisions,
+             split_second_failures);
+    $display("jobq: %0d tail builds, %0d tail jobs unsupported, %0d tail-table rewrites",
+             tail_builds, tail_unsupported, tail_rewrites);
     $display(
         "jobq: status counts OK %0d CRC %0d DESC %0d LLR %0d WRITE %0d PARAM %0d LEN %0d TIMEOUT %0d UNSUP %0d MISSING %0d",
         status_seen[0], status_seen[1], status_seen[2], status_seen[3], status_seen[4],
