@@ -22,10 +22,10 @@ Parameter    Default Meaning
 ``TAIL``     1       0 leaves tail control out
 ============ ======= ===================================================
 
-A feature that a build leaves out, or that is not yet built, reads as 0 in
-``CAP``, and a descriptor that needs it completes with status
-``UNSUPPORTED``. The features not yet built are listed in the known-issues
-list of ``doc/verification.rst``.
+A feature that a build leaves out reads as 0 in ``CAP``, and a descriptor
+that needs it completes with status ``UNSUPPORTED``: an encode descriptor when
+``ENCODER`` is 0, and a decode or blind-search descriptor with TAIL_EN when
+``TAIL`` is 0.
 
 Ports
 -----
@@ -223,7 +223,8 @@ counts the entries with ``OK``.
 
 Word 1 bits [31:7] are reserved. A count of 0 or above 64 is a parameter
 error, and so is an address bit above bit 39 or a misaligned table or result
-address. TAIL_EN makes the descriptor ``UNSUPPORTED`` in this release. A
+address. TAIL_EN applies the tail entry to every candidate, and makes the
+descriptor ``UNSUPPORTED`` in a build without tail mode. A
 descriptor that fails with ``DESC_READ_ERR``, ``PARAM_ERR`` or ``UNSUPPORTED``
 reads no table and writes no entries.
 
@@ -303,7 +304,7 @@ Code   Name              Meaning
 0x05   PARAM_ERR         a descriptor field is out of range
 0x06   LENGTH_ERR        the stream frame was shorter or longer than E
 0x07   TIMEOUT           no stream frame before the stream timeout
-0x08   UNSUPPORTED       the build or this release lacks the feature
+0x08   UNSUPPORTED       the build lacks the feature
 0x09   MISSING_FRAME     a later job's frame arrived first
 0x0A   TABLE_ERR         the candidate-table read failed
 0x0B   CAND_ERR          blind search: an entry holds an error status
