@@ -343,9 +343,9 @@ module cfec_dec_core
   // ---------------------------------------------------------------------------
   // TAIL MODE
   // ---------------------------------------------------------------------------
-  // A tail leaf is decided in its execute cycle and never reaches the metric unit, so the two
-  // update sources are never active together. The bundle select comes straight from flops, to keep
-  // it off the metric unit's update path.
+  // A tail leaf is decided in its execute cycle, updates one cycle later and never reaches the
+  // metric unit, so the two update sources are never active together. The bundle select is the
+  // tail unit's update flop, which keeps it off the metric unit's update path.
   assign tail_leaf = TAIL && exec_leaf && exec_leaf_tail;
   assign list_leaf = exec_leaf && !tail_leaf;
 
@@ -393,7 +393,7 @@ module cfec_dec_core
   // Update bundle
   always_comb begin
     upd_valid = list_upd_valid || tail_upd_valid;
-    if (tail_leaf) begin
+    if (tail_upd_valid) begin
       upd_parent   = tail_upd_parent;
       upd_beta     = tail_upd_beta;
       upd_live     = tail_upd_live;
@@ -486,8 +486,8 @@ module cfec_dec_core
   one_update_source_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(tail_upd_valid && list_upd_valid));
 
-  tail_update_in_leaf_cycle_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_upd_valid == tail_leaf);
+  tail_update_after_leaf_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_upd_valid == $past(tail_leaf));
 
   end_best_zero_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_end_valid |-> (end_best != '0));

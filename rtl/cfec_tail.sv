@@ -140,17 +140,33 @@ module cfec_tail
   // ---------------------------------------------------------------------------
   // LEAF UPDATE
   // ---------------------------------------------------------------------------
+  // The update is registered, because the decision and the decision memory's transform do not
+  // fit one cycle together.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_upd_valid <= 1'b0;
+    end else begin
+      o_upd_valid <= i_leaf_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_leaf_valid) begin
+      o_upd_live     <= i_live;
+      o_upd_first    <= i_leaf_first;
+      o_upd_log2size <= i_leaf_log2size;
+      o_upd_to_slot  <= i_leaf_to_slot;
+      o_upd_last     <= i_leaf_last;
+      o_upd_kind     <= i_leaf_kind;
+      for (int slot = 0; slot < L; slot++) begin
+        o_upd_beta[slot] <= i_live[slot] ? beta[slot] : '0;
+      end
+    end
+  end
+
   always_comb begin
-    o_upd_valid    = i_leaf_valid;
-    o_upd_live     = i_live;
-    o_upd_first    = i_leaf_first;
-    o_upd_log2size = i_leaf_log2size;
-    o_upd_to_slot  = i_leaf_to_slot;
-    o_upd_last     = i_leaf_last;
-    o_upd_kind     = i_leaf_kind;
     for (int slot = 0; slot < L; slot++) begin
       o_upd_parent[slot] = PATH_W'(slot);
-      o_upd_beta[slot]   = i_live[slot] ? beta[slot] : '0;
     end
   end
 
