@@ -35,11 +35,14 @@ budget:
 	$(PYTHON) dv/model/budget.py --L 8
 
 fer:
+	$(PYTHON) dv/model/fer.py --float --frames 4000 --seed 1
 	$(PYTHON) dv/model/fer.py --frames 4000 --seed 1
-	$(PYTHON) dv/model/fer.py --frames 4000 --seed 1 --tail dci:32:483,496 --tail uci:64:962,964,968
+	$(PYTHON) dv/model/fer.py --frames 4000 --seed 1 --tail dl:40:216:16 --tail dl:60:864:16 \
+	  --tail ul:200:1024:92:936,944,962,964
 
 tailsearch:
 	$(PYTHON) dv/model/tailsearch.py --frames 4000 --seed 7
+	$(PYTHON) dv/model/tailsearch.py --rules whole --frames 16000 --seed 7 --chunk 2000
 
 cases:
 	@mkdir -p $(CASE_DIR)

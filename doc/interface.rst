@@ -586,12 +586,63 @@ payload is written, and PATH and METRIC read 0.
 Tail mode
 ~~~~~~~~~
 
-Tail mode is not built in this release (``CAP.TAIL`` reads 0). Its rule is
-fixed here for the model: with T and S from the tail entry, every leaf whose
-first index is at least ``N - T`` and which holds no index of S is decided in
-tail mode, in which every live path decides its leaf alone by hard decision
-(frozen bits 0, parity-check bits from the register), with no metric update
-and no sort.
+Tail mode is not built in this release (``CAP.TAIL`` reads 0). Its rules are
+fixed here for the model and the RTL. A job with TAIL_EN set takes T and the
+valid S entries of tail-table entry TAIL_IDX. Tail mode changes which leaves
+update metrics and sort, and it leaves the leaf schedule as it is:
+
+* a leaf is in tail mode when its first index is at least ``N - T`` and it
+  holds no index of S;
+* every other leaf, one that crosses ``N - T`` included, is decoded whole by
+  the list rules above.
+
+In tail mode every live path decides the leaf on its own, keeps its slot and
+its metric, and no candidates are formed. For a leaf with LLRs ``a[i]`` and
+hard decisions ``h[i]``:
+
+============= ==============================================================
+Leaf          Decided bits
+============= ==============================================================
+Rate-0        all 0
+information   ``h[0]``
+Rate-1        ``h``
+repetition    all 1 when the exact sum of ``a[i]`` is negative, all 0 otherwise
+SPC           ``h``, with the least reliable bit flipped when the XOR of ``h`` is 1
+parity check  bit ``y[0]`` of the path's parity-check register
+============= ==============================================================
+
+The least reliable bit is the one of smallest ``|a[i]|``, the lowest index on
+a tie. The parity-check register advances over a tail leaf as it does in list
+mode, and the decision rules are unchanged. With T = 0 and no S entries the
+result equals that of a job without tail mode.
+
+Configured code set
+^^^^^^^^^^^^^^^^^^^
+
+Tail entries are found for, and the tail-mode targets are judged on, the
+DCI and UCI configurations below. The set was fixed from the NR rules before
+any saving was measured. The DCI rows are the DCI sizes at aggregation levels
+1, 2, 4 and 8 (108 coded bits per CCE), and the UCI rows are PUCCH format 2
+and 3 allocations with QPSK. K counts the CRC bits and not the
+parity-check bits. T and S are the tail entry that software programs for the
+code, found by the reference model's greedy search (Algorithm 2 of the
+tailored CA-SCL paper).
+
+==== ===== ====== ====== ===== ======= ============================== ==== ==================
+Link A     E      N      K     PC bits Configuration                  T    S
+==== ===== ====== ====== ===== ======= ============================== ==== ==================
+DL   40    108    128    64    0       aggregation level 1            32   none
+DL   40    216    256    64    0       aggregation level 2            32   232, 240
+DL   40    432    512    64    0       aggregation level 4, target    24   496
+DL   60    864    512    84    0       aggregation level 8            44   472, 482, 484, 488
+UL   16    216    256    22    3       format 3, 1 PRB, 9 symbols     8    none
+UL   64    256    256    75    0       format 2, 8 PRBs, 2 symbols    16   none
+UL   100   576    512    111   0       format 3, 2 PRBs, 12 symbols   32   none
+UL   200   1,024  1,024  211   0       target                         56   none
+==== ===== ====== ====== ===== ======= ============================== ==== ==================
+
+Tail mode must cut the decode cycles of this set by at least 10% on average,
+with a frame-error loss of at most 0.1 dB at FER 1e-2 on every code.
 
 Measurement
 -----------

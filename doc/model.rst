@@ -82,7 +82,8 @@ Command                                         Result
 ``python3 dv/model/gen_cases.py [DIR] --L 2``   one case file per named case into DIR,
                                                 ``build/cases`` by default
 ``python3 dv/model/budget.py``                  leaf schedules and predicted cycles
-``python3 dv/model/fer.py``                     frame-error rates, fixed point and float
+``python3 dv/model/fer.py [--float]``           tail-mode loss on the code set, or float
+                                                against fixed point on the target codes
 ``python3 dv/model/tailsearch.py``              greedy T and S search on the code set
 =============================================== ==========================================
 
@@ -201,23 +202,106 @@ With 4,000 frames the crossing carries about 40 errors, so each figure is
 uncertain by several hundredths of a decibel. At FER 2e-2 the DCI gap is
 close to 0.1 dB.
 
-Tail mode (``make tailsearch``, seed 7, 4,000 frames per
-trial at the Es/N0 where the tail-off FER first exceeds 3e-2 on a 0.25 dB
-grid, frame errors counted as similar up to 15% plus 2 above tail off).
-The search steps T one information index at a time, and it stops when adding
-the newly entered index to S does not bring the errors back or S is full.
-The cycle saving comes from ``make budget``, whose tail table holds these
-entries, and the FER loss from the tail-mode run of ``make fer``:
+Tail mode (``make tailsearch``, seed 7, fast-node mode, L = 8). T and S were
+searched on every code of the configured code set of the interface
+specification under each of two leaf rules:
 
-============ ==== ================== =============== ======== ============
-Code (A/E)   T    S                  Decode cycles   Saving   Loss at 1e-2
-============ ==== ================== =============== ======== ============
-DL 40/432    32   483, 496           628 to 595      5.3%     0.09 dB
-UL 200/1024  64   962, 964, 968      1,627 to 1,558  4.2%     0.07 dB
-DL 20/216    32   230, 233, 234, 241 389 to 397      -2.1%    not measured
-UL 64/256    32   226, 228, 232      622 to 588      5.5%     not measured
-============ ==== ================== =============== ======== ============
+* split: a fast leaf that crosses ``N - T`` or holds an index of S together
+  with other indices is split until every leaf is wholly list or wholly tail;
+* whole leaf: such a leaf is decoded whole in list mode, so the schedule is
+  the one without tail mode.
 
-The average saving over this code set is 3.2%, short of the 10% target. An
-S index inside a fast leaf splits that leaf, which is why the third code
-takes more cycles with tail mode than without.
+The search is Algorithm 2 of the tailored CA-SCL paper with a fixed
+acceptance rule:
+
+* the operating point is the Es/N0, on a 0.05 dB grid, where the tail-off
+  FER crosses 1e-2, interpolated from 1,000-frame runs;
+* a trial (T, S) is accepted when its frame errors at the operating point are
+  no more than those of tail off on the same frames at 0.1 dB less;
+* T grows one decided index at a time under the split rule and one leaf at a
+  time under the whole-leaf rule, and frozen indices and Rate-0 leaves join
+  the tail with the next step;
+* a failing step is retried with its index in S, and the search ends when the
+  retry fails or S already holds four entries;
+* an S entry that only keeps the first tail step in list mode is dropped at
+  the end, and T goes back to the step before it, which gives the same
+  schedule.
+
+Both rules were searched with 4,000 frames per trial. Nothing was cut from
+the search, which takes about 40 minutes on two processes. The decode cycles
+are priced with the budget table (``make budget``), in which a tail leaf
+costs 3 cycles like a Rate-0 leaf.
+
+============ ==== ================== =============== ======== ==== ================== =============== ========
+Code (A/E)   Split rule                                        Whole-leaf rule
+------------ ------------------------------------------------ ------------------------------------------------
+\            T    S                  Decode cycles   Saving   T    S                  Decode cycles   Saving
+============ ==== ================== =============== ======== ==== ================== =============== ========
+DL 40/108    53   76, 81             423 to 381      9.9%     32   none               423 to 363      14.2%
+DL 40/216    25   232                499 to 465      6.8%     16   none               499 to 464      7.0%
+DL 40/432    26   496                628 to 587      6.5%     24   496                628 to 588      6.4%
+DL 60/864    41   472, 482, 484, 488 766 to 733      4.3%     16   none               766 to 731      4.6%
+UL 16/216    10   none               373 to 333      10.7%    8    none               373 to 341      8.6%
+UL 64/256    42   216, 226, 228, 232 622 to 577      7.2%     16   none               622 to 587      5.6%
+UL 100/576   45   468                804 to 790      1.7%     32   none               804 to 764      5.0%
+UL 200/1024  93   936, 944, 962, 964 1,627 to 1,528  6.1%     92   936, 944, 962, 964 1,627 to 1,502  7.7%
+Average                                              6.7%                                             7.4%
+============ ==== ================== =============== ======== ==== ================== =============== ========
+
+The whole-leaf rule saves 7.4% on average and the split rule 6.7%, so the
+whole-leaf rule is the one built. Both are short of the 10% target. The split
+rule reaches a larger T on every code, but the nodes that it splits around
+``N - T`` and around every S index add internal steps and small list leaves.
+On UL 64/256, for example, its entry adds 10 internal nodes to the 28 of the
+schedule without tail mode.
+
+The whole-leaf table above was then checked with ``make fer`` on an
+independent frame set (seed 1) and lost up to 0.28 dB at FER 1e-2. With 4,000 frames the
+allowed margin is 10 to 40 frame errors, which is close to the noise of the
+counts, and the search makes many trials on the same frames. We therefore
+repeated the whole-leaf search with 16,000 frames per trial (about
+30 minutes), and the tail table of ``budget.py`` holds the result. The
+operating points are those of the 4,000-frame run.
+
+============ ========= ======= ======= ==== ================== =============== ========
+Code (A/E)   Es/N0     Errors  Errors  T    S                  Decode cycles   Saving
+                       tail    allowed
+                       off
+============ ========= ======= ======= ==== ================== =============== ========
+DL 40/108    0.05 dB   189     254     32   none               423 to 363      14.2%
+DL 40/216    -4.00 dB  257     347     32   232, 240           499 to 477      4.4%
+DL 40/432    -7.20 dB  138     188     24   496                628 to 588      6.4%
+DL 60/864    -9.15 dB  202     271     44   472, 482, 484, 488 766 to 711      7.2%
+UL 16/216    -9.10 dB  313     371     8    none               373 to 341      8.6%
+UL 64/256    -4.10 dB  186     254     16   none               622 to 587      5.6%
+UL 100/576   -6.20 dB  300     393     32   none               804 to 764      5.0%
+UL 200/1024  -6.05 dB  226     330     56   none               1,627 to 1,522  6.5%
+Average                                                                        7.2%
+============ ========= ======= ======= ==== ================== =============== ========
+
+The frame-error loss of both whole-leaf tables was measured with ``make
+fer`` (seed 1, 4,000 frames per point, a 0.25 dB grid from 0.5 dB below the
+operating point, tail off and on on the same frames):
+
+============ ================== ================== ==================
+Code (A/E)   Tail off, Es/N0    Loss, 4,000-frame  Loss, 16,000-frame
+             at FER 1e-2        table              table (built)
+============ ================== ================== ==================
+DL 40/108    0.05 dB            0.02 dB            0.02 dB
+DL 40/216    -3.85 dB           0.28 dB            0.14 dB
+DL 40/432    -7.27 dB           0.04 dB            0.04 dB
+DL 60/864    -9.16 dB           0.01 dB            0.11 dB
+UL 16/216    -8.79 dB           0.03 dB            0.03 dB
+UL 64/256    -4.05 dB           0.10 dB            0.10 dB
+UL 100/576   -6.11 dB           0.13 dB            0.13 dB
+UL 200/1024  -5.96 dB           0.15 dB            0.11 dB
+============ ================== ================== ==================
+
+The built table saves 7.2% of the decode cycles on average and loses up to
+0.14 dB, so tail mode misses both targets (a 10% saving with at most 0.1 dB
+of loss). Four codes lose more than 0.1 dB, by 0.01 to 0.04 dB, which is
+within the uncertainty of a 4,000-frame crossing but not a pass. The
+acceptance rule stops the search where the loss reaches 0.1 dB at the
+operating point, so an independent frame set lands on either side of the
+target. A search that must hold 0.1 dB on every code needs a margin below
+0.1 dB in its acceptance rule, and that will lower the saving further.

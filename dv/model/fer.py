@@ -1,6 +1,10 @@
 #!/usr/bin/env python3
-import argparse
 import os
+
+for variable in ("OMP_NUM_THREADS", "OPENBLAS_NUM_THREADS", "MKL_NUM_THREADS"):
+    os.environ.setdefault(variable, "1")
+
+import argparse
 import sys
 import time
 from concurrent.futures import ProcessPoolExecutor
@@ -9,22 +13,48 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from cfec_model.code import (LINK_DL, MODE_PUNCTURE, MODE_SHORTEN, code_params, construct,
-                             polar_transform)
-from cfec_model.crc import crc_bits, crc_bits_batch, rnti_bits
+from cfec_model.code import (INFO, LINK_DL, LINK_UL, MODE_PUNCTURE, MODE_SHORTEN, PARITY,
+                             code_params, construct, polar_transform)
+from cfec_model.crc import crc_bits_batch, rnti_bits
 from cfec_model.decision import check_paths, select_path
 from cfec_model.decoder import FixedDecoder
 from cfec_model.float_scl import FloatListDecoder
 from cfec_model.ratematch import (arrival_positions, interleave_channel, recover, scale_llrs,
                                   select_bits)
+from cfec_model.schedule import TAIL_RULE, TAIL_RULES
 
 RNTI = 0x5A3C
-TARGETS = {"dci": (LINK_DL, 40, 432), "uci": (1, 200, 1024)}
+TARGETS = {"dci": (LINK_DL, 40, 432), "uci": (LINK_UL, 200, 1024)}
 SHORTENED_FLOAT = 60.0
+LLR_STEP = 4.0
+WORKERS = 2
+
+
+def code_name(code):
+    link, a, e = code
+    return "%s %d/%d" % ("DL" if link == LINK_DL else "UL", a, e)
+
+
+def parse_code(text):
+    """dci, uci or link:A:E with link dl or ul."""
+    if text in TARGETS:
+        return TARGETS[text]
+    link, a, e = text.split(":")
+    return ({"dl": LINK_DL, "ul": LINK_UL}[link.lower()], int(a), int(e))
+
+
+def parity_fill(kinds, u):
+    register = np.zeros((u.shape[0], 5), dtype=np.uint8)
+    for index in range(len(kinds)):
+        register = np.roll(register, -1, axis=1)
+        if kinds[index] == PARITY:
+            u[:, index] = register[:, 0]
+        elif kinds[index] == INFO:
+            register[:, 0] ^= u[:, index]
 
 
 def batch_encode(params, construction, payloads):
-    """Codewords of unsegmented jobs without PC bits, one row per frame."""
+    """Codewords of unsegmented jobs, one row per frame."""
     if params.link == LINK_DL:
         ones = np.ones((payloads.shape[0], 24), dtype=np.int64)
         parity = crc_bits_batch(np.concatenate([ones, payloads], axis=1), 24)
@@ -34,11 +64,14 @@ def batch_encode(params, construction, payloads):
         c = np.concatenate([payloads, crc_bits_batch(payloads, params.crc_bits)], axis=1)
     u = np.zeros((payloads.shape[0], params.n), dtype=np.uint8)
     u[:, construction.info_positions] = c
+    if len(construction.pc_positions):
+        parity_fill(construction.kinds, u)
     selected = select_bits(polar_transform(u), params.e_block, params.mode)
     return interleave_channel(selected) if params.link != LINK_DL else selected
 
 
 def frames(params, construction, count, es_n0_db, seed):
+    """BPSK over AWGN; one seed gives the same payloads and noise shape at every Es/N0."""
     rng = np.random.default_rng(seed)
     payloads = rng.integers(0, 2, (count, params.a)).astype(np.int64)
     codewords = batch_encode(params, construction, payloads)
@@ -69,8 +102,8 @@ def frame_errors(params, construction, payloads, u, live, metric):
 
 
 def run_chunk(job):
-    (name, decoder, es_n0_db, count, seed, step, tail_t, tail_s, fast, paths) = job
-    params = code_params(*TARGETS[name]) if isinstance(name, str) else code_params(*name)
+    (code, decoder, es_n0_db, count, seed, step, tail_t, tail_s, tail_rule, fast, paths) = job
+    params = code_params(*code)
     construction = construct(params)
     payloads, llr = frames(params, construction, count, es_n0_db, seed)
     if decoder == "float":
@@ -79,22 +112,21 @@ def run_chunk(job):
         raw = np.clip(np.round(llr * step), -128, 127)
         channel = recover(scale_llrs(raw), params.n, params.mode, params.link)
         fixed = FixedDecoder(construction, paths, fast=fast, tail_t=tail_t, tail_s=tail_s,
-                             check=False)
+                             tail_rule=tail_rule, check=False)
         result = fixed.decode(channel)
-    errors = frame_errors(params, construction, payloads, result["u"], result["live"],
-                          result["metric"])
-    return errors
+    return frame_errors(params, construction, payloads, result["u"], result["live"],
+                        result["metric"])
 
 
-def measure(pool, name, decoder, es_n0_db, frames_total, seed, step=2.0, tail_t=0, tail_s=(),
-            fast=True, paths=8, chunk=250):
+def measure(pool, code, decoder, es_n0_db, frames_total, seed, step=LLR_STEP, tail_t=0,
+            tail_s=(), fast=True, paths=8, chunk=250, tail_rule=TAIL_RULE):
+    """Frame-error flags; the frame set depends on seed, frames_total and chunk only."""
     jobs = []
     for index, start in enumerate(range(0, frames_total, chunk)):
         count = min(chunk, frames_total - start)
-        jobs.append((name, decoder, es_n0_db, count, seed * 100003 + index, step, tail_t,
-                     tuple(tail_s), fast, paths))
-    errors = np.concatenate(list(pool.map(run_chunk, jobs)))
-    return errors
+        jobs.append((tuple(code), decoder, es_n0_db, count, seed * 100003 + index, step,
+                     tail_t, tuple(tail_s), tail_rule, fast, paths))
+    return np.concatenate(list(pool.map(run_chunk, jobs)))
 
 
 def crossing(points, target=1e-2):
@@ -107,60 +139,136 @@ def crossing(points, target=1e-2):
     return float("nan")
 
 
-GRIDS = {"dci": np.arange(-8.5, -5.4, 0.25), "uci": np.arange(-7.25, -4.9, 0.25)}
+def first_guess(code):
+    params = code_params(*code)
+    rate = params.k / params.e_block
+    return round(4 * (10 * np.log10(2 ** rate - 1) + 2.5)) / 4
+
+
+def operating_point(pool, code, seed, frames_total=1000, chunk=1000, target=1e-2):
+    """Es/N0 on a 0.05 dB grid where the tail-off FER crosses the target."""
+    points = {}
+    es_n0 = first_guess(code)
+    for _ in range(20):
+        points[es_n0] = measure(pool, code, "fixed", es_n0, frames_total, seed,
+                                chunk=chunk).mean()
+        above = [x for x, f in points.items() if f >= target]
+        below = [x for x, f in points.items() if f < target]
+        if above and below and min(below) - max(above) <= 0.26:
+            break
+        if not below:
+            es_n0 = max(above) + 0.5
+        elif not above:
+            es_n0 = min(below) - 0.5
+        else:
+            es_n0 = round(4 * (max(above) + min(below)) / 2) / 4
+    else:
+        raise RuntimeError("no FER crossing found for %s" % code_name(code))
+    low, high = max(above), min(below)
+    if points[high] == 0:
+        return round(20 * high) / 20
+    return round(20 * crossing([(low, points[low]), (high, points[high])], target)) / 20
+
+
+def float_run(pool, options):
+    grids = {"dci": np.arange(-8.5, -5.4, 0.25), "uci": np.arange(-7.25, -4.9, 0.25)}
+    for name in options.targets:
+        link, a, e = TARGETS[name]
+        print("%s: A=%d E=%d, %d frames per point, seed %d, LLR step %.2f"
+              % (name.upper(), a, e, options.frames, options.seed, options.step))
+        curves = {"float": [], "fixed": []}
+        print("%8s %8s %10s %10s" % ("Es/N0", "Eb/N0", "float", "fixed"))
+        for point, es_n0 in enumerate(grids[name]):
+            seed = options.seed * 1000 + point
+            started = time.time()
+            row = {"float": measure(pool, TARGETS[name], "float", es_n0, options.frames,
+                                    seed).mean(),
+                   "fixed": measure(pool, TARGETS[name], "fixed", es_n0, options.frames, seed,
+                                    options.step).mean()}
+            for key in curves:
+                curves[key].append((es_n0, row[key]))
+            eb_n0 = es_n0 - 10 * np.log10(a / e)
+            print("%8.2f %8.2f %10.4f %10.4f   (%.0f s)" % (
+                es_n0, eb_n0, row["float"], row["fixed"], time.time() - started))
+            sys.stdout.flush()
+            if row["float"] < 2e-3 and row["fixed"] < 2e-3:
+                break
+        at = {key: crossing(curve) for key, curve in curves.items()}
+        print("Es/N0 at FER 1e-2: " + ", ".join("%s %.2f dB" % (k, v) for k, v in at.items()))
+        print("fixed-point loss against float CA-SCL: %.2f dB" % (at["fixed"] - at["float"]))
+        print()
+
+
+def tail_run(pool, options, table, rule):
+    """Tail off and on over one Es/N0 grid per code, the same frames for both."""
+    losses = []
+    print("rule %s, %d frames per point, seed %d, LLR step %.2f"
+          % (rule, options.frames, options.seed, options.step))
+    for code, (t, s) in table.items():
+        centre = operating_point(pool, code, options.seed)
+        curves = {"off": [], "on": []}
+        print("%s T=%d S=%s" % (code_name(code), t, ",".join(map(str, s)) or "-"))
+        print("%8s %10s %10s" % ("Es/N0", "tail off", "tail on"))
+        es_n0 = centre - 0.5
+        point = 0
+        while True:
+            seed = options.seed * 1000 + point
+            off = measure(pool, code, "fixed", es_n0, options.frames, seed, options.step,
+                          chunk=options.chunk).mean()
+            on = measure(pool, code, "fixed", es_n0, options.frames, seed, options.step,
+                         t, s, chunk=options.chunk, tail_rule=rule).mean()
+            curves["off"].append((es_n0, off))
+            curves["on"].append((es_n0, on))
+            print("%8.2f %10.4f %10.4f" % (es_n0, off, on))
+            sys.stdout.flush()
+            point += 1
+            if (off < 3e-3 and on < 3e-3) or point == 12:
+                break
+            es_n0 += 0.25
+        at = {key: crossing(curve) for key, curve in curves.items()}
+        loss = at["on"] - at["off"]
+        losses.append((code, t, s, at["off"], at["on"], loss))
+        print("Es/N0 at FER 1e-2: tail off %.2f dB, tail on %.2f dB, loss %.2f dB"
+              % (at["off"], at["on"], loss))
+        print()
+    print("%-12s %5s %-20s %9s %9s %7s" % ("code", "T", "S", "off dB", "on dB", "loss"))
+    for code, t, s, off, on, loss in losses:
+        print("%-12s %5d %-20s %9.2f %9.2f %7.2f" % (code_name(code), t,
+                                                     ",".join(map(str, s)) or "-", off, on,
+                                                     loss))
+    print("largest loss: %.2f dB" % max(loss for *_, loss in losses))
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--frames", type=int, default=4000)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--step", type=float, default=4.0, help="input LLR quantization step")
+    parser.add_argument("--step", type=float, default=LLR_STEP,
+                        help="input LLR quantization step")
+    parser.add_argument("--float", action="store_true",
+                        help="float CA-SCL against fixed point on the target codes")
     parser.add_argument("--targets", nargs="*", default=["dci", "uci"])
+    parser.add_argument("--rule", choices=TAIL_RULES, default=TAIL_RULE)
     parser.add_argument("--tail", action="append", default=[],
-                        help="name:T:S1,S2 adds a tail-mode curve for that code")
-    parser.add_argument("--workers", type=int, default=os.cpu_count())
+                        help="link:A:E:T:S1,S2 tail entry; without it, the code set's table")
+    parser.add_argument("--chunk", type=int, default=1000)
+    parser.add_argument("--workers", type=int, default=WORKERS)
     options = parser.parse_args()
-    tails = {}
-    for entry in options.tail:
-        name, t, s = (entry.split(":") + [""])[:3]
-        tails[name] = (int(t), tuple(int(x) for x in s.split(",") if x))
 
     with ProcessPoolExecutor(options.workers) as pool:
-        for name in options.targets:
-            link, a, e = TARGETS[name]
-            print("%s: A=%d E=%d, %d frames per point, seed %d, LLR step %.2f"
-                  % (name.upper(), a, e, options.frames, options.seed, options.step))
-            curves = {"float": [], "fixed": []}
-            if name in tails:
-                curves["tail"] = []
-            print("%8s %8s %10s %10s %10s" % ("Es/N0", "Eb/N0", "float", "fixed",
-                                             "tail" if name in tails else ""))
-            for point, es_n0 in enumerate(GRIDS[name]):
-                seed = options.seed * 1000 + point
-                row = {}
-                started = time.time()
-                row["float"] = measure(pool, name, "float", es_n0, options.frames, seed).mean()
-                row["fixed"] = measure(pool, name, "fixed", es_n0, options.frames, seed,
-                                       options.step).mean()
-                if name in tails:
-                    t, s = tails[name]
-                    row["tail"] = measure(pool, name, "fixed", es_n0, options.frames, seed,
-                                          options.step, t, s).mean()
-                for key in curves:
-                    curves[key].append((es_n0, row[key]))
-                eb_n0 = es_n0 - 10 * np.log10(a / e)
-                print("%8.2f %8.2f %10.4f %10.4f %10s   (%.0f s)" % (
-                    es_n0, eb_n0, row["float"], row["fixed"],
-                    "%.4f" % row["tail"] if "tail" in row else "", time.time() - started))
-                sys.stdout.flush()
-                if row["float"] < 2e-3 and row["fixed"] < 2e-3:
-                    break
-            at = {key: crossing(curve) for key, curve in curves.items()}
-            print("Es/N0 at FER 1e-2: " + ", ".join("%s %.2f dB" % (k, v) for k, v in at.items()))
-            print("fixed-point loss against float CA-SCL: %.2f dB" % (at["fixed"] - at["float"]))
-            if "tail" in at:
-                print("tail-mode loss against fixed point: %.2f dB" % (at["tail"] - at["fixed"]))
-            print()
+        if options.float:
+            float_run(pool, options)
+            return
+        if options.tail:
+            table = {}
+            for entry in options.tail:
+                link, a, e, t, s = (entry.split(":") + [""])[:5]
+                table[parse_code(":".join((link, a, e)))] = (
+                    int(t), tuple(int(x) for x in s.split(",") if x))
+        else:
+            from budget import TAIL_TABLES
+            table = TAIL_TABLES[options.rule]
+        tail_run(pool, options, table, options.rule)
 
 
 if __name__ == "__main__":

@@ -1,6 +1,10 @@
 #!/usr/bin/env python3
-import argparse
 import os
+
+for variable in ("OMP_NUM_THREADS", "OPENBLAS_NUM_THREADS", "MKL_NUM_THREADS"):
+    os.environ.setdefault(variable, "1")
+
+import argparse
 import sys
 import time
 from concurrent.futures import ProcessPoolExecutor
@@ -10,104 +14,148 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from budget import CODE_SET, code_budget
-from cfec_model.code import FROZEN, LINK_DL, code_params, construct
-from fer import measure
+from cfec_model.code import FROZEN, code_params, construct
+from cfec_model.schedule import LEAF_RATE0, TAIL_RULES, TAIL_SPLIT, build_schedule
+from fer import WORKERS, code_name, measure, operating_point
 
 S_MAX = 4
+MARGIN_DB = 0.1
 
 
-def operating_point(pool, code, frames, seed, low, high):
-    """Es/N0 on a 0.25 dB grid where the tail-off FER is closest above 3e-2."""
-    best = None
-    for es_n0 in np.arange(high, low - 0.01, -0.25):
-        rate = measure(pool, code, "fixed", es_n0, frames, seed).mean()
-        best = (es_n0, rate)
-        if rate >= 3e-2:
-            break
-    return best
+def tail_steps(kinds, rule):
+    """Boundaries that T steps through, last first, each with the S entry that keeps it listed.
 
-
-def search(pool, code, es_n0, frames, seed, margin):
-    """Greedy T and S of the tailored CA-SCL paper, section 4, Algorithm 2.
-
-    T grows one information index at a time (frozen indices join the tail with the next
-    information index). When the frame errors on the fixed frame set stop being similar
-    to those of plain CA-SCL, the index that just entered the tail goes to S if that
-    restores them; otherwise, or with S full, the search stops.
+    Under the split rule T grows one decided index at a time. Under the whole-leaf rule it
+    grows one leaf of the tail-off schedule at a time, and a leaf is kept in list mode by its
+    first decided index. Frozen indices and Rate-0 leaves join the tail with the next step.
     """
-    params = code_params(*code)
-    kinds = construct(params).kinds
-    n = params.n
-    baseline = int(measure(pool, code, "fixed", es_n0, frames, seed).sum())
-    allowed = baseline * (1 + margin) + 2
-    trail = []
-    t, chosen = 0, []
-    decided = [i for i in range(n - 1, -1, -1) if kinds[i] != FROZEN]
-    for index in decided:
-        trial = n - index
-        errors = int(measure(pool, code, "fixed", es_n0, frames, seed, tail_t=trial,
-                             tail_s=chosen).sum())
+    if rule == TAIL_SPLIT:
+        return [(index, index) for index in range(len(kinds) - 1, -1, -1)
+                if kinds[index] != FROZEN]
+    steps = []
+    for leaf in reversed(build_schedule(kinds, fast=True)):
+        if leaf.kind == LEAF_RATE0:
+            continue
+        decided = [i for i in range(leaf.first, leaf.first + leaf.size) if kinds[i] != FROZEN]
+        steps.append((leaf.first, decided[0]))
+    return steps
+
+
+class Trials:
+    """Frame errors of tail trials on one fixed frame set, one run per distinct schedule."""
+
+    def __init__(self, pool, code, es_n0, frames, seed, chunk):
+        self.pool, self.code, self.es_n0 = pool, code, es_n0
+        self.frames, self.seed, self.chunk = frames, seed, chunk
+        self.kinds = construct(code_params(*code)).kinds
+        self.known = {}
+        self.runs = 0
+
+    def errors(self, t, s, rule):
+        key = tuple(build_schedule(self.kinds, fast=True, tail_t=t, tail_s=s, tail_rule=rule))
+        if key not in self.known:
+            self.known[key] = int(measure(self.pool, self.code, "fixed", self.es_n0, self.frames,
+                                          self.seed, tail_t=t, tail_s=tuple(s),
+                                          chunk=self.chunk, tail_rule=rule).sum())
+            self.runs += 1
+        return self.known[key]
+
+
+def search(trials, rule, allowed):
+    """Greedy T and S of the tailored CA-SCL paper, Algorithm 2.
+
+    A trial passes when its frame errors are at most allowed. A failing step is retried with
+    its index in S, and the search ends when that retry fails too or S is full.
+    """
+    n = len(trials.kinds)
+    t, chosen, trail = 0, [], []
+    for boundary, entry in tail_steps(trials.kinds, rule):
+        trial = n - boundary
+        errors = trials.errors(trial, chosen, rule)
         trail.append((trial, tuple(chosen), errors))
         if errors <= allowed:
             t = trial
             continue
         if len(chosen) == S_MAX:
             break
-
-        # an S index that does not restore the frame errors ends the search
-        retry = int(measure(pool, code, "fixed", es_n0, frames, seed, tail_t=trial,
-                            tail_s=chosen + [index]).sum())
-        trail.append((trial, tuple(chosen + [index]), retry))
+        retry = trials.errors(trial, chosen + [entry], rule)
+        trail.append((trial, tuple(chosen + [entry]), retry))
         if retry > allowed:
             break
-        chosen.append(index)
+        chosen.append(entry)
         t = trial
-    else:
-        index = -1
-    # frozen indices below the failing one stay in the tail
-    t = n - index - 1 if index >= 0 else n
-    return t, sorted(chosen), baseline, trail
+
+    # an S entry on the first tail step only moves N - T
+    steps = [(n - boundary, entry) for boundary, entry in tail_steps(trials.kinds, rule)]
+    while chosen:
+        position = [trial for trial, _ in steps].index(t) if t else -1
+        if position < 0 or steps[position][1] not in chosen:
+            break
+        chosen.remove(steps[position][1])
+        t = steps[position - 1][0] if position else 0
+    return t, tuple(sorted(chosen)), trail
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--frames", type=int, default=4000)
     parser.add_argument("--seed", type=int, default=7)
-    parser.add_argument("--margin", type=float, default=0.15,
-                        help="relative frame-error growth still counted as similar")
-    parser.add_argument("--workers", type=int, default=os.cpu_count())
+    parser.add_argument("--rules", nargs="*", choices=TAIL_RULES, default=list(TAIL_RULES))
     parser.add_argument("--codes", type=int, nargs="*", help="indices into the code set")
+    parser.add_argument("--chunk", type=int, default=1000)
+    parser.add_argument("--workers", type=int, default=WORKERS)
     options = parser.parse_args()
     codes = [CODE_SET[i] for i in options.codes] if options.codes else CODE_SET
 
-    results = []
+    results = {rule: [] for rule in options.rules}
     with ProcessPoolExecutor(options.workers) as pool:
         for code in codes:
             started = time.time()
-            link, a, e = code
-            rate = (a + (24 if link == LINK_DL else 11)) / e
-            high = -1.0 + 10 * np.log10(rate / 0.5)
-            es_n0, fer = operating_point(pool, code, 1000, options.seed, high - 6.0, high)
-            t, s, baseline, trail = search(pool, code, es_n0, options.frames, options.seed,
-                                           options.margin)
-            _, plain = code_budget(link, a, e)
-            _, tailed = code_budget(link, a, e, tail=(t, tuple(s)))
-            saving = 1 - tailed["cycles"] / plain["cycles"]
-            results.append((code, t, s, saving))
-            print("%s A=%d E=%d: Es/N0 %.2f dB (FER %.3f on 1000 frames), %d frames, seed %d, "
-                  "%d errors without tail" % ("DL" if link == LINK_DL else "UL", a, e, es_n0,
-                                              fer, options.frames, options.seed, baseline))
-            print("  T=%d S=%s, decode cycles %d -> %d (%.1f%% saved), %d trials, %.0f s" % (
-                t, ",".join(map(str, s)) or "-", plain["cycles"], tailed["cycles"],
-                100 * saving, len(trail), time.time() - started))
-            print("  last trials (T, S, errors): " + "; ".join(
-                "%d %s %d" % (trial, list(chosen), errors) for trial, chosen, errors in trail[-4:]))
+            es_n0 = operating_point(pool, code, options.seed)
+            trials = Trials(pool, code, es_n0, options.frames, options.seed, options.chunk)
+            baseline = trials.errors(0, (), TAIL_SPLIT)
+            allowed = int(measure(pool, code, "fixed", es_n0 - MARGIN_DB, options.frames,
+                                  options.seed, chunk=options.chunk).sum())
+            print("%s: Es/N0 %.2f dB, %d frames, seed %d, tail off %d errors, "
+                  "%d errors at %.2f dB" % (code_name(code), es_n0, options.frames,
+                                            options.seed, baseline, allowed,
+                                            es_n0 - MARGIN_DB))
+            for rule in options.rules:
+                t, s, trail = search(trials, rule, allowed)
+                _, plain = code_budget(*code)
+                _, tailed = code_budget(*code, tail=(t, s), rule=rule)
+                saving = 1 - tailed["cycles"] / plain["cycles"]
+                errors = trials.errors(t, s, rule)
+                results[rule].append((code, t, s, plain["cycles"], tailed["cycles"], saving,
+                                      errors))
+                print("  %-5s T=%d S=%s, %d errors, decode cycles %d to %d (%.1f%% saved), "
+                      "%d trials" % (rule, t, ",".join(map(str, s)) or "-", errors,
+                                     plain["cycles"], tailed["cycles"], 100 * saving,
+                                     len(trail)))
+                print("        last trials (T, S, errors): " + "; ".join(
+                    "%d %s %d" % (trial, list(entries), errors)
+                    for trial, entries, errors in trail[-3:]))
+            print("  %d runs, %.0f s" % (trials.runs, time.time() - started))
             sys.stdout.flush()
-    print("average saving: %.1f%%" % (100 * np.mean([r[3] for r in results])))
-    print("TAIL_TABLE = {")
-    for (link, a, e), t, s, _ in results:
-        print("    (%d, %d, %d): (%d, (%s))," % (link, a, e, t, ", ".join(map(str, s)) +
-                                                   ("," if len(s) == 1 else "")))
+
+    for rule in options.rules:
+        print()
+        print("rule %s" % rule)
+        print("%-12s %5s %-20s %8s %8s %7s" % ("code", "T", "S", "off", "on", "saving"))
+        for code, t, s, plain, tailed, saving, _ in results[rule]:
+            print("%-12s %5d %-20s %8d %8d %6.1f%%" % (code_name(code), t,
+                                                      ",".join(map(str, s)) or "-", plain,
+                                                      tailed, 100 * saving))
+        print("average saving: %.1f%%" % (100 * np.mean([row[5] for row in results[rule]])))
+    print()
+    print("TAIL_TABLES = {")
+    for rule in options.rules:
+        print("    %r: {" % rule)
+        for (link, a, e), t, s, *_ in results[rule]:
+            print("        (%s, %d, %d): (%d, (%s))," % (
+                "LINK_DL" if link == 0 else "LINK_UL", a, e, t,
+                ", ".join(map(str, s)) + ("," if len(s) == 1 else "")))
+        print("    },")
     print("}")
 
 

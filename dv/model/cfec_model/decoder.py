@@ -2,7 +2,7 @@ import numpy as np
 
 from .code import INFO, polar_transform
 from .schedule import (LEAF_INFO, LEAF_PC, LEAF_RATE0, LEAF_RATE1, LEAF_REP, LEAF_SPC,
-                       build_schedule)
+                       TAIL_RULE, build_schedule)
 
 LLR_MAX = 127
 METRIC_MAX = 1023
@@ -61,7 +61,7 @@ class FixedDecoder:
     """Fixed-point list decoder, batched over frames and paths."""
 
     def __init__(self, construction, paths, fast=False, tail_t=0, tail_s=(), check=True,
-                 schedule=None):
+                 schedule=None, tail_rule=TAIL_RULE):
         self.construction = construction
         self.kinds = construction.kinds
         self.n = len(self.kinds)
@@ -69,7 +69,8 @@ class FixedDecoder:
         self.paths = paths
         self.check = check
         if schedule is None:
-            schedule = build_schedule(self.kinds, fast=fast, tail_t=tail_t, tail_s=tail_s)
+            schedule = build_schedule(self.kinds, fast=fast, tail_t=tail_t, tail_s=tail_s,
+                                      tail_rule=tail_rule)
         self.schedule = schedule
         self.leaf_at = {(leaf.first, leaf.log2size): leaf for leaf in schedule}
         self.stats = {"fork_steps": 0, "leaves": 0}

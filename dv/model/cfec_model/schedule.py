@@ -15,6 +15,11 @@ LEAF_NAMES = {LEAF_RATE0: "rate0", LEAF_RATE1: "rate1", LEAF_REP: "rep", LEAF_SP
 
 MAX_FAST_LOG2 = 6
 
+TAIL_SPLIT = "split"
+TAIL_WHOLE = "whole"
+TAIL_RULES = (TAIL_SPLIT, TAIL_WHOLE)
+TAIL_RULE = TAIL_WHOLE
+
 
 @dataclass(frozen=True)
 class Leaf:
@@ -44,8 +49,14 @@ def node_kind(segment):
     return None
 
 
-def build_schedule(kinds, fast=True, tail_t=0, tail_s=()):
-    """Depth-first leaf list of the decoding tree."""
+def build_schedule(kinds, fast=True, tail_t=0, tail_s=(), tail_rule=TAIL_RULE):
+    """Depth-first leaf list of the decoding tree.
+
+    A fast node that crosses N - T or holds an index of S is split under the split rule and
+    kept whole in list mode under the whole-leaf rule.
+    """
+    if tail_rule not in TAIL_RULES:
+        raise ValueError(tail_rule)
     kinds = np.asarray(kinds)
     n = len(kinds)
     boundary = n - tail_t
@@ -59,7 +70,7 @@ def build_schedule(kinds, fast=True, tail_t=0, tail_s=()):
         size = 1 << log2size
         segment = kinds[first:first + size]
         kind = node_kind(segment) if (size == 1 or (fast and log2size <= MAX_FAST_LOG2)) else None
-        if kind is not None and size > 1:
+        if kind is not None and size > 1 and tail_rule == TAIL_SPLIT:
             crosses = first < boundary <= first + size - 1
             if crosses or holds_special(first, size):
                 kind = None

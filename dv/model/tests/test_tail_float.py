@@ -7,7 +7,7 @@ from cfec_model.float_scl import FloatListDecoder
 from cfec_model.job import Job, Registers, TailEntry, decode_job
 from cfec_model.decision import check_paths, select_path
 from cfec_model.ratematch import recover
-from cfec_model.schedule import LEAF_INFO, build_schedule
+from cfec_model.schedule import TAIL_SPLIT, build_schedule
 
 
 @pytest.mark.parametrize("fast", [False, True])
@@ -15,7 +15,8 @@ def test_tail_split_rules(fast):
     construction = construct(code_params(LINK_DL, 40, 432))
     n = 512
     t, s = 150, (380, 420)
-    leaves = build_schedule(construction.kinds, fast=fast, tail_t=t, tail_s=s)
+    leaves = build_schedule(construction.kinds, fast=fast, tail_t=t, tail_s=s,
+                            tail_rule=TAIL_SPLIT)
     assert sum(leaf.size for leaf in leaves) == n
     for leaf in leaves:
         last = leaf.first + leaf.size - 1
