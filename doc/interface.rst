@@ -25,7 +25,8 @@ Parameter    Default Meaning
 A feature that a build leaves out reads as 0 in ``CAP``, and a descriptor
 that needs it completes with status ``UNSUPPORTED``: an encode descriptor when
 ``ENCODER`` is 0, and a decode or blind-search descriptor with TAIL_EN when
-``TAIL`` is 0.
+``TAIL`` is 0. The tail-table registers stay mapped in a build without tail mode,
+read back what was written and have no effect.
 
 Ports
 -----
@@ -737,5 +738,9 @@ Latency runs from the handshake of the last LLR beat of a job (on the
 stream port, or the R beat that carries the job's last LLR byte for a job
 read from memory) to the last W beat of its completion record, for a job that finds the decoder idle when
 its last LLR arrives, with the memory model at its fixed nominal latency.
-Decode cycles, as reported in CYCLES, run from the first step of a code
-block to the decision of its last leaf, summed over the job's code blocks.
+Decode cycles, as reported in CYCLES, run from the first F or G step of a
+code block to the update of its last leaf, summed over the job's code blocks.
+They do not depend on the LLRs, because every leaf takes a fixed number of
+steps. The tail-mode saving of a code is one minus the ratio of its decode
+cycles with and without tail mode, and the saving of the configured code set
+is the mean of the per-code savings.
