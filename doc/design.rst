@@ -237,10 +237,10 @@ index at every node size beside the pattern tree, and the leaf size picks one
 compare at the end, which keeps the mark off the slow path of the port.
 
 ``cfec_seq`` carries the mark to the execute cycle. A tail leaf bypasses
-``cfec_metric`` and goes to ``cfec_tail``, which decides it in that cycle from
-the leaf's stage vector and registers the usual update bundle, with every
-slot its own parent, the live flags unchanged and no metric change. Each live
-path decides alone:
+``cfec_metric`` and goes to ``cfec_tail``, which decides it from the leaf's
+stage vector in two pipeline stages and registers the usual update bundle,
+with every slot its own parent, the live flags unchanged and no metric
+change. Each live path decides alone:
 
 ================ ================================================================================
 Leaf             Decided codeword bits
@@ -254,20 +254,22 @@ parity-check bit ``y[0]`` of the path's PC register
 ================ ================================================================================
 
 The least reliable bit comes from a six-level minimum tree over the 64
-magnitudes of the path, with ties to the lower offset. Node 0 of level k
+magnitudes of the path, with ties to the lower offset, and the repetition sum
+is an exact 14-bit adder tree. The first stage reduces every group of eight
+lanes, and the second finishes both trees over the groups. Node 0 of level k
 covers exactly a leaf of 2^k bits, so the leaf size only selects a level and
-lanes beyond the leaf need no mask. The repetition sum is an exact 14-bit
-adder tree. ``cfec_decmem`` advances the PC register over a tail leaf as over
-any other leaf.
+lanes beyond the leaf need no mask. ``cfec_decmem`` advances the PC register
+over a tail leaf as over any other leaf.
 
-A tail leaf of any kind is updated one cycle after its stage vector arrives,
+A tail leaf of any kind is updated two cycles after its stage vector arrives,
 against the 3 cycles of its budget row (an assertion of ``cfec_dec_core``
-checks this in ``unit_core_tail_l8``). The register is there because the
-decision and the polar transform of ``cfec_decmem`` do not fit one cycle
-together at L = 8. The sequencer spends one issue cycle on it, as on a
-frozen bit. With ``TAIL`` = 0 the generate blocks leave out ``cfec_tail`` and the tail storage of the code
-contexts, ``CAP.TAIL`` reads 0, and a decode or blind-search descriptor with
-TAIL_EN completes as ``UNSUPPORTED``.
+checks this in ``unit_core_tail_l8``). The two stages are there because the
+leaf vector's select, the minimum tree and the polar transform of
+``cfec_decmem`` do not fit one cycle at L = 8. The sequencer spends one
+issue cycle on it, as on a frozen bit. With ``TAIL`` = 0 the generate blocks
+leave out ``cfec_tail`` and the tail storage of the code contexts,
+``CAP.TAIL`` reads 0, and a decode or blind-search descriptor with TAIL_EN
+completes as ``UNSUPPORTED``.
 
 Decision
 ~~~~~~~~

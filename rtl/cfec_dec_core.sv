@@ -343,8 +343,8 @@ module cfec_dec_core
   // ---------------------------------------------------------------------------
   // TAIL MODE
   // ---------------------------------------------------------------------------
-  // A tail leaf is decided in its execute cycle, updates one cycle later and never reaches the
-  // metric unit, so the two update sources are never active together. The bundle select is the
+  // A tail leaf updates two cycles after its execute cycle and never reaches the metric unit, so
+  // the two update sources are never active together. The bundle select is the
   // tail unit's update flop, which keeps it off the metric unit's update path.
   assign tail_leaf = TAIL && exec_leaf && exec_leaf_tail;
   assign list_leaf = exec_leaf && !tail_leaf;
@@ -487,7 +487,7 @@ module cfec_dec_core
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(tail_upd_valid && list_upd_valid));
 
   tail_update_after_leaf_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_upd_valid == $past(tail_leaf));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_upd_valid == $past(tail_leaf, 2));
 
   end_best_zero_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_end_valid |-> (end_best != '0));

@@ -66,22 +66,115 @@ module cfec_tail
   end
 
   // ---------------------------------------------------------------------------
-  // LEAST-RELIABLE LANE
+  // FIRST STAGE: GROUPS OF EIGHT LANES
   // ---------------------------------------------------------------------------
-  // Node 0 of tree level k covers lanes 0 to 2^k - 1, which is the whole leaf of that size, so the
-  // leaf size only picks a level at the end and lanes beyond the leaf never need masking. The
-  // right child wins only when strictly smaller, which gives ties to the lower offset.
-  key_t least[L];
+  // The decision takes two cycles. The first reduces every group of eight lanes to its least
+  // reliable lane and its LLR sum, and the second finishes both over the groups. Node 0 of a tree
+  // level covers exactly a leaf of that size, so the leaf size only picks a level at the end and
+  // lanes beyond the leaf never need masking. The right child wins only when strictly smaller,
+  // which gives ties to the lower offset.
+  localparam int unsigned GROUP_LOG2 = 3;
+  localparam int unsigned GROUP = 1 << GROUP_LOG2;
+  localparam int unsigned GROUPS = LEAF_MAX / GROUP;
+
+  key_t       group_least_nxt[L][GROUPS];
+  key_t       small_least_nxt[L][GROUP_LOG2+1];  // leaves of up to eight bits
+  sum_t       group_sum_nxt  [L][GROUPS];
+  key_t       group_least_r  [L][GROUPS];
+  key_t       small_least_r  [L][GROUP_LOG2+1];
+  sum_t       group_sum_r    [L][GROUPS];
+  leaf_bits_t hard_r         [L];
+  logic       stage_valid_r;
+  leaf_type_e kind_r;
+  logic [IDX_W-1:0] first_r;
+  logic [LOG2_W-1:0] log2size_r;
+  logic       to_slot_r;
+  logic       last_r;
+  leaf_bits_t used_r;
+  logic [L-1:0] pc_bit_r;
+  logic [L-1:0] live_r;
 
   always_comb begin
     for (int path = 0; path < L; path++) begin
-      key_t level_key[MAX_FAST_LOG2+1][LEAF_MAX];
-      level_key = '{default: '0};
-      for (int lane = 0; lane < LEAF_MAX; lane++) begin
-        level_key[0][lane] = '{magnitude: magnitude[path][lane], offset: offset_t'(lane)};
+      for (int group = 0; group < GROUPS; group++) begin
+        key_t level_key[GROUP_LOG2+1][GROUP];
+        sum_t tree[GROUP];
+        level_key = '{default: '0};
+        for (int lane = 0; lane < GROUP; lane++) begin
+          level_key[0][lane] = '{
+              magnitude: magnitude[path][group*GROUP+lane],
+              offset: offset_t'(group * GROUP + lane)
+          };
+          tree[lane] = lane_used[group*GROUP+lane] ? SUM_W'(i_llr[path][group*GROUP+lane]) : '0;
+        end
+        for (int level = 1; level <= GROUP_LOG2; level++) begin
+          for (int node = 0; node < (GROUP >> level); node++) begin
+            if (level_key[level-1][2*node+1].magnitude < level_key[level-1][2*node].magnitude) begin
+              level_key[level][node] = level_key[level-1][2*node+1];
+            end else begin
+              level_key[level][node] = level_key[level-1][2*node];
+            end
+          end
+        end
+        for (int width = GROUP / 2; width >= 1; width = width / 2) begin
+          for (int i = 0; i < width; i++) begin
+            tree[i] = tree[2*i] + tree[2*i+1];
+          end
+        end
+        group_least_nxt[path][group] = level_key[GROUP_LOG2][0];
+        group_sum_nxt[path][group] = tree[0];
+        if (group == 0) begin
+          for (int level = 0; level <= GROUP_LOG2; level++) begin
+            small_least_nxt[path][level] = level_key[level][0];
+          end
+        end
       end
-      for (int level = 1; level <= MAX_FAST_LOG2; level++) begin
-        for (int node = 0; node < (LEAF_MAX >> level); node++) begin
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r <= 1'b0;
+    end else begin
+      stage_valid_r <= i_leaf_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_leaf_valid) begin
+      group_least_r <= group_least_nxt;
+      small_least_r <= small_least_nxt;
+      group_sum_r   <= group_sum_nxt;
+      hard_r        <= hard;
+      kind_r        <= i_leaf_kind;
+      first_r       <= i_leaf_first;
+      log2size_r    <= i_leaf_log2size;
+      to_slot_r     <= i_leaf_to_slot;
+      last_r        <= i_leaf_last;
+      used_r        <= lane_used;
+      pc_bit_r      <= i_pc_bit;
+      live_r        <= i_live;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // SECOND STAGE: LEAST-RELIABLE LANE AND REPETITION SUM
+  // ---------------------------------------------------------------------------
+  // The sum is exact, so a 64-lane leaf needs six bits of growth and never saturates.
+  key_t         least       [L];
+  logic [L-1:0] sum_negative;
+
+  always_comb begin
+    for (int path = 0; path < L; path++) begin
+      key_t level_key[MAX_FAST_LOG2-GROUP_LOG2+1][GROUPS];
+      sum_t tree[GROUPS];
+      level_key = '{default: '0};
+      for (int group = 0; group < GROUPS; group++) begin
+        level_key[0][group] = group_least_r[path][group];
+        tree[group] = group_sum_r[path][group];
+      end
+      for (int level = 1; level <= MAX_FAST_LOG2 - GROUP_LOG2; level++) begin
+        for (int node = 0; node < (GROUPS >> level); node++) begin
           if (level_key[level-1][2*node+1].magnitude < level_key[level-1][2*node].magnitude) begin
             level_key[level][node] = level_key[level-1][2*node+1];
           end else begin
@@ -89,33 +182,20 @@ module cfec_tail
           end
         end
       end
-      least[path] = level_key[0][0];
-      for (int level = 1; level <= MAX_FAST_LOG2; level++) begin
-        if (i_leaf_log2size == LOG2_W'(level)) begin
-          least[path] = level_key[level][0];
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // REPETITION SUM
-  // ---------------------------------------------------------------------------
-  // The sum is exact, so a 64-lane leaf needs six bits of growth and never saturates.
-  logic [L-1:0] sum_negative;
-
-  always_comb begin
-    for (int path = 0; path < L; path++) begin
-      sum_t tree[LEAF_MAX];
-      for (int lane = 0; lane < LEAF_MAX; lane++) begin
-        tree[lane] = lane_used[lane] ? SUM_W'(i_llr[path][lane]) : '0;
-      end
-      for (int width = LEAF_MAX / 2; width >= 1; width = width / 2) begin
+      for (int width = GROUPS / 2; width >= 1; width = width / 2) begin
         for (int i = 0; i < width; i++) begin
           tree[i] = tree[2*i] + tree[2*i+1];
         end
       end
       sum_negative[path] = tree[0][SUM_W-1];
+
+      least[path] = small_least_r[path][0];
+      for (int level = 1; level <= MAX_FAST_LOG2; level++) begin
+        if (log2size_r == LOG2_W'(level)) begin
+          least[path] = (level <= GROUP_LOG2) ? small_least_r[path][level] :
+              level_key[level-GROUP_LOG2][0];
+        end
+      end
     end
   end
 
@@ -126,12 +206,12 @@ module cfec_tail
 
   always_comb begin
     for (int path = 0; path < L; path++) begin
-      unique case (i_leaf_kind)
-        LEAF_RATE1, LEAF_INFO: beta[path] = hard[path];
-        LEAF_REP:              beta[path] = sum_negative[path] ? lane_used : '0;
+      unique case (kind_r)
+        LEAF_RATE1, LEAF_INFO: beta[path] = hard_r[path];
+        LEAF_REP:              beta[path] = sum_negative[path] ? used_r : '0;
         LEAF_SPC:
-        beta[path] = hard[path] ^ ((^hard[path]) ? (leaf_bits_t'(1) << least[path].offset) : '0);
-        LEAF_PC:               beta[path] = leaf_bits_t'(i_pc_bit[path]);
+        beta[path] = hard_r[path] ^ ((^hard_r[path]) ? (leaf_bits_t'(1) << least[path].offset) : '0);
+        LEAF_PC:               beta[path] = leaf_bits_t'(pc_bit_r[path]);
         default:               beta[path] = '0;
       endcase
     end
@@ -140,26 +220,24 @@ module cfec_tail
   // ---------------------------------------------------------------------------
   // LEAF UPDATE
   // ---------------------------------------------------------------------------
-  // The update is registered, because the decision and the decision memory's transform do not
-  // fit one cycle together.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_upd_valid <= 1'b0;
     end else begin
-      o_upd_valid <= i_leaf_valid;
+      o_upd_valid <= stage_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_leaf_valid) begin
-      o_upd_live     <= i_live;
-      o_upd_first    <= i_leaf_first;
-      o_upd_log2size <= i_leaf_log2size;
-      o_upd_to_slot  <= i_leaf_to_slot;
-      o_upd_last     <= i_leaf_last;
-      o_upd_kind     <= i_leaf_kind;
+    if (stage_valid_r) begin
+      o_upd_live     <= live_r;
+      o_upd_first    <= first_r;
+      o_upd_log2size <= log2size_r;
+      o_upd_to_slot  <= to_slot_r;
+      o_upd_last     <= last_r;
+      o_upd_kind     <= kind_r;
       for (int slot = 0; slot < L; slot++) begin
-        o_upd_beta[slot] <= i_live[slot] ? beta[slot] : '0;
+        o_upd_beta[slot] <= live_r[slot] ? beta[slot] : '0;
       end
     end
   end
@@ -195,8 +273,8 @@ module cfec_tail
     // the flipped lane lies inside the leaf
     tail_least_inside_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_leaf_valid && (i_leaf_kind == LEAF_SPC) |->
-        (32'(least[path].offset) < (1 << i_leaf_log2size)));
+        stage_valid_r && (kind_r == LEAF_SPC) |->
+        (32'(least[path].offset) < (1 << log2size_r)));
 
     tail_spc_even_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
