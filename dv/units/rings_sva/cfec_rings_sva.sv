@@ -16,10 +16,19 @@ module cfec_rings_sva
     input logic    [           1:0] i_rd_expected_slot,
     input logic                     i_rd_posted,
     input logic                     i_cons_ok,
+    // decoder jobs
+    input logic                     i_table_accept,
+    input logic                     i_table_ok,
+    input logic                     i_dispatch,
+    input logic                     i_dispatch_ok,
     // completion ring
     input logic                     i_wr_accept,
     input logic                     i_wr_is_record,
     input logic                     i_wr_is_payload,
+    input logic                     i_payload_ok,
+    input logic                     i_pay_done,
+    input logic                     i_pay_done_ok,
+    input logic                     i_record_writes_ok,
     input logic    [           1:0] i_wr_slot,
     input logic                     i_record_beat,
     input cpl_t                     i_record_data,
@@ -39,10 +48,11 @@ module cfec_rings_sva
     // completions
     input logic                     i_commit,
     input cpl_t                     i_commit_record,
-    input logic                     i_commit_posted,
+    input logic                     i_commit_ready,
     input logic    [           1:0] i_commit_index,
     input logic    [          15:0] i_commit_tag,
     input status_e                  i_commit_status,
+    input logic    [           1:0] i_commit_pass,
     input logic                     i_outstanding_ok,
     input logic                     i_result_fire,
     input logic                     i_payload_open,
@@ -75,12 +85,40 @@ module cfec_rings_sva
   else failed("outstanding_range_a");
 
   // ---------------------------------------------------------------------------
-  // COMPLETION RING
+  // DECODER JOBS
+  // ---------------------------------------------------------------------------
+  table_read_a :
+  assert property (@(posedge i_clk) disable iff (!i_checking) i_table_accept |-> i_table_ok)
+  else failed("table_read_a");
+
+  dispatch_job_a :
+  assert property (@(posedge i_clk) disable iff (!i_checking) i_dispatch |-> i_dispatch_ok)
+  else failed("dispatch_job_a");
+
+  // ---------------------------------------------------------------------------
+  // PAYLOAD AND ENTRY WRITES
   // ---------------------------------------------------------------------------
   write_target_a :
   assert property (@(posedge i_clk) disable iff (!i_checking)
       i_wr_accept |-> i_wr_is_record || i_wr_is_payload)
   else failed("write_target_a");
+
+  payload_owed_a :
+  assert property (@(posedge i_clk) disable iff (!i_checking)
+      i_wr_accept && i_wr_is_payload |-> i_payload_ok)
+  else failed("payload_owed_a");
+
+  payload_done_owed_a :
+  assert property (@(posedge i_clk) disable iff (!i_checking) i_pay_done |-> i_pay_done_ok)
+  else failed("payload_done_owed_a");
+
+  record_after_writes_a :
+  assert property (@(posedge i_clk) disable iff (!i_checking) i_record_beat |-> i_record_writes_ok)
+  else failed("record_after_writes_a");
+
+  // ---------------------------------------------------------------------------
+  // COMPLETION RING
+  // ---------------------------------------------------------------------------
 
   record_slot_a :
   assert property (@(posedge i_clk) disable iff (!i_checking)
@@ -150,7 +188,7 @@ module cfec_rings_sva
 
   commit_ring_a :
   assert property (@(posedge i_clk) disable iff (!i_checking)
-      i_commit |-> (i_commit_record.ring != RING_CPL) && i_commit_posted)
+      i_commit |-> (i_commit_record.ring != RING_CPL) && i_commit_ready)
   else failed("commit_ring_a");
 
   commit_index_a :
@@ -167,6 +205,11 @@ module cfec_rings_sva
   assert property (@(posedge i_clk) disable iff (!i_checking)
       i_commit |-> (i_commit_record.status == i_commit_status))
   else failed("commit_status_a");
+
+  commit_pass_a :
+  assert property (@(posedge i_clk) disable iff (!i_checking)
+      i_commit |-> (i_commit_record.cand_pass == 7'(i_commit_pass)))
+  else failed("commit_pass_a");
 
   if (LIVENESS) begin : g_liveness
     progress_a :

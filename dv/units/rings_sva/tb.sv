@@ -45,6 +45,9 @@ module tb;
   logic                             rd_beat         [INSTANCES];
   logic                             rd_err          [INSTANCES];
   logic        [          1:0]      desc_kind       [INSTANCES];
+  logic                             tbl_req_go      [INSTANCES];
+  logic                             tbl_beat        [INSTANCES];
+  logic        [          1:0]      tbl_kind        [INSTANCES];
   logic                             job_go          [INSTANCES];
   logic                             res_go          [INSTANCES];
   logic        [          1:0]      res_kind        [INSTANCES];
@@ -97,6 +100,10 @@ module tb;
       rd_beat[unit] = chance(ready_percent);
       rd_err[unit] = !draining && chance(error_percent);
       desc_kind[unit] = 2'($urandom_range(0, 3));
+      tbl_req_go[unit] = chance(ready_percent);
+      tbl_beat[unit] = chance(ready_percent);
+      tbl_kind[unit] = (!draining && chance(error_percent)) ?
+          2'd3 : (chance(10) ? 2'd2 : 2'($urandom_range(0, 1)));
       job_go[unit] = chance(ready_percent);
       res_go[unit] = chance(ready_percent);
       res_kind[unit] = chance(60) ? 2'd0 : 2'($urandom_range(1, 3));
@@ -138,6 +145,9 @@ module tb;
         .i_rd_beat      (rd_beat[unit]),
         .i_rd_err       (rd_err[unit]),
         .i_desc_kind    (desc_kind[unit]),
+        .i_tbl_req_ready(tbl_req_go[unit]),
+        .i_tbl_beat     (tbl_beat[unit]),
+        .i_tbl_kind     (tbl_kind[unit]),
         .i_dec_job_ready(job_go[unit]),
         .i_res_go       (res_go[unit]),
         .i_res_kind     (res_kind[unit]),
@@ -163,6 +173,10 @@ module tb;
   int tracked         [INSTANCES];
   int age_max         [INSTANCES];
   bit track_was_active[INSTANCES];
+  int second_cands    [INSTANCES];
+  int table_errors    [INSTANCES];
+  int blind_two_pass  [INSTANCES];
+  int blind_write_errs[INSTANCES];
 
   task automatic count(input int unit, input logic unit_rst_n,
                        input logic [REQ_RINGS-1:0][1:0] amount, input logic commit,
@@ -190,7 +204,25 @@ module tb;
     track_was_active[unit] = track_active;
   endtask
 
+  task automatic count_blind(input int unit, input logic unit_rst_n, input logic dispatch,
+                             input job_t job, input logic table_beat, input logic table_err,
+                             input logic commit, input cpl_t record);
+    if (!unit_rst_n) return;
+    if (dispatch && (job.ring == RING_BLIND) && (job.cand_index == 6'd1)) second_cands[unit]++;
+    if (table_beat && table_err) table_errors[unit]++;
+    if (commit && (record.ring == RING_BLIND)) begin
+      if (record.cand_pass == 7'd2) blind_two_pass[unit]++;
+      if (record.status == ST_WRITE_ERR) blind_write_errs[unit]++;
+    end
+  endtask
+
   always @(posedge clk) begin
+    count_blind(0, rst_n[0], g_unit[0].u_rings.dec_job_fire, g_unit[0].u_rings.dec_job,
+                g_unit[0].u_rings.tbl_fire, g_unit[0].u_rings.tbl_data_err,
+                g_unit[0].u_rings.commit, g_unit[0].u_rings.record_r);
+    count_blind(1, rst_n[1], g_unit[1].u_rings.dec_job_fire, g_unit[1].u_rings.dec_job,
+                g_unit[1].u_rings.tbl_fire, g_unit[1].u_rings.tbl_data_err,
+                g_unit[1].u_rings.commit, g_unit[1].u_rings.record_r);
     count(0, rst_n[0], g_unit[0].u_rings.post_amount, g_unit[0].u_rings.commit,
           g_unit[0].u_rings.record_r, g_unit[0].u_rings.record_fail,
           g_unit[0].u_rings.commit_slot_r, g_unit[0].u_rings.track_active_r,
@@ -265,6 +297,12 @@ module tb;
       if (status_seen[unit][4'(ST_WRITE_ERR)] == 0) fail("no payload write error completed");
       if (status_seen[unit][4'(ST_UNSUPPORTED)] == 0) fail("no unsupported completion");
       if (status_seen[unit][4'(ST_OK)] == 0) fail("no successful completion");
+      if (status_seen[unit][4'(ST_PARAM_ERR)] == 0) fail("no parameter error completed");
+      if (status_seen[unit][4'(ST_CAND_ERR)] == 0) fail("no candidate error completed");
+      if (second_cands[unit] < MIN_COMPLETIONS) fail("too few second candidates dispatched");
+      if (table_errors[unit] == 0) fail("no table read error");
+      if (blind_two_pass[unit] == 0) fail("no blind descriptor with two passing candidates");
+      if (blind_write_errs[unit] == 0) fail("no result entry write error completed");
       if (record_fails[unit] == 0) fail("no record write error");
       if (tracked[unit] == 0) fail("no tracked descriptor completed");
       $display("unit %0d: completions %0d %0d %0d, wraps %0d, record write errors %0d", unit,
@@ -272,6 +310,8 @@ module tb;
                record_fails[unit]);
       $display("unit %0d: %0d tracked descriptors, longest wait %0d cycles", unit, tracked[unit],
                age_max[unit]);
+      $display("unit %0d: %0d second candidates, %0d table read errors, %0d entry write errors",
+               unit, second_cands[unit], table_errors[unit], blind_write_errs[unit]);
     end
 
     for (int unit = 0; unit < INSTANCES; unit++) begin
@@ -304,9 +344,17 @@ module tb;
       .i_rd_expected_slot(rd_expected_slot),
       .i_rd_posted       (rd_posted),
       .i_cons_ok         (cons_ok),
+      .i_table_accept    (tbl_accept),
+      .i_table_ok        (table_ok),
+      .i_dispatch        (dec_job_fire),
+      .i_dispatch_ok     (dispatch_ok),
       .i_wr_accept       (wr_accept),
       .i_wr_is_record    (wr_is_record),
       .i_wr_is_payload   (wr_is_payload),
+      .i_payload_ok      (payload_ok),
+      .i_pay_done        (pay_done),
+      .i_pay_done_ok     (pay_done_ok),
+      .i_record_writes_ok(record_writes_ok),
       .i_wr_slot         (wr_slot),
       .i_record_beat     (record_beat_fire),
       .i_record_data     (record_beat),
@@ -325,10 +373,11 @@ module tb;
       .i_err_rec         (err_rec),
       .i_commit          (commit),
       .i_commit_record   (record_r),
-      .i_commit_posted   (commit_posted),
+      .i_commit_ready    (commit_ready),
       .i_commit_index    (commit_index),
       .i_commit_tag      (expected_tag),
       .i_commit_status   (expected_status),
+      .i_commit_pass     (expected_pass),
       .i_outstanding_ok  (outstanding_ok),
       .i_result_fire     (dec_res_fire),
       .i_payload_open    (payload_open),
