@@ -82,7 +82,7 @@ mutants: cases
 # FORMAL
 formal:
 	@status=0; for job in formal/*/*.sby; do \
-	  dir=build/formal/$$(basename $$(dirname $$job)); mkdir -p $$dir; \
+	  dir=build/formal/$$(basename $$job .sby); mkdir -p $$dir; \
 	  if sby -f -d $$dir/run $$job >$$dir.log 2>&1; then echo "PASS formal_$$(basename $$job .sby)"; \
 	  else echo "FAIL formal_$$(basename $$job .sby) (see $$dir.log)"; status=1; fi; \
 	done; exit $$status
