@@ -24,6 +24,13 @@ if [[ "$verdict" == "FAIL "*"(checks,"* ]]; then
   echo "PASS mutant_$id (killed by $test)"
 elif [[ "$verdict" == "FAIL "*"(build,"* ]]; then
   echo "FAIL mutant_$id (does not build)"
+elif grep -qP "^$id\t" dv/mutants/equivalent.txt; then
+  IFS=$'\t' read -r _ module parameters reason < <(grep -P "^$id\t" dv/mutants/equivalent.txt)
+  if dv/mutants/prove_equivalent.sh "$file" "$work/$file" "$module" "$parameters"; then
+    echo "PASS mutant_$id (survives $test, proved equivalent: $reason)"
+  else
+    echo "FAIL mutant_$id (survives $test, equivalence not proved, see $work/rtl/equivalence/equiv.log)"
+  fi
 elif grep -qP "^$id\t" dv/mutants/waivers.txt; then
   echo "WAIVED mutant_$id (survives, waived: $(grep -P "^$id\t" dv/mutants/waivers.txt | cut -f2))"
 else
