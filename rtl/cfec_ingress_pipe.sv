@@ -233,16 +233,35 @@ module cfec_ingress_pipe
     end
   end
 
-  logic [LANES-1:0] lane_later;
+  // The per-lane write and wait flags are registered one cycle ahead, so the rank compare stays
+  // off the bank write path, whose repetition add is the slowest path of the unit.
+  logic [LANES-1:0] lane_write_r;
+  logic [LANES-1:0] lane_later_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_write_r <= '0;
+      lane_later_r <= '0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (stall) begin
+          lane_write_r[lane] <= w_mask_r[lane] && (w_rank_r[lane] == w_cycle_r + 1'b1);
+          lane_later_r[lane] <= w_mask_r[lane] && (w_rank_r[lane] > w_cycle_r + 1'b1);
+        end else begin
+          lane_write_r[lane] <= c_valid_r && c_mask_r[lane] && (rank[lane] == '0);
+          lane_later_r[lane] <= c_valid_r && c_mask_r[lane] && (rank[lane] != '0);
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      o_wr_lane[lane]  = w_valid_r && w_mask_r[lane] && (w_rank_r[lane] == w_cycle_r);
-      lane_later[lane] = w_mask_r[lane] && (w_rank_r[lane] > w_cycle_r);
+      o_wr_lane[lane]  = lane_write_r[lane];
       o_wr_bank[lane]  = w_position_r[lane][BANK_W-1:0];
       o_wr_entry[lane] = w_position_r[lane][IDX_W-1:BANK_W];
     end
-    stall = w_valid_r && (lane_later != '0);
+    stall = lane_later_r != '0;
   end
 
   assign o_wr_valid = w_valid_r && (w_mask_r != '0);
@@ -257,6 +276,16 @@ module cfec_ingress_pipe
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_flag_check
+    a_lane_write_flag :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        lane_write_r[lane] == (w_valid_r && w_mask_r[lane] && (w_rank_r[lane] == w_cycle_r)));
+
+    a_lane_later_flag :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        lane_later_r[lane] == (w_valid_r && w_mask_r[lane] && (w_rank_r[lane] > w_cycle_r)));
+  end
+
   a_stall_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stall |-> (w_cycle_r != '1));
   a_mask_has_half :
