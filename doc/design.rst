@@ -229,12 +229,17 @@ only changes how a leaf is decided. A leaf is in tail mode when its first
 index is at least N - T and it holds no index of S, so a leaf that crosses
 N - T or holds an index of S is decoded in list mode, whole.
 
-The tail entry travels in the build command and is kept in the code context
-from the start of construction, with N - T already formed, so a later write
-to the tail table does not reach a job that is already being built. The read
-port marks the leaf it decodes. Each S index is compared with the leaf's first
-index at every node size beside the pattern tree, and the leaf size picks one
-compare at the end, which keeps the mark off the slow path of the port.
+``cfec_jobq_fetch`` copies the tail entry into ``job_t`` at the edge that
+moves CONS past the descriptor. It takes TAIL_IDX from the first beat, which
+is already registered, so the copy costs no cycle and software can tell from
+CONS which descriptors a rewrite still reaches. The copy stays with the job,
+with every candidate of a blind descriptor and with both code blocks of a
+segmented job, and ``cfec_dec_ctl`` puts it in the build command. The code
+context keeps it from the start of construction, with N - T already formed.
+The read port marks the leaf it decodes. Each S index is compared with the
+leaf's first index at every node size beside the pattern tree, and the leaf
+size picks one compare at the end, which keeps the mark off the slow path of
+the port.
 
 ``cfec_seq`` carries the mark to the execute cycle. A tail leaf bypasses
 ``cfec_metric`` and goes to ``cfec_tail``, which decides it in that cycle from
@@ -265,9 +270,10 @@ against the 3 cycles of its budget row (an assertion of ``cfec_dec_core``
 checks this in ``unit_core_tail_l8``). The register is there because the
 decision and the polar transform of ``cfec_decmem`` do not fit one cycle
 together at L = 8. The sequencer spends one issue cycle on it, as on a
-frozen bit. With ``TAIL`` = 0 the generate blocks leave out ``cfec_tail`` and the tail storage of the code
-contexts, ``CAP.TAIL`` reads 0, and a decode or blind-search descriptor with
-TAIL_EN completes as ``UNSUPPORTED``.
+frozen bit. With ``TAIL`` = 0 the generate blocks leave out ``cfec_tail``, the
+tail storage of the code contexts and the entry copy of the fetch, whose field
+in ``job_t`` then reads 0. ``CAP.TAIL`` reads 0, and a decode or blind-search
+descriptor with TAIL_EN completes as ``UNSUPPORTED``.
 
 Decision
 ~~~~~~~~

@@ -424,7 +424,7 @@ Where requests meet
    * - An RNTI entry rewrite while jobs are queued
      - A job uses the RNTI table as it stands when its decision starts.
    * - A tail-table rewrite while jobs are queued
-     - A job uses the entry as it stands when its code construction starts.
+     - A job uses the entry as it stood when CONS moved past its descriptor, as stated under Tail mode.
    * - An LLR_SCALE rewrite while jobs are queued
      - A job uses the value as it stands when it is dispatched.
    * - A STREAM_TIMEOUT rewrite while a job waits
@@ -701,6 +701,15 @@ The least reliable bit is the one of smallest ``|a[i]|``, the lowest index on
 a tie. The parity-check register advances over a tail leaf as it does in list
 mode, and the decision rules are unchanged. With T = 0 and no S entries the
 result equals that of a job without tail mode.
+
+The entry is read once per descriptor, when its fetch completes and before
+CONS moves past it. All three registers of the entry are read in one cycle,
+and the copy holds every TAIL_* write that took effect before CONS moved and
+none that took effect with it or later. A later rewrite does not affect the
+descriptor. The entry of a blind-search descriptor applies to every
+candidate, and that of a segmented job to both code blocks. Because the three
+registers cannot be written at once, software must not rewrite an entry while
+a posted descriptor that names it has not yet been passed by CONS.
 
 Configured code set
 ^^^^^^^^^^^^^^^^^^^

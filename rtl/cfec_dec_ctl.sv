@@ -2,43 +2,42 @@
 module cfec_dec_ctl
   import cfec_pkg::*;
 (
-    input  logic                                                   i_clk,
-    input  logic                                                   i_rst_n,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
     // jobs from the queues
-    input  logic                                                   i_job_valid,
-    output logic                                                   o_job_ready,
-    input  job_t                                                   i_job,
-    input  logic       [TAIL_ENTRIES-1:0][$bits(tail_entry_t)-1:0] i_tail,
+    input  logic                       i_job_valid,
+    output logic                       o_job_ready,
+    input  job_t                       i_job,
     // ingress
-    output logic                                                   o_load_valid,
-    input  logic                                                   i_load_ready,
-    output load_cmd_t                                              o_load,
-    input  logic                                                   i_load_done_valid,
-    input  load_done_t                                             i_load_done,
-    output logic                                                   o_half_release_valid,
-    output logic       [      HALF_W-1:0]                          o_half_release,
+    output logic                       o_load_valid,
+    input  logic                       i_load_ready,
+    output load_cmd_t                  o_load,
+    input  logic                       i_load_done_valid,
+    input  load_done_t                 i_load_done,
+    output logic                       o_half_release_valid,
+    output logic       [   HALF_W-1:0] o_half_release,
     // code construction
-    output logic                                                   o_build_valid,
-    input  logic                                                   i_build_ready,
-    output build_cmd_t                                             o_build,
+    output logic                       o_build_valid,
+    input  logic                       i_build_ready,
+    output build_cmd_t                 o_build,
     // decoder core
-    output logic                                                   o_dec_start_valid,
-    input  logic                                                   i_dec_start_ready,
-    output dec_start_t                                             o_dec_start,
-    input  logic                                                   i_dec_done_valid,
+    output logic                       o_dec_start_valid,
+    input  logic                       i_dec_start_ready,
+    output dec_start_t                 o_dec_start,
+    input  logic                       i_dec_done_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // The cycle count reaches the decision unit with the end capture.
-    input  logic       [            15:0]                          i_dec_done_cycles,
+    input  logic       [         15:0] i_dec_done_cycles,
     /* verilator lint_on UNUSEDSIGNAL */
     // decision
-    output logic                                                   o_dcs_start_valid,
-    input  logic                                                   i_dcs_start_ready,
-    output dcs_start_t                                             o_dcs_start,
-    input  logic                                                   i_ctx_release_valid,
-    input  logic       [       CTX_W-1:0]                          i_ctx_release,
-    input  logic                                                   i_dm_release_valid,
-    input  logic       [   DM_SLOT_W-1:0]                          i_dm_release,
-    output logic                                                   o_busy
+    output logic                       o_dcs_start_valid,
+    input  logic                       i_dcs_start_ready,
+    output dcs_start_t                 o_dcs_start,
+    input  logic                       i_ctx_release_valid,
+    input  logic       [    CTX_W-1:0] i_ctx_release,
+    input  logic                       i_dm_release_valid,
+    input  logic       [DM_SLOT_W-1:0] i_dm_release,
+    output logic                       o_busy
 );
 
   // ---------------------------------------------------------------------------
@@ -211,7 +210,7 @@ module cfec_dec_ctl
       build_r.slot <= ctx_alloc;
       build_r.code <= ds_code;
       build_r.tail_en <= ds_job_r.tail_en;
-      build_r.tail <= tail_entry_t'(i_tail[ds_job_r.tail_idx]);
+      build_r.tail <= ds_job_r.tail;
       build_slot_r <= tail_r;
     end
   end

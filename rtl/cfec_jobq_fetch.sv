@@ -243,6 +243,33 @@ module cfec_jobq_fetch
   end
 
   // ---------------------------------------------------------------------------
+  // TAIL ENTRY
+  // ---------------------------------------------------------------------------
+  tail_entry_t desc_tail;  // entry of desc_r, 0 without TAIL_EN
+
+  // The entry is copied from word 0 of the first beat at the edge that moves CONS past the
+  // descriptor. CONS then tells software which descriptors a rewrite can still reach, and the
+  // three registers of the entry are taken in one cycle.
+  if (TAIL) begin : g_tail_copy
+    /* verilator lint_off UNUSEDSIGNAL */
+    desc_w0_t    first_w0;  // only TAIL_EN and TAIL_IDX are used here
+    /* verilator lint_on UNUSEDSIGNAL */
+    tail_entry_t copy_r;
+
+    assign first_w0 = desc_w0_t'(low_r[31:0]);
+
+    always_ff @(posedge i_clk) begin
+      if (tag_pop) begin
+        copy_r <= first_w0.tail_en ? tail_entry_t'(i_cfg.tail[first_w0.tail_idx]) : '0;
+      end
+    end
+
+    assign desc_tail = copy_r;
+  end else begin : g_no_tail_copy
+    assign desc_tail = '0;
+  end
+
+  // ---------------------------------------------------------------------------
   // DESCRIPTOR CHECKS
   // ---------------------------------------------------------------------------
   /* verilator lint_off UNUSEDSIGNAL */
@@ -314,6 +341,7 @@ module cfec_jobq_fetch
       job_fields.tag = desc_r.w0.tag;
       job_fields.tail_en = desc_r.w0.tail_en;
       job_fields.tail_idx = desc_r.w0.tail_idx;
+      job_fields.tail = desc_tail;
       job_fields.rnti_mask = desc_r.w2.rnti_mask;
       job_fields.factor = desc_r.w2.factor;
       job_fields.shift = desc_r.w2.shift;
@@ -551,6 +579,15 @@ module cfec_jobq_fetch
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         req_load && (pick == RING_SEL_W'(ring)) |->
         i_cfg.ring_en[ring] && ((i_cfg.req_prod[ring] & mask[ring]) != fetch_r[ring]));
+  end
+
+  // The copy matches the table whenever the table held still over the fetch edge.
+  if (TAIL) begin : g_tail_assert
+    a_tail_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        desc_valid_r && desc_r.w0.tail_en && $stable(
+        i_cfg.tail
+    ) |-> (desc_tail == tail_entry_t'(i_cfg.tail[desc_r.w0.tail_idx])));
   end
 `endif
 

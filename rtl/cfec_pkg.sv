@@ -220,6 +220,13 @@ package cfec_pkg;
   // ---------------------------------------------------------------------------
   // JOB PASSED FROM THE QUEUES TO AN ENGINE
   // ---------------------------------------------------------------------------
+  // Tail-table entry as copied at descriptor fetch
+  typedef struct packed {
+    logic [TAIL_S_MAX-1:0]            s_valid;
+    logic [TAIL_S_MAX-1:0][IDX_W-1:0] s;
+    logic [IDX_W:0]                   t;
+  } tail_entry_t;
+
   typedef struct packed {
     ring_e                   ring;
     logic [RING_IDX_W-1:0]   index;
@@ -230,6 +237,7 @@ package cfec_pkg;
     logic [STREAM_TAG_W-1:0] stream_tag;
     logic                    tail_en;
     logic [3:0]              tail_idx;
+    tail_entry_t             tail;        // 0 without tail_en
     logic [7:0]              rnti_mask;
     logic [15:0]             rnti;        // encode jobs
     logic [SCALE_W-1:0]      factor;      // resolved: descriptor or default
@@ -392,13 +400,6 @@ package cfec_pkg;
     logic [IDX_W-1:0]  first;     // index of the first bit of the leaf
     logic              tail;      // decided in tail mode
   } leaf_t;
-
-  // Tail-table entry as sampled at construction start
-  typedef struct packed {
-    logic [TAIL_S_MAX-1:0]            s_valid;
-    logic [TAIL_S_MAX-1:0][IDX_W-1:0] s;
-    logic [IDX_W:0]                   t;
-  } tail_entry_t;
 
   // ---------------------------------------------------------------------------
   // SORTER AND SURVIVOR MAP

@@ -437,7 +437,6 @@ module cfec_top
       .i_job_valid         (dec_job_valid),
       .o_job_ready         (dec_job_ready),
       .i_job               (dec_job),
-      .i_tail              (cfg.tail),
       .o_load_valid        (load_valid),
       .i_load_ready        (load_ready),
       .o_load              (load),

@@ -1,6 +1,9 @@
 // Unit testbench of blind search through the job queues and the decoder job pipeline.
-module tb;
+module tb
   import cfec_pkg::*;
+#(
+    parameter bit TAIL = 1'b1
+);
 
   // ---------------------------------------------------------------------------
   // SETTINGS
@@ -50,9 +53,12 @@ module tb;
   // ---------------------------------------------------------------------------
   // PLANS
   // ---------------------------------------------------------------------------
+  typedef class desc_plan;
+
   // One decoder job as the bench expects to see it: a decode job, one blind
   // candidate, or a blind descriptor that failed as a whole.
   class work_plan;
+    desc_plan owner;
     int unsigned ring;
     int unsigned tag;  // as dispatched, 0 after a failed descriptor read
     int unsigned index;
@@ -110,6 +116,10 @@ module tb;
     longint last_ack_cycle;
     bit any_write_fault;
     bit stale;  // posted before a reset
+    bit tail_en;
+    int unsigned tail_idx;
+    longint fetch_cycle = -1;  // edge at which CONS moved past the descriptor
+    int window = -1;  // tail rewrite aimed at the fetch, a window_e
   endclass
 
   desc_plan cpl_expect[REQ_RINGS][$];
@@ -183,6 +193,7 @@ module tb;
     d.word[7] = 32'(w.out_addr[39:32]);
     d.desc_status = w.status;
     d.count = 1;
+    w.owner = d;
     d.work.push_back(w);
     return d;
   endfunction
@@ -195,6 +206,7 @@ module tb;
     int unsigned pick;
     logic [63:0] llr;
     w = new();
+    w.owner = d;
     w.ring = RING_BLIND;
     w.tag = d.tag;
     w.cand = cand;
@@ -255,8 +267,8 @@ module tb;
     tail_en = 1'b0;
     d.desc_status = ST_OK;
 
-    // kind 0 is random, 1 has no fault anywhere
-    pick = (kind == 0) ? $urandom_range(0, 99) : 99;
+    // kind 0 is random, 1 has no fault anywhere, 2 is in tail mode
+    pick = (kind == 0) ? $urandom_range(0, 99) : ((kind == 2) ? 14 : 99);
     if (pick < 6) begin
       d.desc_fault = 1'b1;
       d.fault_beat = $urandom_range(0, 1);
@@ -281,7 +293,7 @@ module tb;
       d.desc_status = ST_PARAM_ERR;
     end else if (pick < 17) begin
       tail_en = 1'b1;
-      d.desc_status = ST_UNSUPPORTED;
+      if (!TAIL) d.desc_status = ST_UNSUPPORTED;
     end else if (pick < 27) begin
       d.table_fault = $urandom_range(0, count - 1);
     end
@@ -290,6 +302,8 @@ module tb;
     // SRC_STREAM, STREAM_TAG and LINK are set at random, as the block ignores them
     d.word[0] = {4'($urandom), 1'($urandom), tail_en, 1'($urandom), 1'($urandom), 8'($urandom),
                  16'(d.tag)};
+    d.tail_en = tail_en;
+    d.tail_idx = d.word[0][31:28];
     d.word[1] = w1;
     d.word[2] = {12'b0, 4'($urandom), 8'($urandom), 8'($urandom)} | w2_extra;
     d.word[3] = w3;
@@ -301,6 +315,7 @@ module tb;
     if (d.desc_status != ST_OK) begin
       work_plan w;
       w = new();
+      w.owner = d;
       w.ring = RING_BLIND;
       w.tag = d.desc_fault ? 0 : d.tag;
       w.last = 1'b1;
@@ -458,6 +473,7 @@ module tb;
   logic dm_release_valid;
   logic [DM_SLOT_W-1:0] dm_release;
   logic [TAIL_ENTRIES-1:0][$bits(tail_entry_t)-1:0] tail_table;
+  logic [39:0] rd_desc_addr;  // descriptor of the beat on the descriptor port
 
   localparam int RD_DESC_PORT = 0;
   localparam int RD_TABLE_PORT = 1;
@@ -479,7 +495,9 @@ module tb;
     cfg.tail = tail_table;
   end
 
-  cfec_jobq u_jobq (
+  cfec_jobq #(
+      .TAIL(TAIL)
+  ) u_jobq (
       .i_clk                (clk),
       .i_rst_n              (rst_n),
       .i_cfg                (cfg),
@@ -539,7 +557,6 @@ module tb;
       .i_job_valid         (dec_job_valid),
       .o_job_ready         (dec_job_ready),
       .i_job               (dec_job),
-      .i_tail              (tail_table),
       .o_load_valid        (load_valid),
       .i_load_ready        (load_ready),
       .o_load              (load),
@@ -728,6 +745,107 @@ module tb;
   end
 
   // ---------------------------------------------------------------------------
+  // SOFTWARE: TAIL TABLE
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    longint from;  // first fetch edge that copies the value
+    logic [$bits(tail_entry_t)-1:0] value;
+  } tail_value_t;
+
+  // Rewrites aimed at the fetch of a tail-mode descriptor, one per descriptor in turn
+  typedef enum int {
+    WINDOW_BEFORE,  // lands between the two beats, so the copy holds it
+    WINDOW_SAME,  // lands at the fetch edge, too late for the copy
+    WINDOW_AFTER,  // lands one edge after the fetch
+    WINDOW_KINDS
+  } window_e;
+
+  tail_value_t tail_history[TAIL_ENTRIES][$];
+  int unsigned tail_rewrites = 0;
+  int unsigned tail_builds = 0;
+  int unsigned tail_builds_stale = 0;  // the table had moved on by the build
+  int unsigned window_next = 0;
+  int unsigned window_checked[WINDOW_KINDS];
+  desc_plan aim_after;
+  desc_plan fetched;
+
+  // Entry as copied by a fetch at the edge that ends the given cycle
+  function automatic tail_entry_t tail_at(int unsigned entry, longint fetch_cycle);
+    tail_entry_t value;
+    value = '0;
+    foreach (tail_history[entry][i]) begin
+      if (tail_history[entry][i].from <= fetch_cycle) begin
+        value = tail_entry_t'(tail_history[entry][i].value);
+      end
+    end
+    return value;
+  endfunction
+
+  task automatic rewrite_tail(int unsigned entry);
+    logic [$bits(tail_entry_t)-1:0] value;
+    value = tail_table[entry];
+    while (value == tail_table[entry]) value = $bits(tail_entry_t)'({$urandom, $urandom});
+    tail_table[entry] <= value;
+    tail_history[entry].push_back('{cycle + 1, value});
+    tail_rewrites++;
+  endtask
+
+  // Entries are also rewritten at random, so a long search sees its entry change between
+  // candidates.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aim_after = null;
+    end else begin
+      desc_plan d;
+      d = null;
+      if (rd_data_valid[RD_DESC_PORT] && rd_data_ready[RD_DESC_PORT] &&
+          desc_at.exists(rd_desc_addr)) begin
+        d = desc_at[rd_desc_addr];
+      end
+      if (aim_after != null) begin
+        rewrite_tail(aim_after.tail_idx);
+        aim_after = null;
+      end
+      if ((d != null) && d.tail_en) begin
+        if (!rd_data_last[RD_DESC_PORT]) begin
+          d.window = window_next % WINDOW_KINDS;
+          window_next++;
+          if (d.window == WINDOW_BEFORE) rewrite_tail(d.tail_idx);
+        end else if (d.window == WINDOW_SAME) begin
+          rewrite_tail(d.tail_idx);
+        end else if (d.window == WINDOW_AFTER) begin
+          aim_after = d;
+        end
+      end
+      if ($urandom_range(0, 299) == 0) rewrite_tail($urandom_range(0, TAIL_ENTRIES - 1));
+    end
+  end
+
+  // The copy is taken at the edge that accepts the last beat, and CONS must pass the descriptor
+  // at that edge.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetched = null;
+    end else begin
+      if ((fetched != null) && (32'(req_cons[fetched.ring]) !=
+                                (fetched.index + 1) % (1 << ring_log2[fetched.ring]))) begin
+        fail($sformatf("tag %0h fetched but CONS of ring %0d is %0d", fetched.tag, fetched.ring,
+                       req_cons[fetched.ring]));
+      end
+      fetched = null;
+      if (rd_data_valid[RD_DESC_PORT] && rd_data_ready[RD_DESC_PORT] &&
+          rd_data_last[RD_DESC_PORT]) begin
+        if (!desc_at.exists(rd_desc_addr)) begin
+          fail($sformatf("descriptor at %h fetched unposted", rd_desc_addr));
+        end else begin
+          fetched = desc_at[rd_desc_addr];
+          fetched.fetch_cycle = cycle;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // DISPATCH MONITOR
   // ---------------------------------------------------------------------------
   // Checks ring order at the controller input, keeps a descriptor's candidates together, and
@@ -883,6 +1001,7 @@ module tb;
             if (read_beat[port] == read_cur[port].fault_beat) read_err[port] = 1;
             rd_data_valid[port] <= 1'b1;
             rd_data[port] <= mem_read16(read_cur[port].addr + 40'(16 * read_beat[port]));
+            if (port == RD_DESC_PORT) rd_desc_addr <= read_cur[port].addr;
             rd_data_last[port] <= (read_beat[port] + 1 == read_cur[port].beats);
             rd_data_err[port] <= read_err[port];
           end
@@ -1115,6 +1234,29 @@ module tb;
   // ---------------------------------------------------------------------------
   int unsigned build_wait = 0;
 
+  // Every candidate carries the entry copied when CONS passed its descriptor, and 0 without
+  // TAIL_EN.
+  task automatic check_tail(work_plan w);
+    desc_plan d;
+    tail_entry_t want;
+    d = w.owner;
+    want = d.tail_en ? tail_at(d.tail_idx, d.fetch_cycle) : '0;
+    if (build.tail_en != d.tail_en) begin
+      fail($sformatf("tag %0h cand %0d build tail_en %0d", w.tag, w.cand, build.tail_en));
+    end
+    if (d.fetch_cycle < 0) begin
+      fail($sformatf("tag %0h cand %0d built before its fetch", w.tag, w.cand));
+    end else if (build.tail != want) begin
+      fail($sformatf("tag %0h cand %0d build tail entry %h, copied %h", w.tag, w.cand, build.tail,
+                     want));
+    end
+    if (build.tail_en) begin
+      tail_builds++;
+      if (build.tail != tail_entry_t'(tail_table[d.tail_idx])) tail_builds_stale++;
+      if (d.window >= 0) window_checked[d.window]++;
+    end
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n) begin
       build_ready <= 1'b0;
@@ -1129,6 +1271,7 @@ module tb;
           if (32'(build.code.a) != w.a || 32'(build.code.e) != w.e || build.code.link != LINK_DL) begin
             fail($sformatf("tag %0h cand %0d build %p", w.tag, w.cand, build.code));
           end
+          check_tail(w);
         end
         build_wait = nominal ? NOMINAL_BUILD : $urandom_range(0, 60);
       end
@@ -1341,7 +1484,10 @@ module tb;
     int unsigned candidate_jobs;
     cfg_factor = 8'($urandom);
     cfg_shift  = 4'($urandom);
-    for (int i = 0; i < TAIL_ENTRIES; i++) tail_table[i] = {$urandom, $urandom, $urandom};
+    for (int i = 0; i < TAIL_ENTRIES; i++) begin
+      tail_table[i] = {$urandom, $urandom, $urandom};
+      tail_history[i].push_back('{0, tail_table[i]});
+    end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
 
@@ -1351,7 +1497,7 @@ module tb;
       int unsigned count;
       count = (i % 5 == 0) ? $urandom_range(40, 64) : $urandom_range(1, 12);
       if (i == 1) count = 64;
-      to_post[RING_BLIND].push_back(make_blind(0, count, 0, 0));
+      to_post[RING_BLIND].push_back(make_blind((i % 8 == 3) ? 2 : 0, count, 0, 0));
     end
     posting = 1'b1;
     wait_drained("random traffic");
@@ -1436,10 +1582,18 @@ module tb;
         fail($sformatf("no result entry with status %0h", i));
       end
     end
+    // Only a build without tail mode has descriptors that are unsupported
     foreach (status_seen[i]) begin
-      if ((i inside {ST_OK, ST_DESC_READ_ERR, ST_PARAM_ERR, ST_UNSUPPORTED, ST_WRITE_ERR, ST_CAND_ERR})
-          && status_seen[i] == 0) begin
+      if ((i inside {ST_OK, ST_DESC_READ_ERR, ST_PARAM_ERR, ST_WRITE_ERR, ST_CAND_ERR} ||
+           (i == ST_UNSUPPORTED && !TAIL)) && status_seen[i] == 0) begin
         fail($sformatf("no record with status %0h", i));
+      end
+    end
+    if (TAIL && (tail_builds == 0)) fail("no build in tail mode");
+    if (TAIL && (tail_builds_stale == 0)) fail("no tail build after its entry was rewritten");
+    foreach (window_checked[i]) begin
+      if (TAIL && (window_checked[i] == 0)) begin
+        fail($sformatf("no tail build with rewrite window %0d", i));
       end
     end
     if (records_checked_late == 0) fail("no blind record write was checked against its entries");
@@ -1453,6 +1607,9 @@ module tb;
     $display("blind: record status OK %0d DESC %0d PARAM %0d UNSUP %0d WRITE %0d CAND_ERR %0d",
              status_seen[ST_OK], status_seen[ST_DESC_READ_ERR], status_seen[ST_PARAM_ERR],
              status_seen[ST_UNSUPPORTED], status_seen[ST_WRITE_ERR], status_seen[ST_CAND_ERR]);
+    $display("blind: %0d tail builds, %0d after a rewrite, windows before/at/after %0d/%0d/%0d",
+             tail_builds, tail_builds_stale, window_checked[WINDOW_BEFORE],
+             window_checked[WINDOW_SAME], window_checked[WINDOW_AFTER]);
     $display("blind: %0d DCI candidates at fixed latencies, decoder idle mean %0.2f max %0d cycles, %0.1f cycles per candidate",
              MEASURE_CANDIDATES, measure_idle_mean, measure_idle_max, measure_period);
     if (errors == 0) $display("TEST PASSED");

@@ -77,7 +77,8 @@ module tb
     bit tail_en;
     int unsigned tail_idx;
     bit slow_decision;
-    longint dispatch_cycle;
+    longint fetch_cycle = -1;  // edge at which CONS moved past the descriptor
+    int window = -1;  // tail rewrite aimed at the fetch, a window_e
     status_e exp_status;
     int unsigned a;
     int unsigned e;
@@ -251,8 +252,8 @@ module tb
     if (number == 20 || (number >= 60 && number <= 63)) p.src_stream = 1'b0;
     if (number == 21) p.src_stream = 1'b1;
 
-    // Tail-mode jobs from memory and from the stream
-    if (number == 30 || number == 31) begin
+    // Tail-mode jobs from memory and from the stream, and segmented ones
+    if (number == 30 || number == 31 || number == 32 || number == 70) begin
       pick = 23;
       p.src_stream = (number == 31);
     end
@@ -292,7 +293,7 @@ module tb
       in_word[50]  = 1'b1;
     end else if (pick < 25) begin
       tail_en = 1'b1;
-      if ($urandom_range(0, 2) == 0) begin
+      if ((number == 32) || (number == 70) || ($urandom_range(0, 2) == 0)) begin
         p.link = 1'b1;
         p.a = $urandom_range(360, 600);
         p.e = $urandom_range(1088, 1600);
@@ -614,6 +615,7 @@ module tb
   logic [AXI_DATA_W-1:0] rd_data;
   logic rd_data_last;
   logic rd_data_err;
+  logic [39:0] rd_desc_addr;  // descriptor of the beat on rd_data
   logic tbl_req_valid;
   logic wr_req_valid;
   logic wr_req_ready;
@@ -754,7 +756,6 @@ module tb
       .i_job_valid         (dec_job_valid),
       .o_job_ready         (dec_job_ready),
       .i_job               (dec_job),
-      .i_tail              (tail_table),
       .o_load_valid        (load_valid),
       .i_load_ready        (load_ready),
       .o_load              (load),
@@ -849,44 +850,91 @@ module tb
   // SOFTWARE: TAIL TABLE
   // ---------------------------------------------------------------------------
   typedef struct {
-    longint from;  // first cycle in which the decoder can sample the value
+    longint from;  // first fetch edge that copies the value
     logic [$bits(tail_entry_t)-1:0] value;
   } tail_value_t;
+
+  // Rewrites aimed at the fetch of a tail-mode descriptor, one per descriptor in turn
+  typedef enum int {
+    WINDOW_BEFORE,  // lands between the two beats, so the copy holds it
+    WINDOW_SAME,  // lands at the fetch edge, too late for the copy
+    WINDOW_AFTER,  // lands one edge after the fetch
+    WINDOW_KINDS
+  } window_e;
 
   tail_value_t tail_history[TAIL_ENTRIES][$];
   int unsigned tail_rewrites = 0;
   int unsigned tail_builds = 0;
+  int unsigned tail_builds_stale = 0;  // the table had moved on by the build
+  int unsigned window_next = 0;
+  int unsigned window_checked[WINDOW_KINDS];
+  job_plan aim_after;
+  job_plan fetched;
 
-  // Entries are rewritten while jobs are queued, so a build may carry any value that its entry
-  // held between the job's hand-over to the decoder and the build command.
-  function automatic bit tail_held(int unsigned entry, tail_entry_t value, longint first,
-                                   longint last);
-    longint held_until;
-    for (int i = 0; i < tail_history[entry].size(); i++) begin
-      held_until = (i + 1 < tail_history[entry].size()) ? tail_history[entry][i+1].from - 1 : last;
-      if ((tail_history[entry][i].from <= last) && (held_until >= first) &&
-          (tail_entry_t'(tail_history[entry][i].value) == value)) begin
-        return 1'b1;
+  // Entry as copied by a fetch at the edge that ends the given cycle
+  function automatic tail_entry_t tail_at(int unsigned entry, longint fetch_cycle);
+    tail_entry_t value;
+    value = '0;
+    foreach (tail_history[entry][i]) begin
+      if (tail_history[entry][i].from <= fetch_cycle) begin
+        value = tail_entry_t'(tail_history[entry][i].value);
       end
     end
-    return 1'b0;
+    return value;
   endfunction
 
+  task automatic rewrite_tail(int unsigned entry);
+    logic [$bits(tail_entry_t)-1:0] value;
+    value = tail_table[entry];
+    while (value == tail_table[entry]) value = $bits(tail_entry_t)'({$urandom, $urandom});
+    tail_table[entry] <= value;
+    tail_history[entry].push_back('{cycle + 1, value});
+    tail_rewrites++;
+  endtask
+
   always @(posedge clk) begin
-    if (rst_n && ($urandom_range(0, 299) == 0)) begin
-      int unsigned entry;
-      logic [$bits(tail_entry_t)-1:0] value;
-      entry = $urandom_range(0, TAIL_ENTRIES - 1);
-      value = $bits(tail_entry_t)'({$urandom, $urandom});
-      tail_table[entry] <= value;
-      tail_history[entry].push_back('{cycle + 1, value});
-      tail_rewrites++;
+    if (!rst_n) begin
+      aim_after = null;
+    end else begin
+      job_plan p;
+      p = null;
+      if (rd_data_valid && rd_data_ready) p = plan_at_descriptor(rd_desc_addr);
+      if (aim_after != null) begin
+        rewrite_tail(aim_after.tail_idx);
+        aim_after = null;
+      end
+      if ((p != null) && p.tail_en) begin
+        if (!rd_data_last) begin
+          p.window = window_next % WINDOW_KINDS;
+          window_next++;
+          if (p.window == WINDOW_BEFORE) rewrite_tail(p.tail_idx);
+        end else if (p.window == WINDOW_SAME) begin
+          rewrite_tail(p.tail_idx);
+        end else if (p.window == WINDOW_AFTER) begin
+          aim_after = p;
+        end
+      end
+      if ($urandom_range(0, 299) == 0) rewrite_tail($urandom_range(0, TAIL_ENTRIES - 1));
     end
   end
 
+  // The copy is taken at the edge that accepts the last beat, and CONS must pass the descriptor
+  // at that edge.
   always @(posedge clk) begin
-    if (rst_n && dec_job_valid && dec_job_ready && plans.exists(dec_job.tag)) begin
-      plans[dec_job.tag].dispatch_cycle = cycle;
+    if (!rst_n) begin
+      fetched = null;
+    end else begin
+      if ((fetched != null) && (32'(req_cons[fetched.ring]) !=
+                                (fetched.index + 1) % (1 << ring_log2[fetched.ring]))) begin
+        fail($sformatf("tag %0h fetched but CONS of ring %0d is %0d", fetched.tag, fetched.ring,
+                       req_cons[fetched.ring]));
+      end
+      fetched = null;
+      if (rd_data_valid && rd_data_ready && rd_data_last) begin
+        fetched = plan_at_descriptor(rd_desc_addr);
+        if (fetched == null) fail($sformatf("descriptor at %h fetched unposted", rd_desc_addr));
+        else fetched.fetch_cycle = cycle;
+      end
     end
   end
 
@@ -1234,6 +1282,7 @@ module tb
           if (read_beat == read_cur.fault_beat) read_err = 1;
           rd_data_valid <= 1'b1;
           rd_data <= mem_read16(read_cur.addr + 40'(16 * read_beat));
+          rd_desc_addr <= read_cur.addr;
           rd_data_last <= (read_beat + 1 == read_cur.beats);
           rd_data_err <= read_err;
         end
@@ -1633,10 +1682,18 @@ module tb
           if (build.tail_en != p.tail_en) begin
             fail($sformatf("tag %0h block %0d build tail_en %0d", p.tag, block, build.tail_en));
           end
-          if (!tail_held(p.tail_idx, build.tail, p.dispatch_cycle, cycle)) begin
-            fail($sformatf("tag %0h block %0d build tail entry %h", p.tag, block, build.tail));
+          // The entry is the one copied when CONS passed the descriptor, and 0 without TAIL_EN.
+          if (p.fetch_cycle < 0) begin
+            fail($sformatf("tag %0h block %0d built before its fetch", p.tag, block));
+          end else if (build.tail != (p.tail_en ? tail_at(p.tail_idx, p.fetch_cycle) : '0)) begin
+            fail($sformatf("tag %0h block %0d build tail entry %h, copied %h", p.tag, block,
+                           build.tail, tail_at(p.tail_idx, p.fetch_cycle)));
           end
-          if (build.tail_en) tail_builds++;
+          if (build.tail_en) begin
+            tail_builds++;
+            if (build.tail != tail_entry_t'(tail_table[p.tail_idx])) tail_builds_stale++;
+            if (p.window >= 0) window_checked[p.window]++;
+          end
         end
       end
       build_ready <= ($urandom_range(0, 2) == 0);
@@ -2000,6 +2057,12 @@ module tb
     if (split_second_failures == 0) fail("no segmented job with a failed second block");
     if (tail_rewrites == 0) fail("no tail-table rewrite");
     if (TAIL && (tail_builds == 0)) fail("no build in tail mode");
+    if (TAIL && (tail_builds_stale == 0)) fail("no tail build after its entry was rewritten");
+    foreach (window_checked[i]) begin
+      if (TAIL && (window_checked[i] == 0)) begin
+        fail($sformatf("no tail build with rewrite window %0d", i));
+      end
+    end
     if (!TAIL && (tail_unsupported == 0)) fail("no tail-mode job completed as unsupported");
     if (stray_acks == 0) fail("no ERR_ACK while the ring was running");
     // Only a build without the encoder or without tail mode has descriptors that are unsupported
@@ -2018,6 +2081,9 @@ module tb
              split_second_failures);
     $display("jobq: %0d tail builds, %0d tail jobs unsupported, %0d tail-table rewrites",
              tail_builds, tail_unsupported, tail_rewrites);
+    $display("jobq: %0d tail builds after a rewrite, windows before/at/after the fetch %0d/%0d/%0d",
+             tail_builds_stale, window_checked[WINDOW_BEFORE], window_checked[WINDOW_SAME],
+             window_checked[WINDOW_AFTER]);
     $display("jobq: %0d encode jobs, %0d encode records after their done", enc_jobs_seen,
              enc_records_checked);
     $display(
