@@ -674,9 +674,9 @@ Tail mode
 ~~~~~~~~~
 
 Tail mode is built when ``TAIL`` is 1 (``CAP.TAIL`` reads 1). A job with
-TAIL_EN set takes T and the
-valid S entries of tail-table entry TAIL_IDX. Tail mode changes which leaves
-update metrics and sort, and it leaves the leaf schedule as it is:
+TAIL_EN set takes T and the valid S entries of tail-table entry TAIL_IDX.
+Tail mode changes which leaves update metrics and sort, and it leaves the
+leaf schedule as it is:
 
 * a leaf is in tail mode when its first index is at least ``N - T`` and it
   holds no index of S;
@@ -700,8 +700,14 @@ parity check  bit ``y[0]`` of the path's parity-check register
 
 The least reliable bit is the one of smallest ``|a[i]|``, the lowest index on
 a tie. The parity-check register advances over a tail leaf as it does in list
-mode, and the decision rules are unchanged. With T = 0 and no S entries the
-result equals that of a job without tail mode.
+mode, and the decision rules are unchanged.
+
+The bounds follow from the leaf rule. When T is N or more, ``N - T`` is taken
+as 0, so every leaf that holds no index of S is in tail mode. With T = 0 no
+leaf is, whatever S holds, and the result equals that of a job without tail
+mode. An S index of N or more, or below ``N - T``, has no effect. An S index
+on a frozen bit keeps that bit's leaf in list mode, where a frozen leaf still
+updates the metrics but forms no candidates.
 
 The entry is read once per descriptor, when its fetch completes and before
 CONS moves past it. All three registers of the entry are read in one cycle,
@@ -711,6 +717,12 @@ descriptor. The entry of a blind-search descriptor applies to every
 candidate, and that of a segmented job to both code blocks. Because the three
 registers cannot be written at once, software must not rewrite an entry while
 a posted descriptor that names it has not yet been passed by CONS.
+
+The entries of the configured code set below are found for one code each. A
+blind-search descriptor with TAIL_EN applies its one entry to candidates of
+every A and E, and the frame-error bound of the set holds only for the
+candidates of the entry's own code. Software that searches candidates of
+several codes in tail mode splits them into one descriptor per code.
 
 Configured code set
 ^^^^^^^^^^^^^^^^^^^
