@@ -5,6 +5,9 @@ The plan was read by reviewers who had no part in it, with only the
 requirements and the plan in hand. Each row below is a fault that they showed
 with a concrete case, the fix that the architecture now carries, and the test
 or run that covers it. A second reading of the plan added rows S1 and S2.
+When the tail rule changed from splitting fast nodes to the whole-leaf rule,
+one reviewer read the requirements and the changed specification, which added
+rows T1 to T7.
 "Not yet run" means that the covering test is planned but does not exist in
 this release, and the row is listed in the known issues of
 ``doc/verification.rst``.
@@ -80,8 +83,13 @@ this release, and the row is listed in the known issues of
    * - R9
      - Tail mode with whole-leaf rules saves about 7.7%, under the 10% target.
      - high
-     - Fast nodes that cross N - T or hold an S index are split.
-     - Model budget script. Tail mode is not yet built in RTL.
+     - Splitting fast nodes that cross N - T or hold an S index was tried in
+       the model and saves less (6.7% against 7.4% on the configured code
+       set), because the extra internal nodes cost more than the forks that
+       the tail removes. The whole-leaf rule is built, and the 10% target
+       stays missed.
+     - ``make tailsearch`` (both rules), ``make budget``, and the tail-mode
+       saving measured on the RTL (known issues).
    * - R10
      - The DCI latency omits combine steps, least-reliable searches and the
        construction tail.
@@ -131,3 +139,57 @@ this release, and the row is listed in the known issues of
        reports CAND_ERR.
      - Stated in the interface specification, and planned in the test
        plan. Blind search is not yet built.
+   * - T1
+     - A stream job on tail entry 2 waits for its frame while software
+       rewrites the entry, and a 64-candidate blind search sees a rewrite
+       after candidate 10. The entry was read when construction started,
+       which no port shows, so candidates of one descriptor mixed entries,
+       and a read between the three register writes gave an unprogrammed
+       entry.
+     - medium
+     - The whole entry is copied in one cycle when the descriptor's fetch
+       completes, as CONS passes it, and carried with the job, its
+       candidates and its code blocks. Software must not rewrite an entry
+       that a posted descriptor not yet passed by CONS names.
+     - ``unit_jobq`` and ``unit_blind`` (rewrites between the beats, at the
+       fetch edge and after it), assertion ``a_tail_copy``.
+   * - T2
+     - A blind search over aggregation levels 2, 4 and 8 with one TAIL_IDX
+       puts leaves of the other codes in the tail that their own entries keep
+       in list mode.
+     - medium
+     - Stated: one entry serves every candidate, and the loss bound holds
+       only for candidates of the entry's own code. Software splits such
+       searches by code. The candidate table keeps its format.
+     - Interface specification, "Tail mode".
+   * - T3
+     - T = 200 on an N = 128 candidate: N - T is negative, and the rule did
+       not say what follows.
+     - medium
+     - N - T is taken as 0, so T of N or more puts every leaf without an S
+       index in tail mode.
+     - Interface specification, ``unit_core_tail_l8`` (random T up to N).
+   * - T4
+     - "10% on average" can be the mean of per-code savings or the saving of
+       summed cycles, which differ by as much as the margin between the two
+       rules.
+     - medium
+     - The saving of the set is the mean of the per-code savings, and decode
+       cycles do not depend on the LLRs.
+     - Interface specification, "Measurement".
+   * - T5
+     - CYCLES started at "the first step", and a step is also a fork step.
+     - low
+     - CYCLES runs from the first F or G step of a code block.
+     - Interface specification, "Measurement".
+   * - T6
+     - With TAIL = 0, a write to TAIL_T(0) read back was unspecified.
+     - low
+     - The registers stay mapped, read back and have no effect.
+     - Interface specification, "Parameters"; ``top_registers``.
+   * - T7
+     - S on a frozen bit, S of N or more, S below N - T, and T = 0 with S set
+       were left to guesswork.
+     - low
+     - Each is stated in one sentence.
+     - Interface specification, "Tail mode"; ``unit_core_tail_l8``.
