@@ -168,7 +168,8 @@ this release, and the row is listed in the known issues of
      - medium
      - N - T is taken as 0, so T of N or more puts every leaf without an S
        index in tail mode.
-     - Interface specification, ``unit_core_tail_l8`` (random T up to N).
+     - Interface specification, ``unit_core_tail_l8`` (random T, T = N and
+       the largest T).
    * - T4
      - "10% on average" can be the mean of per-code savings or the saving of
        summed cycles, which differ by as much as the margin between the two
@@ -186,7 +187,7 @@ this release, and the row is listed in the known issues of
      - With TAIL = 0, a write to TAIL_T(0) read back was unspecified.
      - low
      - The registers stay mapped, read back and have no effect.
-     - Interface specification, "Parameters"; ``top_registers``.
+     - Interface specification, "Parameters".
    * - T7
      - S on a frozen bit, S of N or more, S below N - T, and T = 0 with S set
        were left to guesswork.
