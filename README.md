@@ -3,72 +3,80 @@
 Colonsay-FEC is a 5G NR polar codec subsystem in synthesizable SystemVerilog.
 Software posts descriptors on request rings in system memory, and the block
 fetches them and the channel LLRs over a 128-bit AXI4 master, recovers the
-rate-matched codeword, runs a CRC-aided successive-cancellation list decoder,
+rate-matched codeword, runs a CRC-aided fast-node list decoder with L = 8,
 checks the CRC against programmed RNTIs, and writes the payload and a
-completion record back. LLRs may also arrive on a 16-lane AXI4-Stream port.
-One clock, targeted at 320 MHz on ASAP7.
+completion record back. Blind-search descriptors try up to 64 DCI candidates
+each, and encode descriptors produce rate-matched codewords. LLRs may also
+arrive on a 16-lane AXI4-Stream port. One clock, targeted at 320 MHz on
+ASAP7.
 
 ```
       AXI4-Lite                                       AXI4-Stream LLRs
           |                                                  |
    +------v------+  jobs  +-----------+  loads   +-----------v-----+
-   | registers,  |------->| job rings,|--------->| ingress, rate   |
-   | interrupts  |        | write-back|  builds  | recovery        |
-   +-------------+        +--^-----+--+---+      +-------+---------+
-                     results |     | jobs |              | channel LLRs
-                             |  +--v------v--+   +-------v---------+
-                             |  | job        |-->| decoder core:   |
-                             |  | pipeline   |   | sequencer, f/g  |
-                             |  +------------+   | array, sorter,  |
-                             |  +------------+   | lazy-copy       |
-                             |  | code       |-->| memories        |
-                             |  | construct. |   +-------+---------+
-                             |  +------------+           | paths
-                             |                   +-------v---------+
-                             +-------------------| decision: CRC,  |
+   | registers,  |------->| job rings |--------->| ingress, rate   |
+   | interrupts, |        | (decode,  |  builds  | recovery, code- |
+   | tail table  |        | blind,    +---+      | block split     |
+   +-------------+        | encode),  |   |      +-------+---------+
+                          | write-back|   |              | channel LLRs
+                          +--^--+--^--+   |      +-------v---------+
+                     results |  |  |  +---v---+  | decoder core:   |
+                             |  |  |  | code  |->| sequencer, f/g  |
+                             |  |  |  | const.|  | array, metric,  |
+                             |  |  |  +---^---+  | sorter, tail,   |
+                             |  |  |      |      | lazy-copy mems  |
+                             |  |  |  +---+---+  +-------+---------+
+                             |  |  +--|encoder|          | paths
+                             |  +---->|       |  +-------v---------+
+                             |        +-------+  | decision: CRC,  |
+                             +-------------------|                 |
                                                  | PC, RNTI, pick  |
                                                  +-----------------+
-          AXI4 master (DMA): descriptors, LLRs, payloads, records
+          AXI4 master (DMA): descriptors, LLRs, tables, payloads, records
 ```
 
 ## Features
-
-What this release builds and tests:
 
 - AXI4-Lite register file with decode, blind-search and encode request rings,
   a completion ring with a phase bit, RNTI and tail tables, interrupt
   coalescing by count and timer, error capture and statistics.
 - AXI4 DMA master: 128-bit bursts of up to 16 beats that never cross 4 KB,
-  16 reads in flight, one ID per client, errors routed to their own job.
+  16 reads in flight, one ID per client, a 256-beat LLR read buffer in SRAM
+  macros, errors routed to their own job.
 - LLR ingress from memory or the stream port, with scaling, 6-bit
-  saturation, channel and sub-block deinterleaving, puncture, shortening and
-  saturating repetition combining, and the stream tag and framing rules.
+  saturation, channel and sub-block deinterleaving, puncture, shortening,
+  saturating repetition combining, uplink code-block segmentation, and the
+  stream tag and framing rules.
 - Run-time code construction for downlink (CRC24C, input interleaving,
-  N up to 512) and uplink (CRC11, CRC6 with parity-check bits, N up to 1,024).
-- CRC-aided list decoder for L = 2, 4 or 8 with lazy path copy through
-  per-stage pointers and reference counts, a pruned 2L-to-L sorter, and a
-  decision unit that checks CRC, parity checks and RNTIs on every path and
-  never returns an unchecked payload.
+  N up to 512) and uplink (CRC11, CRC6 with parity-check bits, N up to 1,024),
+  shared by the decoder and the encoder.
+- CRC-aided fast-node list decoder at L = 8 (2 and 4 for bring-up) with
+  Rate-0, Rate-1, repetition and SPC leaves of up to 64 bits, lazy path copy
+  through per-stage pointers and reference counts, a pruned 2L-to-L sorter,
+  and tail mode (parameter `TAIL`) with a per-code table of T and S.
+- Decision unit that checks CRC, parity checks and RNTIs on every path,
+  selects the best passing path and never returns an unchecked payload.
+- Blind DCI search: up to 64 candidates per descriptor, one result entry each.
+- Encoder (parameter `ENCODER`) with CRC attach and RNTI scrambling, input
+  interleaving, PC bits, polar transform, sub-block interleaving, bit
+  selection, channel interleaving and segmentation.
 
-Not yet built: fast-node leaves, tail mode, blind search, the encoder and
-code-block segmentation. Their descriptors complete with the UNSUPPORTED
-status. The full list, with missed targets, is the known-issues list in
-[doc/verification.rst](doc/verification.rst).
+The two shipped builds are the default build and the decoder-only build
+(`ENCODER` = 0). Missed targets, failing tests and open work are in the
+known-issues list of [doc/verification.rst](doc/verification.rst).
 
 ## Measured results
 
-Measured at L = 2 and L = 8 with single-bit leaves, the only leaf type of this
-release. Decode cycles do not depend on L, because every step runs on all
-paths at once.
+At L = 8 with tail mode off, unless stated.
 
 | Quantity | DCI (A = 40, E = 432) | UCI (A = 200, E = 1,024) | Target | Measured by |
 |---|---|---|---|---|
-| Latency, last LLR to completion record | 3,073 cycles | 6,416 cycles | 1,200 / 3,500 | `make test` (`top_latency_dci`, `top_latency_uci`) |
-| Decode cycles | 3,002 | 6,279 | | `make test` (`unit_core`) |
-| Model fixed point against float CA-SCL at FER 1e-2, L = 8 | 0.02 dB | 0.00 dB | 0.25 dB | `make fer` (model only) |
-
-Both latency targets are missed until fast nodes are built. The model predicts
-798 and 1,887 cycles with them (`make budget`).
+| Latency, last LLR to completion record, idle decoder | 543 cycles | 1,392 cycles | 1,200 / 3,500 | `make test` (`top_latency_dci`, `top_latency_uci`) |
+| Latency of a job queued behind another | 948 cycles | 2,437 cycles | | `make test` (`top_latency_queued_dci`, `top_latency_queued_uci`) |
+| Decode cycles | 445 | 1,170 | | `make test` (`top_latency_dci`, `top_latency_uci`) |
+| Model fixed point against float CA-SCL at FER 1e-2 | 0.02 dB | 0.00 dB | 0.25 dB | `make fer` (model only) |
+| Tail-mode saving over the configured code set, model budget | 7.2% average | | 10% | `make budget`, `make tailsearch` |
+| Whole top at 3,125 ps, ASAP7 slow corner, default build | 688,410 cells, +57 ps | | no negative slack | `make synth` |
 
 ## Layout
 
@@ -84,17 +92,18 @@ Both latency targets are missed until fast nodes are built. The model predicts
 
 ## Building and testing
 
-The test command is `make lint model test elab mutants`, which `.ci/run`
-calls after installing the Python packages of `dv/model/requirements.txt`.
+The test command is `make lint model test elab mutants formal`, which
+`.ci/run` calls after installing the Python packages of
+`dv/model/requirements.txt`.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the default and the decoder-only build |
+| `make lint` | Verilator `-Wall` and slang on the default, decoder-only and no-tail builds |
 | `make model` | pytest of the model, with the py3gpp cross-checks |
 | `make test` | unit benches and top-level tests of `dv/tests/tests.txt` in the simulator |
-| `make elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net |
-| `make mutants` | the 30 one-line faults of `dv/mutants/mutants.tsv` against their tests |
-| `make formal` | proofs of `formal/` (outside CI) |
+| `make elab` | synthesis lint of the three builds: no latch, loop, undriven or multiply driven net |
+| `make mutants` | the one-line faults of `dv/mutants/mutants.tsv` against their tests |
+| `make formal` | proofs of `formal/`: sorter selection at L = 4, bounded ring proofs |
 | `make budget`, `make fer`, `make tailsearch` | the model's figures (outside CI) |
 
 py3gpp has no list decoder, no puncturing or shortening and no channel
