@@ -9,14 +9,15 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from cfec_model.code import (INFO, LINK_DL, LINK_UL, MODE_PUNCTURE, MODE_REPEAT, MODE_SHORTEN,
-                             code_params)
+                             code_params, construct)
 from cfec_model.decoder import LLR_MAX, path_leaves
 from cfec_model.encoder import codeword_llrs, encode
-from cfec_model.job import (RING_BLIND, RING_ENCODE, ST_CRC_FAIL, ST_DESC_READ_ERR,
+from cfec_model.job import (RING_BLIND, RING_DECODE, RING_ENCODE, ST_CRC_FAIL, ST_DESC_READ_ERR,
                             ST_LLR_READ_ERR, ST_OK, ST_WRITE_ERR, Job, Registers, Result,
-                            decode_job, job_precheck)
+                            TailEntry, decode_job, job_precheck)
 from cfec_model.ratematch import scale_llrs
-from cfec_model.schedule import LEAF_PC, LEAF_RATE0, LEAF_RATE1, LEAF_REP, LEAF_SPC
+from cfec_model.schedule import (LEAF_NAMES, LEAF_PC, LEAF_RATE0, LEAF_RATE1, LEAF_REP, LEAF_SPC,
+                                 build_schedule)
 from cfec_model.stream import stream_outcomes
 
 REG_LLR_SCALE = 0x010
@@ -93,14 +94,14 @@ def program_rnti(case, entry, value, enable=True):
 
 # EXPECTED VALUES
 
-def expected_results(case, paths, fast=True):
+def expected_results(case, paths, fast=True, supported_tail=False):
     registers = case.registers
     prestatus = {}
     for number, job in enumerate(case.jobs):
         if any(fault[0] == "desc_read" for fault in job.faults):
             prestatus[number] = "desc_read"
         else:
-            prestatus[number] = job_precheck(job)
+            prestatus[number] = job_precheck(job, supported_tail)
     outcome, drops = stream_outcomes(case.jobs, prestatus, registers.stream_timeout != 0)
     case.stream_drops = drops
     results = []
@@ -108,6 +109,9 @@ def expected_results(case, paths, fast=True):
         kinds = [fault[0] for fault in job.faults]
         if prestatus[number] == "desc_read":
             results.append(Result(status=ST_DESC_READ_ERR))
+            continue
+        if job.ring == RING_BLIND and supported_tail:
+            results.append(candidate_result(job, registers, paths, fast))
             continue
         if job.ring == 0 and job.src_stream:
             if outcome[number] != "loaded":
@@ -119,7 +123,7 @@ def expected_results(case, paths, fast=True):
         if "llr_read" in kinds and not job.src_stream:
             results.append(Result(status=ST_LLR_READ_ERR))
             continue
-        result = decode_job(job, registers, paths, fast=fast)
+        result = decode_job(job, registers, paths, fast=fast, supported_tail=supported_tail)
         if result.status == ST_OK and "payload_write" in kinds:
             result = Result(status=ST_WRITE_ERR)
         results.append(result)
@@ -142,22 +146,32 @@ def register_lines(registers):
     for entry, (value, enable) in enumerate(registers.rnti):
         lines.append("reg %03x %08x" % (REG_RNTI + 4 * entry, value | (int(enable) << 16)))
     for entry, tail in enumerate(registers.tail):
-        if tail.t == 0 and not tail.s:
+        words = tail_words(tail)
+        if not any(words):
             continue
-        words = [tail.t, 0, 0]
-        for slot, index in enumerate(tail.s[:4]):
-            word, half = 1 + slot // 2, slot % 2
-            words[word] |= (index | (1 << 15)) << (16 * half)
         for offset, word in enumerate(words):
             lines.append("reg %03x %08x" % (REG_TAIL + 16 * entry + 4 * offset, word))
     return lines
+
+
+def tail_words(tail):
+    """TAIL_T, TAIL_S01 and TAIL_S23 of one entry."""
+    if isinstance(tail, TailSlots):
+        slots = tail.slots
+    else:
+        slots = [(index, True) for index in tail.s[:4]]
+    words = [tail.t, 0, 0]
+    for slot, (index, valid) in enumerate(slots):
+        word, half = 1 + slot // 2, slot % 2
+        words[word] |= (index | (int(valid) << 15)) << (16 * half)
+    return words
 
 
 def job_lines(job, result):
     lines = ["job %d %d %d %d %d %d %02x %d %d %d %d %d %d" % (
         job.ring, job.tag, job.src_stream, job.link, job.a, job.e, job.rnti_mask, job.tail_en,
         job.tail_idx, job.scale_ovr, job.factor, job.shift, job.stream_tag)]
-    if job.ring == 0 and job.llrs is not None and len(job.llrs):
+    if job.ring != RING_ENCODE and job.llrs is not None and len(job.llrs):
         raw = (np.asarray(job.llrs, dtype=np.int64) & 0xFF).astype(np.uint8)
         for start in range(0, len(raw), 64):
             lines.append("llr " + raw[start:start + 64].tobytes().hex())
@@ -675,6 +689,353 @@ def case_fast_pc_uplink(case, rng, paths):
         raise RuntimeError("fast_pc_uplink: every PC bit after a fast leaf is 0")
 
 
+# TAIL-MODE CASES
+
+@dataclass
+class TailSlots(TailEntry):
+    """A tail entry written slot by slot, (index, valid) per S slot."""
+    slots: tuple = ()
+
+
+def tail_slots(t, slots):
+    return TailSlots(t=t, s=tuple(index for index, valid in slots if valid), slots=tuple(slots))
+
+
+# Configured code set with its T and S (interface specification, tail mode)
+TAIL_CODE_SET = (
+    (LINK_DL, 40, 108, 32, ()),
+    (LINK_DL, 40, 216, 32, (232, 240)),
+    (LINK_DL, 40, 432, 24, (496,)),
+    (LINK_DL, 60, 864, 44, (472, 482, 484, 488)),
+    (LINK_UL, 16, 216, 8, ()),
+    (LINK_UL, 64, 256, 16, ()),
+    (LINK_UL, 100, 576, 32, ()),
+    (LINK_UL, 200, 1024, 56, ()),
+)
+
+
+def candidate_result(job, registers, paths, fast):
+    """Result entry of a blind candidate, decoded as a downlink job."""
+    return decode_job(replace(job, ring=RING_DECODE), registers, paths, fast=fast,
+                      supported_tail=True)
+
+
+def tail_schedule(job, registers):
+    construction = construct(code_params(job.link, job.a, job.e))
+    tail = registers.tail[job.tail_idx] if job.tail_en else TailEntry()
+    return construction, build_schedule(construction.kinds, tail_t=tail.t, tail_s=tail.s)
+
+
+def tail_cover(job, registers):
+    """Labels of what a tail-mode job reaches in its leaf schedule."""
+    if not job.tail_en:
+        return set()
+    construction, schedule = tail_schedule(job, registers)
+    tail = registers.tail[job.tail_idx]
+    n = len(construction.kinds)
+    boundary = n - tail.t
+    labels = {"link %s" % ("UL" if job.link else "DL")}
+    if boundary <= 0:
+        labels.add("every leaf in tail mode")
+    for leaf in schedule:
+        last = leaf.first + leaf.size - 1
+        if leaf.tail:
+            labels.add("tail %s" % LEAF_NAMES[leaf.kind])
+        elif leaf.first < boundary <= last:
+            labels.add("leaf across N - T")
+        elif leaf.first >= boundary:
+            labels.add("S leaf inside the tail")
+    if isinstance(tail, TailSlots):
+        for index, valid in tail.slots:
+            holder = [leaf for leaf in schedule if leaf.first <= index < leaf.first + leaf.size]
+            if not valid and holder and holder[0].tail:
+                labels.add("unused S slot inside the tail")
+    return labels
+
+
+def reached_cover(case):
+    reached = set()
+    for job in case.jobs:
+        reached |= tail_cover(job, case.registers)
+    return reached
+
+
+def require_cover(case, wanted):
+    reached = reached_cover(case)
+    missing = sorted(set(wanted) - reached)
+    if missing:
+        raise RuntimeError("%s misses %s" % (case.name, ", ".join(missing)))
+    case.notes.append("reaches: " + ", ".join(sorted(reached)))
+
+
+def tail_note(job, registers, snr=None):
+    tail = registers.tail[job.tail_idx]
+    text = "%s A=%d E=%d N=%d" % ("UL" if job.link else "DL", job.a, job.e,
+                                  code_params(job.link, job.a, job.e).n)
+    if snr is not None:
+        text += " Es/N0 %.1f dB" % snr
+    if job.tail_en:
+        text += ", tail entry %d T=%d S=%s" % (job.tail_idx, tail.t,
+                                              ",".join(str(s) for s in tail.s) or "none")
+    return text
+
+
+def random_tail_entry(rng, n):
+    """T mostly within the last quarter, S indices in and around the tail."""
+    draw = rng.random()
+    if draw < 0.08:
+        t = int(rng.choice([n, n + 1, 2047]))
+    elif draw < 0.2:
+        t = int(rng.integers(n // 4, n))
+    else:
+        t = int(rng.integers(0, n // 4 + 1))
+    boundary = max(n - t, 0)
+    slots = []
+    for _ in range(int(rng.integers(0, 5))):
+        where = rng.random()
+        if where < 0.6 and boundary < n:
+            index = int(rng.integers(boundary, n))
+        elif where < 0.85:
+            index = int(rng.integers(max(boundary - 64, 0), min(boundary + 8, n)))
+        else:
+            index = int(rng.integers(0, 1024))
+        slots.append((index, bool(rng.random() < 0.8)))
+    while len(slots) < 4 and rng.random() < 0.3:
+        slots.insert(int(rng.integers(0, len(slots) + 1)), (int(rng.integers(0, 1024)), False))
+    return tail_slots(t, slots)
+
+
+def case_tail_random(case, rng, paths):
+    rntis = dl_table(case, rng, 8)
+    case.registers.scale_shift = 2
+    wanted = ("link DL", "link UL", "tail rate0", "tail rate1", "tail rep", "tail spc",
+              "tail info", "leaf across N - T", "S leaf inside the tail",
+              "unused S slot inside the tail", "every leaf in tail mode")
+
+    # S index 496 of the DCI target sits in a Rate-1 leaf that starts inside the tail
+    case.registers.tail[0] = tail_slots(64, ((500, False), (496, True)))
+    job = make_job(case, rng, LINK_DL, 40, 432, rntis[0], snr=-6.0, tail_en=1, tail_idx=0)
+    job.note = tail_note(job, case.registers, -6.0)
+    job = make_job(case, rng, LINK_UL, 200, 1024, snr=-4.0)
+    job.note = tail_note(job, case.registers, -4.0)
+    case.registers.tail[1] = tail_slots(2047, ((60, False),))
+    job = make_job(case, rng, LINK_UL, 19, 100, snr=0.0, tail_en=1, tail_idx=1)
+    job.note = tail_note(job, case.registers, 0.0)
+
+    # Past 26 jobs, more jobs on the entries so far until every point is reached
+    entry = 2
+    while len(case.jobs) < 26 or (len(case.jobs) < 60 and set(wanted) - reached_cover(case)):
+        link = int(rng.integers(0, 2))
+        a = int(rng.integers(12, 141 if link == LINK_DL else 360))
+        k = code_params(link, a, 4096).k + (3 if link == LINK_UL and a < 20 else 0)
+        e = int(rng.integers(k, 4 * k + 64))
+        params = code_params(link, a, e)
+        if not params.valid or params.segmented:
+            continue
+        snr = float(rng.uniform(-7.0, 0.0) if link == LINK_DL else rng.uniform(-5.0, 0.0))
+        fields = {}
+        if len(case.jobs) >= 26:
+            fields = {"tail_en": 1, "tail_idx": int(rng.integers(0, entry))}
+        elif rng.random() < 0.7:
+            if entry < 16 and rng.random() < 0.8:
+                case.registers.tail[entry] = random_tail_entry(rng, params.n)
+                fields = {"tail_en": 1, "tail_idx": entry}
+                entry += 1
+            else:
+                fields = {"tail_en": 1, "tail_idx": int(rng.integers(0, max(entry, 1)))}
+        elif rng.random() < 0.3:
+            # TAIL_IDX without TAIL_EN selects nothing
+            fields = {"tail_idx": int(rng.integers(0, 16))}
+        job = make_job(case, rng, link, a, e, rntis[int(rng.integers(0, 8))], snr=snr, **fields)
+        job.note = tail_note(job, case.registers, snr)
+    require_cover(case, wanted)
+
+
+def tail_differs(case, job, paths):
+    """True when the job's record differs with its tail entry and without it."""
+    job = replace(job, ring=RING_DECODE)
+    tailed = decode_job(job, case.registers, paths, fast=case.fast, supported_tail=True)
+    plain = decode_job(replace(job, tail_en=0), case.registers, paths, fast=case.fast)
+    return (tailed.status, tailed.path, tailed.metric) != (plain.status, plain.path, plain.metric)
+
+
+def case_tail_pc_uplink(case, rng, paths):
+    # UCI A = 16, E = 216 has its PC bits at 215, 219 and 248 (248 weight-matched)
+    case.registers.scale_shift = 2
+    entries = (tail_slots(8, ()), tail_slots(37, ()), tail_slots(41, ()),
+               tail_slots(41, ((248, True),)), tail_slots(64, ((219, True), (230, False))),
+               tail_slots(256, ()))
+    for number, entry in enumerate(entries):
+        case.registers.tail[number] = entry
+    construction = construct(code_params(LINK_UL, 16, 216))
+    assert list(construction.pc_positions) == [215, 219, 248], construction.pc_positions
+
+    found = 0
+    for attempt in range(400):
+        number = attempt % len(entries)
+        snr = (-1.0, -3.0)[attempt // len(entries) % 2]
+        job, payload = build_job(rng, LINK_UL, 16, 216, snr=snr, tail_en=1, tail_idx=number)
+        result = decode_job(job, case.registers, paths, fast=case.fast, supported_tail=True,
+                            trace=True)
+        if result.status != ST_OK:
+            continue
+        ones = [step["leaf"].first for step in chosen_leaves(result)
+                if step["leaf"].kind == LEAF_PC and step["leaf"].tail and step["u"][0] == 1]
+        if ones:
+            add_job(case, job, payload)
+            job.note = tail_note(job, case.registers, snr) + (
+                ", PC bit %s = 1 decided in tail mode" % ",".join(str(x) for x in ones))
+            found += 1
+            if found == 8:
+                break
+    if found < 8:
+        raise RuntimeError("tail_pc_uplink: %d jobs with a PC bit of 1 in the tail" % found)
+
+    # design-review row R4: a wrong payload that passes CRC6 with the PC bits in the tail
+    wrong = 0
+    for attempt in range(200):
+        number = (0, 1, 2, 5)[attempt % 4]
+        job, payload = build_job(rng, LINK_UL, 16, 216, tail_en=1, tail_idx=number)
+        job.llrs = rng.integers(-31, 32, 216).astype(np.int16)
+        result = decode_job(job, case.registers, paths, fast=case.fast, supported_tail=True)
+        if result.status == ST_OK:
+            add_job(case, job, payload)
+            job.note = tail_note(job, case.registers) + (
+                ", noise only, a wrong payload passes CRC6 and the PC checks")
+            wrong += 1
+            if wrong == 2:
+                break
+    if wrong == 0:
+        raise RuntimeError("tail_pc_uplink: no wrong payload passes")
+    make_job(case, rng, LINK_UL, 16, 216, snr=-2.0, note="UL A=16 E=216 Es/N0 -2.0 dB, no tail")
+    make_job(case, rng, LINK_UL, 16, 216, snr=-2.0, tail_en=1, tail_idx=3)
+    case.jobs[-1].note = tail_note(case.jobs[-1], case.registers, -2.0)
+    require_cover(case, ("tail pc", "S leaf inside the tail", "every leaf in tail mode"))
+
+
+def case_tail_code_set(case, rng, paths):
+    """Every code of the configured code set without and then with its tail entry."""
+    rntis = dl_table(case, rng, 2)
+    case.registers.scale_shift = 2
+    levels = (0.0, -3.0, -5.0, -6.0, -1.0, -1.0, -3.0, -3.0)
+    for entry, (link, a, e, t, s) in enumerate(TAIL_CODE_SET):
+        case.registers.tail[entry] = TailEntry(t=t, s=s)
+        snr = levels[entry]
+        job = make_job(case, rng, link, a, e, rntis[entry % 2], snr=snr)
+        job.note = tail_note(job, case.registers, snr)
+        twin = add_job(case, replace(job, tag=0, tail_en=1, tail_idx=entry), case.payloads[-1])
+        twin.note = tail_note(twin, case.registers, snr)
+    require_cover(case, ("link DL", "link UL", "S leaf inside the tail", "tail rep"))
+
+
+def case_tail_reset(case, rng, paths):
+    """Tail-mode jobs only, with long tails, so that a reset lands in a tail-mode decode."""
+    rntis = dl_table(case, rng, 1)
+    case.registers.scale_shift = 2
+    plan = ((LINK_UL, 200, 1024, 512, (1000,)), (LINK_DL, 40, 432, 256, (496,)),
+            (LINK_UL, 100, 576, 256, ()), (LINK_DL, 60, 864, 44, (472, 482, 484, 488)))
+    for entry, (link, a, e, t, s) in enumerate(plan):
+        case.registers.tail[entry] = TailEntry(t=t, s=s)
+    for number in range(8):
+        link, a, e = plan[number % 4][:3]
+        job = make_job(case, rng, link, a, e, rntis[0], snr=-2.0 if link else -4.0, tail_en=1,
+                       tail_idx=number % 4)
+        job.note = tail_note(job, case.registers)
+
+
+def tail_candidates(case, rng, tag, specs, **fields):
+    """One blind descriptor as case jobs on the blind ring, one per candidate."""
+    jobs = []
+    for a, e, rnti, snr in specs:
+        job, payload = build_job(rng, LINK_DL, a, e, rnti, snr=snr, ring=RING_BLIND, tag=tag,
+                                 **fields)
+        if snr is None:
+            job.llrs = rng.choice(np.array([-31, 31]), e).astype(np.int16)
+        add_job(case, job, payload)
+        job.note = "candidate %d: " % len(jobs) + tail_note(job, case.registers, snr)
+        if snr is None:
+            job.note += ", random strong LLRs"
+        jobs.append(job)
+    return jobs
+
+
+def case_tail_blind(case, rng, paths):
+    rntis = dl_table(case, rng, 4)
+    case.registers.scale_shift = 2
+    case.registers.tail[0] = TailEntry(t=24, s=(496,))
+    case.registers.tail[1] = tail_slots(48, ((470, True), (505, False), (500, True)))
+    case.registers.tail[9] = TailEntry(t=0, s=())
+    case.registers.tail[12] = tail_slots(2047, ((100, False),))
+    specs = [(40, 432, rntis[0], -6.0), (40, 216, rntis[1], -4.0), (60, 864, 0, None),
+             (40, 108, rntis[2], -2.0), (12, 54, rntis[3], -1.0), (40, 432, rntis[1], -7.0)]
+    first = len(case.jobs)
+    tailed = tail_candidates(case, rng, 100, specs, tail_en=1, tail_idx=1)
+    make_job(case, rng, LINK_DL, 40, 432, rntis[0], snr=-6.0, tail_en=1, tail_idx=0)
+    case.jobs[-1].note = tail_note(case.jobs[-1], case.registers, -6.0)
+    for number, job in enumerate(tailed):
+        twin = add_job(case, replace(job, tag=101, tail_en=0), case.payloads[first + number])
+        twin.note = job.note.split(",")[0] + ", same LLRs without tail mode"
+    make_job(case, rng, LINK_UL, 200, 1024, snr=-3.0, tail_en=1, tail_idx=1,
+             note="UL decode job with the blind descriptor's tail entry")
+    tail_candidates(case, rng, 102, specs[:1], tail_en=1, tail_idx=9)
+    tail_candidates(case, rng, 103, [(40, 432, rntis[number], -5.0) for number in range(3)],
+                    tail_en=1, tail_idx=12)
+    tail_candidates(case, rng, 104, specs[3:], tail_en=1, tail_idx=0, rnti_mask=0x0C)
+    if not any(tail_differs(case, job, paths) for job in tailed):
+        raise RuntimeError("tail_blind: tail mode changes no candidate's result")
+
+
+REWRITE_ENTRY = 5
+REWRITE_T = (24, 160)
+
+
+def rewrite_case(case, rng, paths, t):
+    """Jobs queued on tail entry 5 behind a long decode, searched so that the
+    record tells the two values of T apart."""
+    rntis = dl_table(case, rng, 1)
+    case.registers.scale_shift = 2
+    make_job(case, rng, LINK_UL, 200, 1024, snr=-3.0, note="UL A=200 E=1024, no tail")
+    count = 0
+    for attempt in range(400):
+        job, payload = build_job(rng, LINK_DL, 40, 432, rntis[0], snr=-6.0, tail_en=1,
+                                 tail_idx=REWRITE_ENTRY)
+        outcomes = set()
+        for value in REWRITE_T:
+            case.registers.tail[REWRITE_ENTRY] = TailEntry(t=value, s=(496,))
+            result = decode_job(job, case.registers, paths, fast=case.fast, supported_tail=True)
+            outcomes.add((result.status, result.path, result.metric))
+        if len(outcomes) == 2:
+            add_job(case, job, payload)
+            job.note = "DL A=40 E=432 Es/N0 -6.0 dB, tail entry %d" % REWRITE_ENTRY
+            count += 1
+            if count == 6:
+                break
+    if count < 6:
+        raise RuntimeError("tail_rewrite: %d jobs tell the entries apart" % count)
+    case.registers.tail[REWRITE_ENTRY] = TailEntry(t=t, s=(496,))
+    case.notes.append("tail entry %d T=%d, the other file of the pair has T=%d" % (
+        REWRITE_ENTRY, t, sum(REWRITE_T) - t))
+
+
+def case_tail_rewrite(case, rng, paths):
+    rewrite_case(case, rng, paths, REWRITE_T[0])
+
+
+def case_tail_rewrite_new(case, rng, paths):
+    rewrite_case(case, rng, paths, REWRITE_T[1])
+
+
+TAIL_CASES = {
+    "tail_random": case_tail_random,
+    "tail_pc_uplink": case_tail_pc_uplink,
+    "tail_code_set": case_tail_code_set,
+    "tail_reset": case_tail_reset,
+    "tail_blind": case_tail_blind,
+    "tail_rewrite": case_tail_rewrite,
+    "tail_rewrite_new": case_tail_rewrite_new,
+}
+
+
 # LATENCY CASES
 
 def case_latency_dci(case, rng, paths):
@@ -731,7 +1092,7 @@ LATENCY_CASES = {
     "latency_uci": case_latency_uci,
 }
 
-ALL_CASES = {**CASES, **FAST_CASES, **LATENCY_CASES}
+ALL_CASES = {**CASES, **FAST_CASES, **LATENCY_CASES, **TAIL_CASES}
 
 CHECKS = {
     "dci_noiseless": lambda r: all(x.status == ST_OK for x in r),
@@ -744,6 +1105,9 @@ CHECKS = {
 
 
 def default_seed(name):
+    if name in TAIL_CASES:
+        # the rewrite pair shares its jobs
+        return 4000 + sorted(TAIL_CASES).index(name.replace("_new", ""))
     if name in LATENCY_CASES:
         return 3000 + sorted(LATENCY_CASES).index(name)
     if name in FAST_CASES:
@@ -759,7 +1123,7 @@ def build_case(name, seed, paths, only_job=None, fast=True):
         case.jobs = [case.jobs[only_job]]
         case.payloads = [case.payloads[only_job]]
         case.name = "%s_seed%d_job%d" % (name, seed, only_job)
-    results = expected_results(case, paths, fast)
+    results = expected_results(case, paths, fast, supported_tail=name in TAIL_CASES)
     if only_job is None and name in CHECKS and not CHECKS[name](results):
         raise RuntimeError("case %s does not exercise what it is named for" % name)
     return case

@@ -782,6 +782,10 @@ module cfec_tb_harness
     job.cycles = cycles;
     job.slot_record = slot;
 
+    // Either outcome of a job queued across a table rewrite
+    if (job.alternate != null && !job.expects(status, path, metric) && job.alternate.expects(status, path, metric))
+      job.take_alternate();
+
     // Record fields
     expect_status = job.expect_status;
     if (ring == RING_BLIND_SEARCH) blind_expectation(job, expect_status, expect_pass);

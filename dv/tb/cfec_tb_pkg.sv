@@ -109,6 +109,8 @@ package cfec_tb_pkg;
     bit                has_expect;
 
     cfec_tb_job        candidates[$];
+    cfec_tb_job        alternate;        // a second outcome the specification allows
+    bit                took_alternate;
 
     int                number;           // position in the case file
     int                position;         // position in its ring
@@ -137,6 +139,22 @@ package cfec_tb_pkg;
     function int fault_value(string kind);
       foreach (fault_kind[i]) if (fault_kind[i] == kind) return fault_arg[i];
       return -1;
+    endfunction
+
+    function bit expects(int status, int path, int metric);
+      return status == expect_status && path == expect_path && metric == expect_metric;
+    endfunction
+
+    function void take_alternate();
+      expect_status = alternate.expect_status;
+      expect_rnti_hit = alternate.expect_rnti_hit;
+      expect_rnti_idx = alternate.expect_rnti_idx;
+      expect_rnti = alternate.expect_rnti;
+      expect_path = alternate.expect_path;
+      expect_metric = alternate.expect_metric;
+      expect_has_payload = alternate.expect_has_payload;
+      expect_payload = alternate.expect_payload;
+      took_alternate = 1;
     endfunction
   endclass
 

@@ -13,7 +13,7 @@ module tb
       .TAIL   (TAIL)
   ) harness ();
 
-  import "DPI-C" context function void cfec_sw_start(input int l, input int encoder);
+  import "DPI-C" context function void cfec_sw_start(input int l, input int encoder, input int tail);
   import "DPI-C" context function int cfec_sw_step(input int read_data, input int resp,
                                                    output int op, output int offset, output int data);
   import "DPI-C" context function int cfec_sw_failures();
@@ -55,7 +55,7 @@ module tb
 
   function automatic void build_register_table();
     int unsigned cap_mask = 32'hFFFF_FFE9 | (ENCODER ? 32'h0 : 32'h4);
-    int unsigned cap_value = 32'h21 | (L << 8) | (10 << 12) | (12 << 16);
+    int unsigned cap_value = 32'h21 | (TAIL << 3) | (L << 8) | (10 << 12) | (12 << 16);
     string ring_names[4] = '{"DEC", "BLIND", "ENC", "CPL"};
     registers.delete();
     add_register(REG_ID, 0, 32'hCFEC_0100, 32'hFFFF_FFFF, "ID");
@@ -233,7 +233,7 @@ module tb
     logic [1:0] resp = 0;
     int accesses = 0;
     int failures;
-    cfec_sw_start(int'(L), int'(ENCODER));
+    cfec_sw_start(int'(L), int'(ENCODER), int'(TAIL));
     while (cfec_sw_step(int'(read_data), int'(resp), op, offset, data) != 0) begin
       accesses++;
       if (op == 1) begin
@@ -470,6 +470,142 @@ module tb
   endtask
 
   // ---------------------------------------------------------------------------
+  // TEST: TAIL-MODE SAVING
+  // ---------------------------------------------------------------------------
+  // The case holds each code twice, without and then with its tail entry.
+  task automatic test_tail_saving();
+    real total = 0.0;
+    real average;
+    int codes = 0;
+
+    harness.serial = 1;
+    harness.memory.nominal = 1;
+    harness.run_case();
+    if (harness.jobs.size() == 0 || harness.jobs.size() % 2 != 0)
+      fail($sformatf("tail_saving: %0d jobs, expected pairs", harness.jobs.size()));
+
+    for (int i = 0; i + 1 < harness.jobs.size(); i += 2) begin
+      cfec_tb_job plain = harness.jobs[i];
+      cfec_tb_job tailed = harness.jobs[i + 1];
+      int unsigned t;
+      int unsigned s_words[2];
+      string s_list = "";
+      real saving;
+      if (plain.tail_en || !tailed.tail_en || plain.ring != RING_DECODE || tailed.ring != RING_DECODE ||
+          plain.link != tailed.link || plain.a != tailed.a || plain.e != tailed.e) begin
+        fail($sformatf("tail_saving: jobs %0d and %0d are not one code without and with tail mode", i, i + 1));
+        continue;
+      end
+      if (!plain.done || !tailed.done || plain.cycles == 0 || tailed.cycles == 0) begin
+        fail($sformatf("tail_saving: no decode cycles for jobs %0d and %0d", i, i + 1));
+        continue;
+      end
+
+      harness.reg_read(REG_TAIL_T0 + 16 * tailed.tail_idx, t);
+      harness.reg_read(REG_TAIL_T0 + 16 * tailed.tail_idx + 4, s_words[0]);
+      harness.reg_read(REG_TAIL_T0 + 16 * tailed.tail_idx + 8, s_words[1]);
+      for (int slot = 0; slot < 4; slot++) begin
+        int unsigned half = (s_words[slot / 2] >> (16 * (slot % 2))) & 'hFFFF;
+        if (half[15]) s_list = {s_list, s_list.len() ? "," : "", $sformatf("%0d", half & 'h3FF)};
+      end
+      saving = 100.0 * (real'(plain.cycles) - real'(tailed.cycles)) / real'(plain.cycles);
+      $display("TAIL_SAVING %s A=%0d E=%0d T=%0d S=%s: %0d cycles without tail mode, %0d with, saving %.1f%%",
+               plain.link ? "UL" : "DL", plain.a, plain.e, t & 'h7FF, s_list.len() ? s_list : "none",
+               plain.cycles, tailed.cycles, saving);
+      total += saving;
+      codes++;
+    end
+
+    if (codes == 0) return;
+    average = total / codes;
+    $display("TAIL_SAVING average over %0d codes: %.1f%%, target 10.0%%", codes, average);
+    check(average >= 10.0, $sformatf("tail_saving: average decode-cycle saving %.1f%% is below 10%%", average));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TEST: TAIL-TABLE REWRITE WITH JOBS QUEUED
+  // ---------------------------------------------------------------------------
+  // Two case files hold the same jobs and differ in one tail register. A job
+  // uses the entry as it stands when its code construction starts, which the
+  // ports do not show, so a job queued across the rewrite may show either
+  // outcome. A job posted after the rewrite must show the new one.
+  task automatic test_tail_rewrite();
+    string       alternate_path;
+    cfec_tb_job  alternates[$];
+    int          alternate_offset[$];
+    int unsigned alternate_value[$];
+    int          offset = -1;
+    int unsigned value;
+    longint      rewrite_cycle = -1;
+    int          queued = 0;
+    int          after = 0;
+
+    if (!$value$plusargs("alternate=%s", alternate_path)) begin
+      fail("tail_rewrite: no +alternate=PATH given");
+      return;
+    end
+    harness.load_case(alternate_path);
+    alternates = harness.jobs;
+    alternate_offset = harness.setup_offset;
+    alternate_value = harness.setup_value;
+    harness.load_case(case_path);
+
+    // The rewrite is the one register the two files set differently
+    foreach (alternate_offset[j]) begin
+      bit same = 0;
+      foreach (harness.setup_offset[i])
+        if (harness.setup_offset[i] == alternate_offset[j] && harness.setup_value[i] == alternate_value[j]) same = 1;
+      if (same) continue;
+      if (offset >= 0) fail("tail_rewrite: the case files differ in more than one register");
+      offset = alternate_offset[j];
+      value = alternate_value[j];
+    end
+    if (offset < REG_TAIL_T0 || offset >= REG_TAIL_T0 + 16 * 16) begin
+      fail($sformatf("tail_rewrite: the case files differ at %h, not in the tail table", offset));
+      return;
+    end
+    if (alternates.size() != harness.jobs.size()) begin
+      fail("tail_rewrite: the case files hold different jobs");
+      return;
+    end
+    foreach (harness.jobs[i]) if (harness.jobs[i].tail_en) harness.jobs[i].alternate = alternates[i];
+
+    // Four jobs per doorbell, the rewrite while the first four are in flight
+    harness.serial = 1;
+    harness.serial_batch = 4;
+    if (harness.jobs.size() <= 4) fail("tail_rewrite: the case needs more than 4 jobs");
+    harness.start_case();
+    fork
+      harness.run_software();
+      begin
+        while (harness.jobs[3].doorbell_cycle == 0 || !harness.jobs[3].posted) @(posedge harness.clk);
+        repeat ($urandom_range(400, 20)) @(posedge harness.clk);
+        harness.reg_write(offset, value);
+        rewrite_cycle = harness.axil.last_write_cycle;
+        $display("tail_rewrite: %h written with %h at cycle %0d", offset, value, rewrite_cycle);
+      end
+    join
+    harness.finish_case();
+
+    foreach (harness.jobs[i]) begin
+      cfec_tb_job job = harness.jobs[i];
+      if (!job.tail_en) continue;
+      $display("TAIL_REWRITE job %0d: doorbell %0d, record %0d, %s entry", i, job.doorbell_cycle, job.record_cycle,
+               job.took_alternate ? "new" : "old");
+      if (job.doorbell_cycle > rewrite_cycle) begin
+        after++;
+        check(job.took_alternate, $sformatf("tail_rewrite: job %0d was posted after the rewrite and used the old entry", i));
+      end else if (job.record_cycle < rewrite_cycle) begin
+        check(!job.took_alternate, $sformatf("tail_rewrite: job %0d completed before the rewrite and used the new entry", i));
+      end else begin
+        queued++;
+      end
+    end
+    check(queued > 0, "tail_rewrite: no tail-mode job was queued across the rewrite");
+    check(after > 0, "tail_rewrite: no tail-mode job was posted after the rewrite");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // TEST SELECTION
   // ---------------------------------------------------------------------------
   initial begin
@@ -568,6 +704,10 @@ module tb
       "registers": test_registers();
 
       "software_header": test_software_header();
+
+      "tail_saving": test_tail_saving();
+
+      "tail_rewrite": test_tail_rewrite();
 
       default: fail($sformatf("unknown test %s", test_name));
     endcase
