@@ -54,7 +54,7 @@ module cfec_dec_ctl
   logic  ds_valid_r;
   job_t  ds_job_r;
   logic  ds_fire;
-  code_t ds_code;
+  code_t ds_code_r;
   logic  ds_empty;
   logic  ds_drain;
   logic  ds_split;  // segmented job, dispatched once per code block
@@ -70,19 +70,21 @@ module cfec_dec_ctl
     end
   end
 
+  // The code parameters are computed as the job enters, because the mother-code length does not
+  // fit in the cycle that also allocates the job's resources.
   always_ff @(posedge i_clk) begin
     if (i_job_valid && o_job_ready) begin
-      ds_job_r <= i_job;
+      ds_job_r  <= i_job;
+      ds_code_r <= code_params(i_job.link, i_job.a, i_job.e);
     end
   end
 
   // Stream jobs that fail early still take their frame off the stream.
   always_comb begin
-    ds_code = code_params(ds_job_r.link, ds_job_r.a, ds_job_r.e);
     ds_empty = (ds_job_r.status != ST_OK);
     ds_drain = ds_empty && ds_job_r.src_stream &&
         ((ds_job_r.status == ST_PARAM_ERR) || (ds_job_r.status == ST_UNSUPPORTED));
-    ds_split = !ds_empty && ds_code.segmented;
+    ds_split = !ds_empty && ds_code_r.segmented;
   end
 
   always_ff @(posedge i_clk) begin
@@ -201,14 +203,14 @@ module cfec_dec_ctl
   always_ff @(posedge i_clk) begin
     if (ds_fire && ds_load) begin
       load_r.job <= ds_job_r;
-      load_r.code <= ds_code;
+      load_r.code <= ds_code_r;
       load_r.half <= ds_empty ? '0 : half_alloc;
       load_r.drain_only <= ds_empty;
       load_r.block <= ds_second_r;
     end
     if (ds_fire && !ds_empty) begin
       build_r.slot <= ctx_alloc;
-      build_r.code <= ds_code;
+      build_r.code <= ds_code_r;
       build_r.tail_en <= ds_job_r.tail_en;
       build_r.tail <= ds_job_r.tail;
       build_slot_r <= tail_r;
@@ -533,7 +535,7 @@ module cfec_dec_ctl
   always_ff @(posedge i_clk) begin
     if (ds_fire) begin
       ent_job_r[tail_r]  <= ds_job_r;
-      ent_code_r[tail_r] <= ds_code;
+      ent_code_r[tail_r] <= ds_code_r;
       ent_ctx_r[tail_r]  <= ctx_alloc;
       ent_half_r[tail_r] <= half_alloc;
     end
