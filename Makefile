@@ -12,7 +12,7 @@ CASE_DIR    := build/cases
 CASE_L      := 8
 PYTHON      ?= python3
 
-.PHONY: all lint test elab model cases mutants formal budget fer tailsearch synth synth-units clean
+.PHONY: all lint test elab model cases mutants formal budget fer fer-rtl tailsearch synth synth-units clean
 
 all: lint test elab
 
@@ -42,6 +42,19 @@ fer:
 
 tailsearch:
 	$(PYTHON) dv/model/tailsearch.py --frames 4000 --seed 7
+
+# RTL FRAME-ERROR RATE, outside CI
+FER_DIR     := build/fer
+FER_HARNESS := $(FER_DIR)/obj/harness
+
+$(FER_HARNESS): $(shell cat $(RTL_LIST)) $(MACRO_MODELS) dv/fer/harness.cpp
+	verilator --cc --exe --build -j 3 --assert -Wno-fatal -GL=8 --top-module $(TOP) --Mdir $(FER_DIR)/obj -o harness \
+	  rtl/cfec.vlt -f $(RTL_LIST) -f $(MACRO_LIST) dv/fer/harness.cpp \
+	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
+
+fer-rtl: $(FER_HARNESS)
+	$(PYTHON) dv/fer/fer_rtl.py --harness $(FER_HARNESS) --work $(FER_DIR)/work --frames 4000 --seed 1 \
+	  --first dci:-7.75 --first uci:-6.5
 
 cases:
 	@mkdir -p $(CASE_DIR)
