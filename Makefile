@@ -51,7 +51,7 @@ FER_DIR     := build/fer
 FER_HARNESS := $(FER_DIR)/obj/harness
 
 $(FER_HARNESS): $(shell cat $(RTL_LIST)) $(MACRO_MODELS) dv/fer/harness.cpp
-	verilator --cc --exe --build -j 3 --assert -Wno-fatal -GL=8 --top-module $(TOP) --Mdir $(FER_DIR)/obj -o harness \
+	verilator --cc --exe --build -j 3 --assert -GL=8 --top-module $(TOP) --Mdir $(FER_DIR)/obj -o harness \
 	  rtl/cfec.vlt -f $(RTL_LIST) -f $(MACRO_LIST) dv/fer/harness.cpp \
 	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
 
