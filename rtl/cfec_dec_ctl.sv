@@ -70,12 +70,29 @@ module cfec_dec_ctl
     end
   end
 
-  // The code parameters are computed as the job enters, because the mother-code length does not
-  // fit in the cycle that also allocates the job's resources.
   always_ff @(posedge i_clk) begin
     if (i_job_valid && o_job_ready) begin
-      ds_job_r  <= i_job;
-      ds_code_r <= code_params(i_job.link, i_job.a, i_job.e);
+      ds_job_r <= i_job;
+    end
+  end
+
+  // The code parameters take one cycle of their own, because the mother-code length does not fit
+  // in the cycle that also allocates the job's resources, nor after the queues' output mux.
+  logic ds_code_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ds_code_valid_r <= 1'b0;
+    end else if (o_job_ready) begin
+      ds_code_valid_r <= 1'b0;
+    end else if (ds_valid_r) begin
+      ds_code_valid_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ds_valid_r && !ds_code_valid_r) begin
+      ds_code_r <= code_params(ds_job_r.link, ds_job_r.a, ds_job_r.e);
     end
   end
 
@@ -170,7 +187,7 @@ module cfec_dec_ctl
 
   always_comb begin
     ds_fire = 1'b0;
-    if (ds_valid_r && (count_r != SLOT_CNT_W'(SLOTS)) && !loadq_full) begin
+    if (ds_valid_r && ds_code_valid_r && (count_r != SLOT_CNT_W'(SLOTS)) && !loadq_full) begin
       if (!ds_empty) begin
         ds_fire = resources_free && load_free && build_free;
       end else if (ds_drain) begin
