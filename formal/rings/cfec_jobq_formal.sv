@@ -218,7 +218,18 @@ module cfec_jobq_formal
   logic                                         pay_ready;
   logic        [AXI_DATA_W-1:0]                 pay_data;
 
-  cfec_jobq u_jobq (
+  // The build without the encoder and tail mode: encode and TAIL_EN descriptors take the
+  // same ring path as any descriptor that fails its checks.
+  cfec_jobq #(
+      .ENCODER(1'b0),
+      .TAIL   (1'b0)
+  ) u_jobq (
+      .o_enc_job_valid      (),
+      .i_enc_job_ready      (1'b0),
+      .o_enc_job            (),
+      .i_enc_done_valid     (1'b0),
+      .o_enc_done_ready     (),
+      .i_enc_done           ('0),
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
       .i_cfg                (cfg),
@@ -403,7 +414,7 @@ module cfec_jobq_formal
   total_t [REQ_RINGS-1:0]                read_total_r;
   total_t [REQ_RINGS-1:0]                fetched_total_r;
   logic   [REQ_RINGS-1:0][ORDS-1:0]      read_err_r;
-  logic   [DEC_RINGS-1:0][ORDS-1:0][1:0] desc_kind_r;
+  logic   [REQ_RINGS-1:0][ORDS-1:0][1:0] desc_kind_r;
 
   assign wish[CH_RD_REQ] = i_rd_req_ready;
   assign offer[CH_RD_REQ] = rd_req_valid && !readq_full;
@@ -506,9 +517,7 @@ module cfec_jobq_formal
   always_ff @(posedge i_clk) begin
     if (rd_done) begin
       read_err_r[readq_head.ring][rd_ord_r] <= rd_err_total;
-      if (readq_head.ring != 2'(RING_ENC)) begin
-        desc_kind_r[readq_head.ring[0]][rd_ord_r] <= rd_kind_r;
-      end
+      desc_kind_r[readq_head.ring][rd_ord_r] <= rd_kind_r;
     end
   end
 
@@ -1053,7 +1062,15 @@ module cfec_jobq_formal
     expected_pass = '0;
     if (commit_ring == 2'(RING_ENC)) begin
       commit_ready = (fetched_total_r[RING_ENC] != cpl_total_r[RING_ENC]);
-      expected_status = commit_read_err ? ST_DESC_READ_ERR : ST_UNSUPPORTED;
+      // Word 0 holds only TAG and LINK in an encode descriptor, so TAIL_EN is a reserved bit there
+      if (commit_read_err) begin
+        expected_status = ST_DESC_READ_ERR;
+      end else if ((desc_kind_r[RING_ENC][commit_ord] == KIND_PARAM) ||
+                   (desc_kind_r[RING_ENC][commit_ord] == KIND_TAIL)) begin
+        expected_status = ST_PARAM_ERR;
+      end else begin
+        expected_status = ST_UNSUPPORTED;
+      end
     end else begin
       commit_ready = (res_total_r[commit_blind] != cpl_total_r[commit_ring]);
       if (pay_err_r[commit_blind][commit_ord]) begin
