@@ -244,10 +244,12 @@ The decoder takes jobs from the decode and blind rings in turn. A blind
 descriptor counts as one job, so its candidates are dispatched back to back
 with no decode job between them, and the other ring goes next when it has a
 job waiting. Every candidate is loaded and built while the one before it
-decodes. The decoder therefore starts the next candidate in the cycle after it
-finishes the previous one, with no idle cycle at nominal memory latency
-(``unit_blind`` in ``make test``), and a candidate costs its decode cycles plus
-the decoder's own start and end cycles.
+decodes, so at nominal memory latency the decoder never waits for a
+candidate. A candidate then costs its decode cycles plus 7 cycles of the
+decoder's own start and end, the same spacing as two decode jobs of the same
+code back to back: 452 cycles for the DCI (A = 40, E = 432) at L = 8. A
+candidate that takes longer than that is a failure of ``top_blind_throughput``
+(44 candidates).
 
 Encode descriptor (encode ring)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
