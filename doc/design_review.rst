@@ -8,9 +8,6 @@ or run that covers it. A second reading of the plan added rows S1 and S2.
 When the tail rule changed from splitting fast nodes to the whole-leaf rule,
 one reviewer read the requirements and the changed specification, which added
 rows T1 to T7.
-"Not yet run" means that the covering test is planned but does not exist in
-this release, and the row is listed in the known issues of
-``doc/verification.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -29,16 +26,18 @@ this release, and the row is listed in the known issues of
      - Three decoder code contexts, each released by the decision unit.
        Metrics, live flags and row pointers are captured per decision slot
        at decode end.
-     - ``top_back_to_back`` and ``top_random`` (decode jobs of different A,
-       E and N). Blind search is not yet built.
+     - ``top_blind_mixed_codes`` (candidates of different A and E, two
+       paths of one candidate passing on different RNTIs),
+       ``top_back_to_back``, ``top_random``.
    * - R2
      - DCI K = 64: indices 508 to 511 are information bits inside a Rate-1 or
        SPC leaf, whose decisions are codeword bits, not u bits.
      - high
      - Per-path polar transform of each fast leaf before the decision memory
        and the PC registers.
-     - Fast leaves are not yet built. The partial-sum assertion of
-       ``cfec_dec_core`` runs in every top-level test.
+     - ``top_fast_r2_dci`` and ``top_fast_r2_uci`` (the chosen path has such
+       a leaf), ``unit_decmem``. The re-encoding assertion of ``cfec_psum``
+       runs in every test of the core.
    * - R3
      - Entry 7 decodes while entry 8 has an LLR read error or entry 9 a
        descriptor read error, and their records overtake entry 7's.
@@ -51,13 +50,16 @@ this release, and the row is listed in the known issues of
      - medium
      - PC leaves take the PC register's value in every mode, and the
        decision unit reruns the PC register on every path.
-     - ``unit_decision`` (PC violation). Tail mode is not yet built.
+     - ``top_tail_pc_uplink`` (PC bits in the tail, noise-only frames whose
+       wrong payload passes CRC6), ``unit_core_tail_l8``, ``unit_decision``
+       (PC violation).
    * - R5
      - One 256-bit macro per path bank returns 32 LLRs, but a step needs 64.
      - medium
      - Two macros per path bank, one per half of the vector, with reads and
        writes alternating between two macro stages.
-     - ``unit_array``. The latency with fast nodes is not yet measured.
+     - ``unit_array``, and the latency of both target codes
+       (``top_latency_dci``, ``top_latency_uci``).
    * - R6
      - Stream jobs 5 and 6: descriptor 5's fetch fails, so job 6 takes frame
        5 and every later job the previous frame.
@@ -78,8 +80,9 @@ this release, and the row is listed in the known issues of
      - high
      - E_r = floor(E/2) per block, N, K and mode from K_r and E_r, filler zero
        at the head of block 1.
-     - Model tests (segmentation through the model's encoder and decoder).
-       Segmentation is not yet built in RTL.
+     - ``top_seg_sizes`` (odd and even A, odd E, the thresholds, A = 1,706),
+       ``top_enc_loop`` (segmented jobs through the encoder and back),
+       ``unit_jobq``, model tests.
    * - R9
      - Tail mode with whole-leaf rules saves about 7.7%, under the 10% target.
      - high
@@ -96,9 +99,8 @@ this release, and the row is listed in the known issues of
      - medium
      - Construction starts at dispatch and the sequencer starts on the first
        leaf; budget rows added.
-     - ``top_latency_dci`` and ``top_latency_uci`` measure the latency of
-       both target codes. The targets assume fast nodes, which are not yet
-       built.
+     - ``top_latency_dci`` and ``top_latency_uci`` (543 and 1,392 cycles at
+       L = 8), ``top_latency_queued_dci`` and ``top_latency_queued_uci``.
    * - R11
      - A 9-layer sorting network in three stages needs about 3.15 ns per
        stage.
@@ -112,13 +114,16 @@ this release, and the row is listed in the known issues of
      - medium
      - Eight fakeregfile_128x64, open rows in flops, completed rows shared
        by pointer, read port for the decision unit alone.
-     - ``top_back_to_back``, ``unit_core``.
+     - ``top_seg_completion_pause`` (segmented jobs held while the
+       write-back pauses), ``top_back_to_back``, ``unit_core``, and the macro
+       report of ``make synth``.
    * - R13
      - A segmented UCI takes both buffer halves, so the next job cannot load
        during its decode.
      - medium
      - Buffer halves belong to code blocks.
-     - Segmentation is not yet built.
+     - ``top_seg_load_overlap`` (the next job loads while a segmented job
+       decodes), ``unit_ingress``, ``unit_jobq``.
    * - S1
      - Stream jobs with tags 1 to 4, and frame 1 is lost: frame 2 is drained
        against job 1, job 2 then finds its frame gone, and no later stream job
@@ -137,8 +142,8 @@ this release, and the row is listed in the known issues of
      - An error affects only its candidate's entry. After a table read error
        every candidate not read gets a TABLE_ERR entry. The completion
        reports CAND_ERR.
-     - Stated in the interface specification, and planned in the test
-       plan. Blind search is not yet built.
+     - ``top_blind_llr_error`` and ``top_blind_decerr`` (candidate
+       10 of 64), ``top_blind_table_error``, ``unit_blind``.
    * - T1
      - A stream job on tail entry 2 waits for its frame while software
        rewrites the entry, and a 64-candidate blind search sees a rewrite
