@@ -76,23 +76,31 @@ module cfec_dec_ctl
     end
   end
 
-  // The code parameters take one cycle of their own, because the mother-code length does not fit
-  // in the cycle that also allocates the job's resources, nor after the queues' output mux.
-  logic ds_code_valid_r;
+  // The code parameters take two cycles of their own, the block sizes and then the mother-code
+  // length, because the whole rule does not fit in one cycle.
+  code_part_t ds_part_r;
+  logic       ds_part_valid_r;
+  logic       ds_code_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      ds_part_valid_r <= 1'b0;
       ds_code_valid_r <= 1'b0;
     end else if (o_job_ready) begin
+      ds_part_valid_r <= 1'b0;
       ds_code_valid_r <= 1'b0;
-    end else if (ds_valid_r) begin
-      ds_code_valid_r <= 1'b1;
+    end else begin
+      ds_part_valid_r <= ds_valid_r;
+      ds_code_valid_r <= ds_part_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (ds_valid_r && !ds_code_valid_r) begin
-      ds_code_r <= code_params(ds_job_r.link, ds_job_r.a, ds_job_r.e);
+    if (ds_valid_r && !ds_part_valid_r) begin
+      ds_part_r <= code_params_part(ds_job_r.link, ds_job_r.a, ds_job_r.e);
+    end
+    if (ds_part_valid_r && !ds_code_valid_r) begin
+      ds_code_r <= code_params_finish(ds_part_r);
     end
   end
 

@@ -300,19 +300,25 @@ package cfec_pkg;
   endfunction
 
   // N selection and rate-matching mode for one code block
-  function automatic code_t code_params(input link_e link, input logic [A_W-1:0] a,
-                                        input logic [E_W-1:0] e);
+  // Block sizes and the lengths of the mother-code rule, the first half of code_params
+  typedef struct packed {
+    code_t             code;     // link, A, CRC, PC, segmentation, K, E, ranges
+    logic [LOG2_W:0]   e_log;    // ceil(log2(E))
+    logic [LOG2_W:0]   k_log;    // ceil(log2(K))
+    logic              e_short;  // 8 E <= 9 2^(e_log - 1)
+    logic              k_low;    // 16 K < 9 E
+    logic              k_punct;  // 16 K <= 7 E
+  } code_part_t;
+
+  function automatic code_part_t code_params_part(input link_e link, input logic [A_W-1:0] a,
+                                                  input logic [E_W-1:0] e);
+    code_part_t       part;
     code_t            code;
     logic  [ A_W-1:0] a_block;
     logic  [     4:0] crc_len;
     logic  [ K_W+4:0] k16;
     logic  [ E_W+4:0] e9;
     logic  [ E_W+4:0] e7;
-    logic  [LOG2_W:0] e_log;
-    logic  [LOG2_W:0] n1;
-    logic  [LOG2_W:0] n2;
-    logic  [LOG2_W:0] n_max;
-    logic  [LOG2_W:0] n;
     logic  [ E_W+4:0] e8;
     logic  [ E_W+4:0] half_pow9;
     logic  [ E_W-1:0] e_block;
@@ -351,20 +357,35 @@ package cfec_pkg;
         ((E_W + 2)'(e_block) >= (E_W + 2)'(k_pc)) &&
         ((link == LINK_DL) ? (a <= A_W'(A_MAX_DL)) : (a <= A_W'(A_MAX_UL)));
 
-    // Mother code length, TS 38.212 clause 5.3.1
-    e_log = ceil_log2((E_W + 1)'(e_block));
+    // Terms of the mother-code and rate-matching rules
+    part.e_log = ceil_log2((E_W + 1)'(e_block));
+    part.k_log = ceil_log2((E_W + 1)'(code.k));
     e8 = (E_W + 5)'(e_block) << 3;
-    half_pow9 = (E_W + 5)'(9) << (e_log - 1);
+    half_pow9 = (E_W + 5)'(9) << (part.e_log - 1);
     k16 = (K_W + 5)'(code.k) << 4;
     e9 = (E_W + 5)'(e_block) * (E_W + 5)'(9);
     e7 = (E_W + 5)'(e_block) * (E_W + 5)'(7);
-    if ((e8 <= half_pow9) && ((E_W + 5)'(k16) < e9)) begin
-      n1 = e_log - 1'b1;
-    end else begin
-      n1 = e_log;
-    end
-    n2 = ceil_log2((E_W + 1)'(code.k)) + (LOG2_W + 1)'(3);
-    n_max = (link == LINK_DL) ? (LOG2_W + 1)'(LOG2_N_MAX_DL) : (LOG2_W + 1)'(LOG2_N_MAX);
+    part.e_short = (e8 <= half_pow9);
+    part.k_low = ((E_W + 5)'(k16) < e9);
+    part.k_punct = ((E_W + 5)'(k16) <= e7);
+    part.code = code;
+    return part;
+  endfunction
+
+  // Mother code length and rate-matching mode, the second half of code_params
+  function automatic code_t code_params_finish(input code_part_t part);
+    code_t           code;
+    logic [LOG2_W:0] n1;
+    logic [LOG2_W:0] n2;
+    logic [LOG2_W:0] n_max;
+    logic [LOG2_W:0] n;
+
+    code = part.code;
+
+    // Mother code length, TS 38.212 clause 5.3.1
+    n1 = (part.e_short && part.k_low) ? part.e_log - 1'b1 : part.e_log;
+    n2 = part.k_log + (LOG2_W + 1)'(3);
+    n_max = (code.link == LINK_DL) ? (LOG2_W + 1)'(LOG2_N_MAX_DL) : (LOG2_W + 1)'(LOG2_N_MAX);
     n = n1;
     if (n2 < n) n = n2;
     if (n_max < n) n = n_max;
@@ -372,14 +393,19 @@ package cfec_pkg;
     code.log2n = LOG2_W'(n);
 
     // Rate matching, TS 38.212 clause 5.4.1.2
-    if ((E_W + 1)'(e_block) >= ((E_W + 1)'(1) << n)) begin
+    if ((E_W + 1)'(code.e) >= ((E_W + 1)'(1) << n)) begin
       code.mode = RM_REPEAT;
-    end else if ((E_W + 5)'(k16) <= e7) begin
+    end else if (part.k_punct) begin
       code.mode = RM_PUNCTURE;
     end else begin
       code.mode = RM_SHORTEN;
     end
     return code;
+  endfunction
+
+  function automatic code_t code_params(input link_e link, input logic [A_W-1:0] a,
+                                        input logic [E_W-1:0] e);
+    return code_params_finish(code_params_part(link, a, e));
   endfunction
 
   // ---------------------------------------------------------------------------
