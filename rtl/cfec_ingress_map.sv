@@ -49,6 +49,7 @@ module cfec_ingress_map
   logic       [  SIDE_W-1:0]             column_r;
   logic       [  SIDE_W-1:0]             rows_left_r;
   logic       [       E_W:0]             produced_r;
+  logic       [       E_W:0]             remaining_r;  // E minus the positions produced
   logic       [   LANES-1:0][WALK_W-1:0] base_r;  // m*T - m(m-1)/2
   logic       [   LANES-1:0][WALK_W-1:0] first_step_r;  // 16(T-m) - 120
   logic       [   LANES-1:0][WALK_W-1:0] index_r;
@@ -131,7 +132,7 @@ module cfec_ingress_map
       end
       MAP_BASE: state_nxt = MAP_WALK;
       MAP_WALK: begin
-        if (walk_step && (produced_r + (E_W + 1)'(lane_count) >= (E_W + 1)'(e_r))) begin
+        if (walk_step && ((E_W + 1)'(lane_count) >= remaining_r)) begin
           state_nxt = MAP_DONE;
         end
       end
@@ -152,6 +153,7 @@ module cfec_ingress_map
       column_r <= '0;
       rows_left_r <= '0;
       produced_r <= '0;
+      remaining_r <= '0;
       ring_count_r <= '0;
       write_slot_r <= '0;
       read_group_r <= '0;
@@ -166,6 +168,7 @@ module cfec_ingress_map
         side_below_r <= '0;
         column_r <= '0;
         produced_r <= '0;
+        remaining_r <= (E_W + 1)'(i_e);
       end
 
       // Side search, one bit per cycle
@@ -182,6 +185,7 @@ module cfec_ingress_map
       // Walk
       if (walk_step) begin
         produced_r <= produced_r + (E_W + 1)'(lane_count);
+        remaining_r <= remaining_r - (E_W + 1)'(lane_count);
         if (interleave_r) begin
           if (column_continues) begin
             rows_left_r <= rows_left_r - SIDE_W'(LANES);
@@ -266,6 +270,9 @@ module cfec_ingress_map
   a_prefix :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == MAP_WALK) |-> valid_is_prefix);
+  a_remaining :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == MAP_WALK) |-> (remaining_r == (E_W + 1)'(e_r) - produced_r));
   a_ring_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ring_count_r <= (RING_SLOT_W + 1)'(SLOTS));
