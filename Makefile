@@ -10,6 +10,7 @@ PARAMS_decoder_only := -GENCODER=0
 PARAMS_no_tail      := -GTAIL=0
 CASE_DIR    := build/cases
 CASE_L      := 8
+CASE_JOBS   ?= 4
 PYTHON      ?= python3
 
 .PHONY: all lint test elab model cases mutants formal budget fer tailsearch synth synth-units clean
@@ -48,9 +49,9 @@ tailsearch:
 
 cases:
 	@mkdir -p $(CASE_DIR)
-	$(PYTHON) dv/model/gen_cases.py --L $(CASE_L) $(CASE_DIR)
-	$(PYTHON) dv/model/gen_cases.py --L 2 $(CASE_DIR)/l2 --case dci_noisy --case random --case back_to_back
-	$(PYTHON) dv/model/gen_cases.py --L 4 $(CASE_DIR)/l4 --case uci_noisy --case random --case equal_metric_tie
+	$(PYTHON) dv/model/gen_cases.py --L $(CASE_L) --jobs $(CASE_JOBS) $(CASE_DIR)
+	$(PYTHON) dv/model/gen_cases.py --L 2 $(CASE_DIR)/l2 --case dci_noisy --case random --case back_to_back --case blind_random
+	$(PYTHON) dv/model/gen_cases.py --L 4 $(CASE_DIR)/l4 --case uci_noisy --case random --case equal_metric_tie --case seg_sizes
 	$(PYTHON) dv/units/core/gen_core_cases.py --out $(CASE_DIR)/core_cases.txt --count 20 --seed 7
 	$(PYTHON) dv/units/core/gen_core_cases.py --L 4 --out $(CASE_DIR)/core_cases_l4.txt --count 20 --seed 8
 	$(PYTHON) dv/units/core/gen_core_cases.py --L 8 --out $(CASE_DIR)/core_cases_l8.txt --count 20 --seed 9

@@ -24,7 +24,8 @@ Module                      Contents
 ``cfec_model/schedule.py``  node classification and the depth-first leaf schedule
 ``cfec_model/decoder.py``   fixed-point list decoder, batched over frames and paths
 ``cfec_model/decision.py``  CRC, RNTI and PC checks per path, path selection
-``cfec_model/job.py``       job-level result: status, path, metric, RNTI fields, payload
+``cfec_model/job.py``       job-level result: status, path, metric, RNTI fields, payload,
+                            blind-search entries, encode completions
 ``cfec_model/stream.py``    stream-tag rules: which frame each stream job loads
 ``cfec_model/float_scl.py`` floating-point CA-SCL reference at any L
 =========================== =============================================================
@@ -61,6 +62,29 @@ Where the specification leaves an order free, the model adds repeated LLRs in
 arrival order, so on the uplink the order is that of the channel-interleaved
 stream.
 
+Descriptors
+~~~~~~~~~~~
+
+``job_precheck`` gives the status of a descriptor that never reaches the
+decoder or the encoder, in the order of the interface specification
+(PARAM_ERR before UNSUPPORTED). Address and reserved-field errors are
+modelled as faults on the job, because the model has no addresses. The
+defaults describe the full build, and the testbench turns the expected status
+into UNSUPPORTED for a build without the encoder or without tail mode.
+
+``blind_search`` decodes every candidate of a blind descriptor as a downlink
+decode job with the descriptor's RNTI_MASK, scaling and tail fields, and
+returns one entry per candidate with the descriptor's status and CAND_PASS. A
+table read error is given as the first entry read with an error, and that
+entry and every later one get TABLE_ERR. A candidate out of range gets
+PARAM_ERR, a candidate whose LLR read fails gets LLR_READ_ERR, and the
+descriptor completes with CAND_ERR when any entry holds neither OK nor
+CRC_FAIL. A result write error makes the descriptor WRITE_ERR and leaves
+CAND_PASS counting the entries with OK.
+
+``encode_job`` returns the codeword of an encode descriptor as its payload,
+or LLR_READ_ERR or WRITE_ERR for a payload read or codeword write fault.
+
 Floating-point reference
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -93,8 +117,60 @@ Command                                         Result
 
 The generator takes ``--case NAME`` (repeatable), ``--seed`` and ``--job J``.
 ``--leaves single`` writes the expected values of single-bit mode instead of
-fast-node mode. The default seed of each case is fixed, so the files are
-reproducible. The case files are generated and not committed.
+fast-node mode, and ``--jobs N`` builds N cases at once. The default seed of
+each case is fixed, so the files are reproducible. The case files are
+generated and not committed.
+
+Case files
+~~~~~~~~~~
+
+A case file is read line by line. ``param`` and ``reg`` lines come first, and
+each descriptor follows as a group of lines closed by ``end``:
+
+============ ===================================================================
+Line         Contents
+============ ===================================================================
+``job``      ring, TAG, SRC_STREAM, LINK, A, E, RNTI_MASK, TAIL_EN, TAIL_IDX,
+             SCALE_OVR, FACTOR, SHIFT, STREAM_TAG
+``llr``      up to 64 bytes in hex: LLRs, or the payload of an encode job
+``source``   TAG of the encode job whose codeword this decode job carries
+``fault``    a fault kind and its argument (table below)
+``blind``    status and CAND_PASS of a blind descriptor
+``expect``   status, RNTI_HIT, RNTI_IDX, RNTI, PATH, METRIC and the payload in
+             hex, or ``-`` when nothing is written
+============ ===================================================================
+
+A blind descriptor is a run of ``job`` groups with ring 1 and the same TAG, one
+per candidate in table order, and each ``expect`` line gives that candidate's
+entry. The first group also holds the descriptor's faults and its ``blind``
+line, and its RNTI_MASK, TAIL, FACTOR and SHIFT fields are those of the
+descriptor. An encode job gives its RNTI in the RNTI field of its ``expect``
+line, whose payload is the codeword. A decode job with a ``source`` line is
+posted once its encode job has completed, and its LLRs take their signs from
+the codeword in memory and their magnitudes from the file.
+
+======================= ================= ==========================================
+Fault                   Applies to        Effect
+======================= ================= ==========================================
+``desc_read``           descriptor        the descriptor fetch fails
+``llr_read OFFSET``     job, candidate    the read of LLR (or payload) bytes
+                                          16 OFFSET to 16 OFFSET + 15 fails
+``payload_write``       decode, encode    the payload or codeword write fails
+``cpl_write``           descriptor        the write of its completion record fails
+``table_read ENTRY``    blind             the table read fails at ENTRY
+``result_write ENTRY``  blind             the write of that result entry fails
+``count N``             blind             word 1 holds N candidates
+``in_misalign``,        descriptor        LLR, table or payload address 8 bytes
+``in_high``                               off, or with bit 40 set
+``out_misalign``,       descriptor        output address 8 bytes off, or with
+``out_high``                              bit 40 set
+``reserved``            descriptor        a reserved bit is set (word 1 bit 20 of a
+                                          blind descriptor, word 3 otherwise)
+``entry_reserved``      candidate         bit 30 of table word 2 is set
+``llr_misalign``,       candidate         the LLR address of its table entry is 8
+``llr_high``                              bytes off, or has bit 40 set
+stream faults           stream job        as in ``stream_faults``
+======================= ================= ==========================================
 
 Directed cases
 ~~~~~~~~~~~~~~
@@ -129,6 +205,42 @@ Case                       Condition on every job
 
 The cases ``latency_dci`` (A = 40, E = 432) and ``latency_uci`` (A = 200,
 E = 1,024) hold only the codes of the latency targets.
+
+The blind-search, segmentation and encoder cases are written from fixed plans,
+and each is checked on the model's results before it is written:
+
+========================== ===============================================================
+Case                       Content
+========================== ===============================================================
+``blind_mixed_codes``      two descriptors of candidates with N from 64 to 512, four of
+                           them with paths that pass on two RNTI entries one bit apart
+                           (equal metrics in two, unequal in two)
+``blind_llr_error``        64 candidates with an LLR read error on candidate 10
+``blind_table_error``      table read errors on entry 21 of 40, entry 0 and entry 16
+                           (the first of the second burst)
+``blind_rnti``             candidates on an RNTI that is not programmed, disabled or
+                           masked off by RNTI_MASK, next to ones that pass
+``blind_two_pass``         two passing candidates among noise
+``blind_param``            every descriptor and entry range error, SCALE_OVR, TAIL_EN, a
+                           descriptor read error and a result write error
+``blind_interleaved``      blind descriptors between memory and stream decode jobs
+``blind_random``           random counts, codes, masks, table and LLR read errors
+``blind_throughput``       12 decode jobs, one candidate and 44 candidates of A = 40,
+                           E = 432
+``seg_sizes``              odd and even A and E, both thresholds, A = 1,013 and 1,706
+``seg_noisy``              segmented jobs on AWGN, one of which fails
+``seg_block_fail``         either block inverted, and a wrong or inverted trailing LLR
+``seg_mixed``              segmented jobs between unsegmented, stream and blind jobs
+``seg_back_to_back``       segmented jobs only
+``seg_overlap``            pairs of a segmented job and the job behind it
+``enc_codewords``          encode jobs of both links, the largest A and E, segmented ones
+``enc_loop``               encode jobs, each followed by a decode job of its codeword, in
+                           every mode of both links, from memory and from the stream
+``enc_errors``             every encode range error, address errors, payload read and
+                           codeword write errors
+``enc_mixed``              encode, decode and blind jobs interleaved
+``enc_throughput``         12 encode jobs of each target code
+========================== ===============================================================
 
 Failure notes
 ~~~~~~~~~~~~~

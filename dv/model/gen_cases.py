@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import multiprocessing
 import os
 import sys
 from dataclasses import dataclass, field, replace
@@ -8,13 +9,14 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from cfec_model.code import (INFO, LINK_DL, LINK_UL, MODE_PUNCTURE, MODE_REPEAT, MODE_SHORTEN,
-                             code_params)
+from cfec_model.code import (A_MAX, INFO, LINK_DL, LINK_UL, MODE_PUNCTURE, MODE_REPEAT,
+                             MODE_SHORTEN, code_params)
 from cfec_model.decoder import LLR_MAX, path_leaves
 from cfec_model.encoder import codeword_llrs, encode
-from cfec_model.job import (RING_BLIND, RING_ENCODE, ST_CRC_FAIL, ST_DESC_READ_ERR,
-                            ST_LLR_READ_ERR, ST_OK, ST_WRITE_ERR, Job, Registers, Result,
-                            decode_job, job_precheck)
+from cfec_model.job import (RING_BLIND, RING_ENCODE, ST_CAND_ERR, ST_CRC_FAIL,
+                            ST_DESC_READ_ERR, ST_LLR_READ_ERR, ST_OK, ST_PARAM_ERR,
+                            ST_TABLE_ERR, ST_WRITE_ERR, Job, Registers, Result, TailEntry,
+                            blind_search, decode_job, encode_job, job_precheck)
 from cfec_model.ratematch import scale_llrs
 from cfec_model.schedule import LEAF_PC, LEAF_RATE0, LEAF_RATE1, LEAF_REP, LEAF_SPC
 from cfec_model.stream import stream_outcomes
@@ -87,6 +89,45 @@ def make_job(case, rng, link, a, e, rnti=0, snr=None, raw_magnitude=31, step=4, 
     return add_job(case, job, payload)
 
 
+def blind_candidate(rng, a, e, rnti=0, note="", faults=(), **stimulus):
+    candidate, payload = build_job(rng, LINK_DL, a, e, rnti, **stimulus)
+    candidate.ring = RING_BLIND
+    candidate.note = note or "A=%d E=%d" % (a, e)
+    candidate.faults = list(faults)
+    return candidate, payload
+
+
+def noise_candidate(rng, a, e, note="random strong LLRs", faults=()):
+    candidate, payload = blind_candidate(rng, a, e, note=note, faults=faults)
+    candidate.llrs = rng.choice(np.array([-31, 31]), max(e, 0)).astype(np.int16)
+    return candidate, payload
+
+
+def add_blind(case, candidates, note="", faults=(), **fields):
+    descriptor = Job(link=LINK_DL, a=candidates[0][0].a, e=candidates[0][0].e, ring=RING_BLIND,
+                     faults=list(faults), note=note, **fields)
+    descriptor.candidates = [candidate for candidate, _ in candidates]
+    return add_job(case, descriptor, [payload for _, payload in candidates])
+
+
+def make_encode(case, rng, link, a, e, rnti=0, note="", faults=()):
+    job = Job(link=link, a=a, e=e, ring=RING_ENCODE, rnti=rnti if link == LINK_DL else 0,
+              payload=random_payload(rng, max(a, 0)), faults=list(faults),
+              note=note or "encode %s A=%d E=%d" % ("UL" if link else "DL", a, e))
+    return add_job(case, job, job.payload)
+
+
+def make_loop(case, rng, link, a, e, rnti=0, src_stream=0, stream_tag=0, magnitude=100):
+    """An encode job and a decode job whose LLRs are the encoder's output."""
+    source = make_encode(case, rng, link, a, e, rnti)
+    codeword, _, _ = encode(link, a, e, source.payload, source.rnti)
+    job = Job(link=link, a=a, e=e, llrs=codeword_llrs(codeword, magnitude), source=source.tag,
+              src_stream=src_stream, stream_tag=stream_tag,
+              note="decodes the codeword of job %d%s" % (
+                  source.tag - 1, ", stream tag %d" % stream_tag if src_stream else ""))
+    return add_job(case, job, source.payload)
+
+
 def program_rnti(case, entry, value, enable=True):
     case.registers.rnti[entry] = (value, enable)
 
@@ -108,6 +149,12 @@ def expected_results(case, paths, fast=True):
         kinds = [fault[0] for fault in job.faults]
         if prestatus[number] == "desc_read":
             results.append(Result(status=ST_DESC_READ_ERR))
+            continue
+        if job.ring == RING_BLIND:
+            results.append(blind_search(job, registers, paths, fast=fast))
+            continue
+        if job.ring == RING_ENCODE:
+            results.append(encode_job(job))
             continue
         if job.ring == 0 and job.src_stream:
             if outcome[number] != "loaded":
@@ -153,21 +200,63 @@ def register_lines(registers):
     return lines
 
 
-def job_lines(job, result):
-    lines = ["job %d %d %d %d %d %d %02x %d %d %d %d %d %d" % (
-        job.ring, job.tag, job.src_stream, job.link, job.a, job.e, job.rnti_mask, job.tail_en,
-        job.tail_idx, job.scale_ovr, job.factor, job.shift, job.stream_tag)]
-    if job.ring == 0 and job.llrs is not None and len(job.llrs):
-        raw = (np.asarray(job.llrs, dtype=np.int64) & 0xFF).astype(np.uint8)
-        for start in range(0, len(raw), 64):
-            lines.append("llr " + raw[start:start + 64].tobytes().hex())
-    for fault in job.faults:
-        lines.append("fault " + " ".join(str(part) for part in fault))
+def descriptor_line(job, a, e):
+    return "job %d %d %d %d %d %d %02x %d %d %d %d %d %d" % (
+        job.ring, job.tag, job.src_stream, job.link, a, e, job.rnti_mask, job.tail_en,
+        job.tail_idx, job.scale_ovr, job.factor, job.shift, job.stream_tag)
+
+
+def llr_lines(llrs):
+    raw = (np.asarray(list(llrs), dtype=np.int64) & 0xFF).astype(np.uint8)
+    return ["llr " + raw[start:start + 64].tobytes().hex() for start in range(0, len(raw), 64)]
+
+
+def fault_lines(faults):
+    return ["fault " + " ".join(str(part) for part in fault) for fault in faults]
+
+
+def expect_line(result, rnti=None):
     payload = payload_hex(result.payload) if result.status == ST_OK else "-"
-    lines.append("expect %02x %d %d %04x %d %d %s" % (
-        result.status, result.rnti_hit, result.rnti_idx, result.rnti, result.path, result.metric,
-        payload))
+    return "expect %02x %d %d %04x %d %d %s" % (
+        result.status, result.rnti_hit, result.rnti_idx, result.rnti if rnti is None else rnti,
+        result.path, result.metric, payload)
+
+
+def job_lines(job, result):
+    """An encode job carries its payload on llr lines and its RNTI in the
+    RNTI field of its expect line, whose payload is the codeword."""
+    if job.ring == RING_BLIND:
+        return blind_lines(job, result)
+    lines = [descriptor_line(job, job.a, job.e)]
+    if job.ring == 0 and job.llrs is not None and len(job.llrs):
+        lines.extend(llr_lines(job.llrs))
+    if job.ring == RING_ENCODE and job.payload is not None:
+        lines.extend(llr_lines(bytes.fromhex(payload_hex(job.payload))))
+    if job.source:
+        lines.append("source %d" % job.source)
+    lines.extend(fault_lines(job.faults))
+    lines.append(expect_line(result, job.rnti if job.ring == RING_ENCODE else None))
     lines.append("end")
+    return lines
+
+
+def blind_lines(job, result):
+    """One job line per candidate. The first carries the descriptor fields and
+    faults and the descriptor's own result on its blind line."""
+    lines = []
+    for index, candidate in enumerate(job.candidates):
+        if candidate.note:
+            lines.append("# candidate %d: %s" % (index, candidate.note))
+        lines.append(descriptor_line(job, candidate.a, candidate.e))
+        if candidate.llrs is not None and len(candidate.llrs):
+            lines.extend(llr_lines(candidate.llrs))
+        if index == 0:
+            lines.extend(fault_lines(job.faults))
+            lines.append("blind %02x %d" % (result.status, result.cand_pass))
+        lines.extend(fault_lines(candidate.faults))
+        entry = result.entries[index] if result.entries else Result(status=result.status)
+        lines.append(expect_line(entry))
+        lines.append("end")
     return lines
 
 
@@ -427,16 +516,411 @@ def case_param_error(case, rng, paths):
 
 
 def case_unsupported(case, rng, paths):
+    """Descriptors that the decoder-only and no-tail builds refuse, around ones
+    that every build runs."""
     rntis = dl_table(case, rng, 1)
-    make_job(case, rng, LINK_DL, 40, 432, rntis[0], ring=RING_BLIND, note="blind search")
-    make_job(case, rng, LINK_DL, 40, 432, rntis[0], ring=RING_ENCODE, note="encode")
-    make_job(case, rng, LINK_UL, 400, 1100, note="segmented uplink")
-    make_job(case, rng, LINK_UL, 1013, 1100, note="segmented uplink, A=1013")
-    make_job(case, rng, LINK_DL, 40, 432, rntis[0], tail_en=1, note="tail mode")
+    case.registers.tail[2] = TailEntry(t=32, s=(483, 496))
+    add_blind(case, [blind_candidate(rng, 40, 432, rntis[0])], tail_en=1, tail_idx=2,
+              note="blind search with TAIL_EN")
+    make_encode(case, rng, LINK_DL, 40, 432, rntis[0], note="encode")
+    make_job(case, rng, LINK_DL, 40, 432, rntis[0], tail_en=1, tail_idx=2, note="tail mode")
+    make_job(case, rng, LINK_UL, 400, 1100, tail_en=1, note="segmented uplink in tail mode")
     make_job(case, rng, LINK_DL, 40, 432, rntis[0], note="decodes")
+    add_blind(case, [blind_candidate(rng, 40, 432, rntis[0])], note="blind search decodes")
+    make_encode(case, rng, LINK_UL, 11, 100, note="encode with A below 12")
+
+# BLIND-SEARCH CASES
+
+def two_rnti_candidate(case, rng, a, e, first, second, weak):
+    """A candidate on which live paths pass on RNTI entries first and second.
+
+    The LLRs where the two codewords differ are set to weak toward the first
+    codeword, so weak = 0 gives the two paths equal metrics.
+    """
+    values = case.registers.rnti
+    for attempt in range(400):
+        payload = random_payload(rng, a)
+        one, _, _ = encode(LINK_DL, a, e, payload, values[first][0])
+        two, _, _ = encode(LINK_DL, a, e, payload, values[second][0])
+        raw = codeword_llrs(one, 31)
+        differ = one != two
+        raw[differ] = codeword_llrs(one[differ], weak)
+        candidate = Job(link=LINK_DL, a=a, e=e, llrs=raw)
+        result = decode_job(candidate, case.registers, case.paths, fast=case.fast)
+        candidate.ring = RING_BLIND
+        if result.status != ST_OK:
+            continue
+        block = result.blocks[0]
+        winners = block["passed"] & block["live"]
+        if {first, second} <= set(int(x) for x in block["rnti_index"][winners]):
+            metrics = sorted(set(int(x) for x in block["metric"][winners]))
+            candidate.note = "A=%d E=%d, paths pass on RNTI entries %d and %d, metrics %s" % (
+                a, e, first, second, metrics)
+            return candidate, payload
+    raise RuntimeError("no candidate with two passing RNTIs for A=%d E=%d" % (a, e))
+
+
+def case_blind_mixed_codes(case, rng, paths):
+    # Entries 1 to 3 differ from entry 0 in one bit each, so that the codewords
+    # of a payload under two of them differ in few positions
+    base = int(rng.integers(1, 0x7FFF))
+    for entry, flip in enumerate((0x0000, 0x8000, 0x0002, 0x1000)):
+        program_rnti(case, entry, base ^ flip)
+    for entry in range(4, 8):
+        program_rnti(case, entry, int(rng.integers(1, 0xFFF0)))
+    rntis = [value for value, _ in case.registers.rnti]
+    case.registers.scale_shift = 2
+    first = [two_rnti_candidate(case, rng, 40, 432, 0, 1, 0),
+             blind_candidate(rng, 12, 54, rntis[5]),
+             blind_candidate(rng, 140, 432, rntis[6]),
+             two_rnti_candidate(case, rng, 64, 200, 2, 0, 8),
+             blind_candidate(rng, 25, 111, rntis[4], snr=1.0),
+             blind_candidate(rng, 40, 864, rntis[7]),
+             noise_candidate(rng, 33, 100),
+             blind_candidate(rng, 90, 180, rntis[2], snr=2.0)]
+    add_blind(case, first, note="codes of N 64 to 512 with two-RNTI decisions")
+    second = [two_rnti_candidate(case, rng, 20, 216, 3, 0, 4),
+              blind_candidate(rng, 40, 432, rntis[1], snr=-6.0),
+              two_rnti_candidate(case, rng, 100, 300, 1, 0, 0),
+              blind_candidate(rng, 12, 36, rntis[0])]
+    add_blind(case, second, note="second descriptor right behind the first")
+    make_job(case, rng, LINK_DL, 40, 432, rntis[3], note="decode job after the blind ring")
+
+
+def blind_mix(rng, rntis, count, faults_at=None, rnti_entries=None):
+    """count candidates of assorted codes, about a third of them noise."""
+    codes = ((40, 432), (12, 54), (64, 200), (40, 108), (140, 432), (24, 96), (80, 864), (16, 48))
+    candidates = []
+    for index in range(count):
+        a, e = codes[int(rng.integers(0, len(codes)))]
+        faults = (faults_at or {}).get(index, ())
+        if rng.random() < 0.3:
+            candidates.append(noise_candidate(rng, a, e, faults=faults))
+        else:
+            entry = int(rng.integers(0, len(rntis))) if rnti_entries is None else rnti_entries
+            candidates.append(blind_candidate(rng, a, e, rntis[entry], faults=faults,
+                                              note="A=%d E=%d RNTI entry %d" % (a, e, entry)))
+    return candidates
+
+
+def case_blind_llr_error(case, rng, paths):
+    rntis = dl_table(case, rng, 4)
+    candidates = blind_mix(rng, rntis, 64, faults_at={10: [("llr_read", 1)]})
+    candidates[10][0].note += ", LLR read error"
+    add_blind(case, candidates, note="64 candidates, LLR read error on candidate 10")
+    add_blind(case, blind_mix(rng, rntis, 3), note="next descriptor")
+
+
+def case_blind_table_error(case, rng, paths):
+    rntis = dl_table(case, rng, 4)
+    add_blind(case, blind_mix(rng, rntis, 40), faults=[("table_read", 21)],
+              note="table read error on entry 21 of 40, in the second burst")
+    add_blind(case, blind_mix(rng, rntis, 5), faults=[("table_read", 0)],
+              note="table read error on entry 0")
+    make_job(case, rng, LINK_DL, 40, 432, rntis[0], note="decode job")
+    add_blind(case, blind_mix(rng, rntis, 17), faults=[("table_read", 16)],
+              note="table read error on the first entry of the second burst")
+    add_blind(case, blind_mix(rng, rntis, 4), note="clean descriptor")
+
+
+def case_blind_rnti(case, rng, paths):
+    program_rnti(case, 0, 0x4601)
+    program_rnti(case, 1, 0x8A52, enable=False)
+    program_rnti(case, 2, 0x13C7)
+    program_rnti(case, 3, 0x13C6)
+    plan = ((0x7E19, "RNTI in no entry"), (0x8A52, "RNTI in a disabled entry"),
+            (0x13C7, "RNTI masked off, entry 3 one bit away"), (0x4601, "entry 0"),
+            (0x13C6, "entry 3"))
+    add_blind(case, [blind_candidate(rng, 40, 432, rnti, note=note) for rnti, note in plan],
+              rnti_mask=0xFB, note="RNTI_MASK 0xFB")
+    plan = ((0x4601, "RNTI masked off"), (0x13C7, "entry 2"), (0x8A52, "RNTI in a disabled entry"))
+    add_blind(case, [blind_candidate(rng, 64, 200, rnti, note=note) for rnti, note in plan],
+              rnti_mask=0x06, note="RNTI_MASK 0x06")
+
+
+def case_blind_two_pass(case, rng, paths):
+    rntis = dl_table(case, rng, 3)
+    candidates = [noise_candidate(rng, 40, 432),
+                  blind_candidate(rng, 40, 432, rntis[0], note="passes on entry 0"),
+                  noise_candidate(rng, 40, 216),
+                  blind_candidate(rng, 40, 216, rntis[0], snr=-7.0, step=1,
+                                  note="weak LLRs"),
+                  blind_candidate(rng, 40, 864, rntis[2], note="passes on entry 2"),
+                  noise_candidate(rng, 40, 864)]
+    add_blind(case, candidates, note="two candidates pass")
+
+
+def case_blind_param(case, rng, paths):
+    rntis = dl_table(case, rng, 2)
+    good = lambda: [blind_candidate(rng, 40, 432, rntis[0])]
+    for faults, note in (([("count", 0)], "count 0"), ([("count", 65)], "count 65"),
+                         ([("in_misalign",)], "table address not aligned"),
+                         ([("out_misalign",)], "result address not aligned"),
+                         ([("in_high",)], "table address bit 40"),
+                         ([("out_high",)], "result address bit 40"),
+                         ([("reserved",)], "reserved bit of word 1"),
+                         ([("desc_read",)], "descriptor read error")):
+        add_blind(case, good(), faults=faults, note=note)
+    case.registers.tail[3] = TailEntry(t=32, s=(483, 496))
+    add_blind(case, good(), tail_en=1, tail_idx=3, note="TAIL_EN with entry 3")
+
+    plan = ((11, 432, (), "A below 12"), (141, 432, (), "A above 140"), (40, 0, (), "E of 0"),
+            (40, 8193, (), "E above 8192"), (40, 63, (), "E below A + 24"),
+            (40, 64, (), "E of A + 24"),
+            (40, 432, [("entry_reserved",)], "reserved bit of the entry"),
+            (40, 432, [("llr_misalign",)], "LLR address not aligned"),
+            (40, 432, [("llr_high",)], "LLR address bit 40"))
+    candidates = []
+    for a, e, faults, note in plan:
+        candidate, payload = blind_candidate(rng, a, e, rntis[1], note=note, faults=faults)
+        if not 0 < e <= 8192:
+            candidate.llrs = np.zeros(0, dtype=np.int16)
+        candidates.append((candidate, payload))
+    scaled = blind_candidate(rng, 40, 432, rntis[0], raw_magnitude=100,
+                             note="raw LLRs of 100 scaled by 5/16")
+    candidates.insert(3, scaled)
+    add_blind(case, candidates, scale_ovr=1, factor=5, shift=4,
+              note="out-of-range entries around valid ones, SCALE_OVR")
+
+    candidates = [blind_candidate(rng, 40, 432, rntis[number % 2]) for number in range(4)]
+    add_blind(case, candidates, faults=[("result_write", 1)],
+              note="result write error on the entry of candidate 1")
+    make_job(case, rng, LINK_DL, 40, 432, rntis[0], note="decode job after them")
+
+
+def case_blind_interleaved(case, rng, paths):
+    rntis = dl_table(case, rng, 4)
+    tag = 40
+    for round_number in range(3):
+        for link, a, e in ((LINK_DL, 40, 432), (LINK_UL, 200, 1024)):
+            job = make_job(case, rng, link, a, e, rntis[0], src_stream=1, stream_tag=tag)
+            job.note = "stream tag %d" % tag
+            tag += 1
+        make_job(case, rng, LINK_UL, 16, 216, note="memory decode job")
+        faults = {2: [("llr_read", 0)]} if round_number == 1 else None
+        add_blind(case, blind_mix(rng, rntis, 6, faults_at=faults),
+                  note="blind descriptor %d" % round_number)
+        make_job(case, rng, LINK_DL, 64, 200, rntis[1], note="memory decode job")
+    add_blind(case, blind_mix(rng, rntis, 12), note="long blind descriptor")
+
+
+def case_blind_random(case, rng, paths):
+    rntis = dl_table(case, rng, 8)
+    case.registers.scale_shift = 2
+    for number in range(8):
+        if rng.random() < 0.4:
+            a = int(rng.integers(12, 141))
+            e = int(rng.integers(a + 24, 4 * a + 200))
+            make_job(case, rng, LINK_DL, a, e, rntis[int(rng.integers(0, 8))],
+                     snr=float(rng.uniform(-6.0, 0.0)), note="decode job A=%d E=%d" % (a, e))
+        count = int(rng.integers(33, 65)) if number == 3 else int(rng.integers(1, 12))
+        candidates = []
+        for index in range(count):
+            a = int(rng.integers(12, 141))
+            e = int(rng.integers(a + 24, 4 * a + 200))
+            if rng.random() < 0.3:
+                candidates.append(noise_candidate(rng, a, e))
+            else:
+                snr = float(rng.uniform(-6.0, 0.0))
+                candidates.append(blind_candidate(rng, a, e, rntis[int(rng.integers(0, 8))],
+                                                  snr=snr, note="A=%d E=%d Es/N0 %.1f dB" % (
+                                                      a, e, snr)))
+        faults = []
+        if rng.random() < 0.3:
+            faults.append(("table_read", int(rng.integers(0, count))))
+        if rng.random() < 0.3:
+            victim = candidates[int(rng.integers(0, count))][0]
+            victim.faults.append(("llr_read", int(rng.integers(0, -(-victim.e // 16)))))
+            victim.note += ", LLR read error"
+        mask = 0xFF if rng.random() < 0.6 else int(rng.integers(1, 256))
+        add_blind(case, candidates, faults=faults, rnti_mask=mask,
+                  note="%d candidate%s, RNTI_MASK %02x%s" % (
+                      count, "s" if count > 1 else "", mask,
+                      ", table read error" if faults else ""))
+
+
+def case_blind_throughput(case, rng, paths):
+    rntis = dl_table(case, rng, 8)
+    for number in range(12):
+        make_job(case, rng, LINK_DL, 40, 432, rntis[number % 8],
+                 note="decode job of the candidate code")
+    add_blind(case, [blind_candidate(rng, 40, 432, rntis[1])], note="one candidate")
+    candidates = [blind_candidate(rng, 40, 432, rntis[number % 8]) for number in range(44)]
+    add_blind(case, candidates, note="44 DCI candidates")
+
+
+# SEGMENTATION CASES
+
+def assert_segmented(case, expected):
     for job in case.jobs:
         if job.ring != 0:
-            job.llrs = None
+            continue
+        params = code_params(job.link, job.a, job.e)
+        wanted = expected(job) if callable(expected) else expected
+        assert params.segmented == wanted, (job.a, job.e, params.segmented)
+
+
+def case_seg_sizes(case, rng, paths):
+    plan = ((361, 1089, "odd A, odd E"), (400, 1100, "even A, even E"),
+            (401, 1101, "odd A, odd E"), (360, 1088, "at both thresholds"),
+            (360, 1087, "E one below the threshold, one block"),
+            (1012, 1087, "largest unsegmented A at E 1087, one block"),
+            (1013, 1100, "A at its threshold"), (1013, 2039, "A at its threshold, odd E"),
+            (1706, 1728, "largest A, smallest E"), (1706, 4097, "largest A, odd E"),
+            (1706, 8192, "largest A and E"), (359, 1088, "A one below the threshold, one block"))
+    for a, e, note in plan:
+        params = code_params(LINK_UL, a, e)
+        make_job(case, rng, LINK_UL, a, e, note="A=%d E=%d N=%d K=%d, %s" % (
+            a, e, params.n, params.k, note))
+    assert_segmented(case, lambda job: "one block" not in job.note)
+
+
+def case_seg_noisy(case, rng, paths):
+    case.registers.scale_shift = 2
+    for a, e, snr in ((361, 1089, -1.0), (500, 1200, -0.5), (1013, 2100, 0.0), (400, 1100, -1.5),
+                      (800, 1700, 0.5), (1706, 3600, -0.5)):
+        make_job(case, rng, LINK_UL, a, e, snr=snr, note="A=%d E=%d Es/N0 %.1f dB" % (a, e, snr))
+    assert_segmented(case, True)
+
+
+def flip_block(job, block):
+    """Invert the LLRs of one code block in transmission order."""
+    params = code_params(job.link, job.a, job.e)
+    piece = slice(block * params.e_block, (block + 1) * params.e_block)
+    job.llrs[piece] = -job.llrs[piece]
+
+
+def case_seg_block_fail(case, rng, paths):
+    for a, e, block in ((361, 1089, 0), (361, 1089, 1), (1013, 2048, 0), (1013, 2048, 1)):
+        job = make_job(case, rng, LINK_UL, a, e)
+        flip_block(job, block)
+        job.note = "A=%d E=%d, block %d inverted" % (a, e, block)
+    job = make_job(case, rng, LINK_UL, 600, 1401, note="A=600 E=1401, trailing LLR of -128")
+    job.llrs[-1] = -128
+    job = make_job(case, rng, LINK_UL, 601, 1401, note="A=601 E=1401, trailing LLR inverted")
+    job.llrs[-1] = -job.llrs[-1]
+    assert_segmented(case, True)
+
+
+def case_seg_mixed(case, rng, paths):
+    rntis = dl_table(case, rng, 2)
+    tag = 100
+    plan = ((LINK_UL, 361, 1089, 0), (LINK_DL, 40, 432, 0), (LINK_UL, 1013, 2100, 1),
+            (LINK_UL, 200, 1024, 0), (LINK_UL, 700, 1500, 1), (LINK_UL, 16, 216, 1),
+            (LINK_UL, 1706, 3500, 0), (LINK_UL, 360, 1088, 1), (LINK_DL, 140, 432, 1),
+            (LINK_UL, 401, 1101, 1), (LINK_UL, 500, 1200, 0))
+    for link, a, e, stream in plan:
+        job = make_job(case, rng, link, a, e, rntis[0], src_stream=stream,
+                       stream_tag=tag if stream else 0)
+        job.note = "A=%d E=%d %s%s" % (a, e, "segmented " if code_params(link, a, e).segmented
+                                       else "", "stream tag %d" % tag if stream else "memory")
+        tag += stream
+    add_blind(case, blind_mix(rng, rntis, 5), note="blind descriptor among them")
+
+
+def case_seg_back_to_back(case, rng, paths):
+    case.registers.scale_shift = 2
+    for number, (a, e) in enumerate(((361, 1089), (1013, 2100), (400, 1100), (1706, 3500),
+                                     (600, 1400), (361, 1088), (800, 1700), (1013, 1100))):
+        snr = -0.5 if number % 3 == 2 else None
+        make_job(case, rng, LINK_UL, a, e, snr=snr, raw_magnitude=124,
+                 note="A=%d E=%d%s" % (a, e, ", Es/N0 -0.5 dB" if snr is not None else ""))
+    assert_segmented(case, True)
+
+
+def case_seg_overlap(case, rng, paths):
+    rntis = dl_table(case, rng, 1)
+    for first, second in (((LINK_UL, 361, 1089), (LINK_DL, 40, 432)),
+                          ((LINK_UL, 1013, 2100), (LINK_UL, 200, 1024)),
+                          ((LINK_UL, 1706, 3500), (LINK_UL, 16, 216)),
+                          ((LINK_UL, 1706, 3500), (LINK_UL, 361, 1088)),
+                          ((LINK_DL, 40, 432), (LINK_UL, 600, 1400))):
+        for link, a, e in (first, second):
+            make_job(case, rng, link, a, e, rntis[0], note="A=%d E=%d%s" % (
+                a, e, ", segmented" if code_params(link, a, e).segmented else ""))
+
+
+# ENCODER CASES
+
+def random_code(rng, link, a_max=None):
+    while True:
+        a = int(rng.integers(12, (a_max or A_MAX[link]) + 1))
+        k = code_params(link, a, 8192).k + (3 if link == LINK_UL and a < 20 else 0)
+        e = int(rng.integers(k, min(8192, 4 * k + 200) + 1))
+        if code_params(link, a, e).valid:
+            return a, e
+
+
+def case_enc_codewords(case, rng, paths):
+    rntis = dl_table(case, rng, 1)
+    plan = [(LINK_DL, 40, 432), (LINK_DL, 12, 36), (LINK_DL, 140, 8192), (LINK_DL, 140, 164),
+            (LINK_DL, 25, 111), (LINK_UL, 200, 1024), (LINK_UL, 16, 216), (LINK_UL, 12, 21),
+            (LINK_UL, 19, 8192), (LINK_UL, 1706, 8192), (LINK_UL, 361, 1089), (LINK_UL, 360, 1087),
+            (LINK_UL, 1013, 2039), (LINK_UL, 1706, 1728)]
+    for link in (LINK_DL, LINK_UL, LINK_DL, LINK_UL, LINK_UL, LINK_UL):
+        plan.append((link,) + random_code(rng, link))
+    for link, a, e in plan:
+        rnti = int(rng.integers(0, 0x10000))
+        make_encode(case, rng, link, a, e, rnti, note="encode %s A=%d E=%d%s%s" % (
+            "UL" if link else "DL", a, e, " RNTI %04x" % rnti if link == LINK_DL else "",
+            ", segmented" if code_params(link, a, e).segmented else ""))
+
+
+def case_enc_loop(case, rng, paths):
+    rntis = dl_table(case, rng, 2)
+    tag = 60
+    plan = ((LINK_DL, 40, 432), (LINK_DL, 100, 140), (LINK_DL, 40, 864), (LINK_UL, 200, 1024),
+            (LINK_UL, 64, 80), (LINK_UL, 300, 900), (LINK_UL, 16, 216), (LINK_UL, 361, 1089),
+            (LINK_UL, 1013, 2100), (LINK_UL, 1706, 3500), (LINK_DL, 12, 54), (LINK_UL, 19, 100))
+    for number, (link, a, e) in enumerate(plan):
+        stream = number % 2
+        make_loop(case, rng, link, a, e, rntis[number % 2], src_stream=stream,
+                  stream_tag=tag if stream else 0)
+        tag += stream
+    modes = {(job.link, code_params(job.link, job.a, job.e).mode) for job in case.jobs}
+    assert len(modes) == 6, modes
+
+
+def case_enc_errors(case, rng, paths):
+    rntis = dl_table(case, rng, 1)
+    plan = ((LINK_DL, 11, 432, (), "A below 12"), (LINK_DL, 141, 432, (), "A above 140"),
+            (LINK_UL, 1707, 8000, (), "A above 1706"), (LINK_DL, 40, 0, (), "E of 0"),
+            (LINK_UL, 200, 8193, (), "E above 8192"), (LINK_DL, 40, 63, (), "E below K"),
+            (LINK_UL, 16, 24, (), "E below K + 3"), (LINK_UL, 361, 1087, (), "one block at E 1087"),
+            (LINK_DL, 40, 432, [("in_misalign",)], "payload address not aligned"),
+            (LINK_DL, 40, 432, [("out_misalign",)], "codeword address not aligned"),
+            (LINK_UL, 200, 1024, [("in_high",)], "payload address bit 40"),
+            (LINK_UL, 200, 1024, [("out_high",)], "codeword address bit 40"),
+            (LINK_UL, 200, 1024, [("reserved",)], "reserved word 3"),
+            (LINK_DL, 40, 432, [("desc_read",)], "descriptor read error"),
+            (LINK_DL, 40, 432, [("llr_read", 0)], "payload read error"),
+            (LINK_UL, 1706, 8192, [("payload_write",)], "codeword write error"),
+            (LINK_UL, 200, 1024, [("cpl_write",)], "completion record write error"),
+            (LINK_DL, 40, 432, (), "valid"))
+    for link, a, e, faults, note in plan:
+        make_encode(case, rng, link, a, e, rntis[0], note=note, faults=faults)
+    make_job(case, rng, LINK_DL, 40, 432, rntis[0], note="decode job")
+
+
+def case_enc_mixed(case, rng, paths):
+    rntis = dl_table(case, rng, 4)
+    for number in range(4):
+        make_encode(case, rng, LINK_UL, 200, 1024)
+        make_job(case, rng, LINK_DL, 40, 432, rntis[number % 4])
+        make_encode(case, rng, LINK_DL, 40, 432, rntis[0])
+        make_job(case, rng, LINK_UL, 16, 216)
+        make_encode(case, rng, LINK_UL, 1013, 2100)
+        if number % 2:
+            add_blind(case, blind_mix(rng, rntis, 4), note="blind descriptor")
+    make_loop(case, rng, LINK_UL, 500, 1200)
+
+
+def case_enc_throughput(case, rng, paths):
+    for number in range(12):
+        make_encode(case, rng, LINK_DL, 40, 432, int(rng.integers(0, 0x10000)),
+                    note="DCI A=40 E=432")
+    for number in range(12):
+        make_encode(case, rng, LINK_UL, 200, 1024, note="UCI A=200 E=1024")
 
 
 # FAST-LEAF CASES
@@ -726,12 +1210,42 @@ FAST_CASES = {
     "fast_pc_uplink": case_fast_pc_uplink,
 }
 
+BLIND_CASES = {
+    "blind_mixed_codes": case_blind_mixed_codes,
+    "blind_llr_error": case_blind_llr_error,
+    "blind_table_error": case_blind_table_error,
+    "blind_rnti": case_blind_rnti,
+    "blind_two_pass": case_blind_two_pass,
+    "blind_param": case_blind_param,
+    "blind_interleaved": case_blind_interleaved,
+    "blind_random": case_blind_random,
+    "blind_throughput": case_blind_throughput,
+}
+
+SEGMENTATION_CASES = {
+    "seg_sizes": case_seg_sizes,
+    "seg_noisy": case_seg_noisy,
+    "seg_block_fail": case_seg_block_fail,
+    "seg_mixed": case_seg_mixed,
+    "seg_back_to_back": case_seg_back_to_back,
+    "seg_overlap": case_seg_overlap,
+}
+
+ENCODER_CASES = {
+    "enc_codewords": case_enc_codewords,
+    "enc_loop": case_enc_loop,
+    "enc_errors": case_enc_errors,
+    "enc_mixed": case_enc_mixed,
+    "enc_throughput": case_enc_throughput,
+}
+
 LATENCY_CASES = {
     "latency_dci": case_latency_dci,
     "latency_uci": case_latency_uci,
 }
 
-ALL_CASES = {**CASES, **FAST_CASES, **LATENCY_CASES}
+ALL_CASES = {**CASES, **FAST_CASES, **BLIND_CASES, **SEGMENTATION_CASES, **ENCODER_CASES,
+             **LATENCY_CASES}
 
 CHECKS = {
     "dci_noiseless": lambda r: all(x.status == ST_OK for x in r),
@@ -740,7 +1254,40 @@ CHECKS = {
     "latency_dci": lambda r: all(x.status == ST_OK for x in r),
     "latency_uci": lambda r: all(x.status == ST_OK for x in r),
     "unprogrammed_rnti": lambda r: [x.status for x in r][:4] == [1, 1, 1, 0],
+    "blind_mixed_codes": lambda r: (r[0].status == r[1].status == ST_OK
+                                    and r[0].cand_pass + r[1].cand_pass >= 8),
+    "blind_llr_error": lambda r: (r[0].status == ST_CAND_ERR
+                                  and entry_statuses(r[0])[10] == ST_LLR_READ_ERR
+                                  and entry_statuses(r[0]).count(ST_LLR_READ_ERR) == 1
+                                  and entry_statuses(r[0])[11:].count(ST_OK) > 20),
+    "blind_table_error": lambda r: (entry_statuses(r[0])[21:] == [ST_TABLE_ERR] * 19
+                                    and ST_TABLE_ERR not in entry_statuses(r[0])[:21]
+                                    and entry_statuses(r[1]) == [ST_TABLE_ERR] * 5
+                                    and entry_statuses(r[3])[16:] == [ST_TABLE_ERR]
+                                    and r[4].status == ST_OK),
+    "blind_rnti": lambda r: (entry_statuses(r[0]) == [1, 1, 1, 0, 0]
+                             and [x.rnti_idx for x in r[0].entries[3:]] == [0, 3]
+                             and entry_statuses(r[1]) == [1, 0, 1]),
+    "blind_two_pass": lambda r: r[0].status == ST_OK and r[0].cand_pass == 2,
+    "blind_param": lambda r: ([x.status for x in r] == [ST_PARAM_ERR] * 7 + [
+        ST_DESC_READ_ERR, ST_OK, ST_CAND_ERR, ST_WRITE_ERR, ST_OK]
+        and entry_statuses(r[9]) == [5, 5, 5, 0, 5, 5, 0, 5, 5, 5]
+        and r[10].cand_pass == 4),
+    "blind_throughput": lambda r: r[-1].status == ST_OK and r[-1].cand_pass == 44,
+    "seg_sizes": lambda r: all(x.status == ST_OK for x in r),
+    "seg_noisy": lambda r: {x.status for x in r} == {ST_OK, ST_CRC_FAIL},
+    "seg_block_fail": lambda r: [x.status for x in r] == [ST_CRC_FAIL] * 4 + [ST_OK] * 2,
+    "seg_mixed": lambda r: all(x.status == ST_OK for x in r[:-1]),
+    "enc_codewords": lambda r: all(x.status == ST_OK for x in r),
+    "enc_loop": lambda r: all(x.status == ST_OK for x in r),
+    "enc_errors": lambda r: [x.status for x in r] == [ST_PARAM_ERR] * 7 + [ST_OK] + [
+        ST_PARAM_ERR] * 5 + [ST_DESC_READ_ERR, ST_LLR_READ_ERR, ST_WRITE_ERR, ST_OK, ST_OK, ST_OK],
+    "enc_throughput": lambda r: all(x.status == ST_OK for x in r),
 }
+
+
+def entry_statuses(result):
+    return [entry.status for entry in result.entries]
 
 
 def default_seed(name):
@@ -748,6 +1295,12 @@ def default_seed(name):
         return 3000 + sorted(LATENCY_CASES).index(name)
     if name in FAST_CASES:
         return 2000 + sorted(FAST_CASES).index(name)
+    if name in BLIND_CASES:
+        return 4000 + sorted(BLIND_CASES).index(name)
+    if name in SEGMENTATION_CASES:
+        return 5000 + sorted(SEGMENTATION_CASES).index(name)
+    if name in ENCODER_CASES:
+        return 6000 + sorted(ENCODER_CASES).index(name)
     return 1000 + sorted(CASES).index(name)
 
 
@@ -765,6 +1318,19 @@ def build_case(name, seed, paths, only_job=None, fast=True):
     return case
 
 
+def generate(name, options):
+    seed = options.seed if options.seed is not None else default_seed(name)
+    case = build_case(name, seed, options.L, options.job, options.leaves == "fast")
+    command = "dv/model/gen_cases.py --case %s --seed %d --L %d" % (name, seed, options.L)
+    if options.job is not None:
+        command += " --job %d" % options.job
+    if options.leaves != "fast":
+        command += " --leaves %s" % options.leaves
+    path = write_case(case, options.L, options.folder, command)
+    statuses = " ".join("%02x" % result.status for result in case.expected)
+    return "%-22s %2d jobs  status %s" % (os.path.basename(path), len(case.jobs), statuses)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folder", nargs="?", default=os.path.join("build", "cases"))
@@ -774,20 +1340,17 @@ def main():
     parser.add_argument("--job", type=int, help="emit only this job of the case")
     parser.add_argument("--leaves", choices=("fast", "single"), default="fast",
                         help="decoder schedule of the expected values")
+    parser.add_argument("--jobs", type=int, default=1, help="cases built in parallel")
     options = parser.parse_args()
     os.makedirs(options.folder, exist_ok=True)
     names = options.case or list(ALL_CASES)
-    for name in names:
-        seed = options.seed if options.seed is not None else default_seed(name)
-        case = build_case(name, seed, options.L, options.job, options.leaves == "fast")
-        command = "dv/model/gen_cases.py --case %s --seed %d --L %d" % (name, seed, options.L)
-        if options.job is not None:
-            command += " --job %d" % options.job
-        if options.leaves != "fast":
-            command += " --leaves %s" % options.leaves
-        path = write_case(case, options.L, options.folder, command)
-        statuses = " ".join("%02x" % result.status for result in case.expected)
-        print("%-22s %2d jobs  status %s" % (os.path.basename(path), len(case.jobs), statuses))
+    if options.jobs > 1:
+        with multiprocessing.Pool(options.jobs) as pool:
+            lines = pool.starmap(generate, [(name, options) for name in names])
+    else:
+        lines = [generate(name, options) for name in names]
+    for line in lines:
+        print(line)
 
 
 if __name__ == "__main__":

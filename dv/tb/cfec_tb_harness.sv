@@ -376,12 +376,23 @@ module cfec_tb_harness
           if (job.expect_has_payload) hex_bytes(payload, job.expect_payload);
         end
 
+      end else if (keyword == "source") begin
+        if (job == null || job.ring != RING_DECODE || $sscanf(line, "source %d", job.source_tag) != 1)
+          fail($sformatf("case line %0d: %s", line_number, line));
+
+      end else if (keyword == "blind") begin
+        if (job == null || job.ring != RING_BLIND_SEARCH ||
+            $sscanf(line, "blind %h %d", job.expect_blind_status, job.expect_cand_pass) != 2)
+          fail($sformatf("case line %0d: %s", line_number, line));
+        else job.has_blind_expect = 1;
+
       end else if (keyword == "end") begin
         if (job == null || !job.has_expect) fail($sformatf("case line %0d: job without expect", line_number));
         else if (job.ring == RING_BLIND_SEARCH && blind_parent != null && blind_parent.tag == job.tag) begin
           blind_parent.candidates.push_back(job);
         end else begin
           if (job.ring == RING_BLIND_SEARCH) begin
+            if (!job.has_blind_expect) fail($sformatf("case line %0d: blind descriptor without a blind line", line_number));
             job.candidates.push_back(job);
             blind_parent = job;
           end else begin
@@ -402,6 +413,13 @@ module cfec_tb_harness
     end
     $fclose(fd);
 
+    foreach (jobs[i])
+      if (jobs[i].source_tag != 0) begin
+        foreach (ring_jobs[RING_ENCODE][k])
+          if (ring_jobs[RING_ENCODE][k].tag == jobs[i].source_tag) jobs[i].source = ring_jobs[RING_ENCODE][k];
+        if (jobs[i].source == null) fail($sformatf("case: job %0d names encode job %0d, which is not in the case", i, jobs[i].source_tag));
+      end
+
     if (case_l != -1 && case_l != int'(L)) fail($sformatf("case was generated for L=%0d, bench has L=%0d", case_l, L));
     if (jobs.size() == 0) fail($sformatf("case %s holds no job", path));
     $display("case: %s, %0d descriptors (%0d decode, %0d blind, %0d encode)", path, jobs.size(),
@@ -415,7 +433,13 @@ module cfec_tb_harness
   // the model decoded, because the model does not know the build.
   function automatic void apply_build(cfec_tb_job job);
     bit missing = (job.ring == RING_ENCODE && !ENCODER) || (job.ring != RING_ENCODE && job.tail_en && !TAIL);
-    if (missing && job.expect_status != STATUS_DESC_READ_ERR) begin
+    if (!missing) return;
+    if (job.ring == RING_BLIND_SEARCH) begin
+      if (!(job.expect_blind_status inside {STATUS_DESC_READ_ERR, STATUS_PARAM_ERR})) begin
+        job.expect_blind_status = STATUS_UNSUPPORTED;
+        job.expect_cand_pass = 0;
+      end
+    end else if (!(job.expect_status inside {STATUS_DESC_READ_ERR, STATUS_PARAM_ERR})) begin
       job.expect_status = STATUS_UNSUPPORTED;
       job.expect_has_payload = 0;
     end
@@ -458,12 +482,18 @@ module cfec_tb_harness
         job.table_addr = allocate(16 * job.candidates.size());
         foreach (job.candidates[c]) begin
           cfec_tb_job candidate = job.candidates[c];
-          apply_build(candidate);
+          longint unsigned llr_field;
+          int unsigned code_field;
           candidate.in_addr = allocate(candidate.e);
           foreach (candidate.llr[k]) memory.poke(candidate.in_addr + k, candidate.llr[k]);
-          memory.poke_word(job.table_addr + 16 * c + 0, int'(candidate.in_addr));
-          memory.poke_word(job.table_addr + 16 * c + 4, int'(candidate.in_addr >> 32));
-          memory.poke_word(job.table_addr + 16 * c + 8, (candidate.a & 'h7FF) | ((candidate.e & 'h3FFF) << 16));
+          llr_field = candidate.in_addr;
+          code_field = (candidate.a & 'h7FF) | ((candidate.e & 'h3FFF) << 16);
+          if (candidate.has_fault("llr_misalign")) llr_field += 8;
+          if (candidate.has_fault("llr_high")) llr_field |= 64'h100_0000_0000;
+          if (candidate.has_fault("entry_reserved")) code_field |= 32'h4000_0000;
+          memory.poke_word(job.table_addr + 16 * c + 0, int'(llr_field));
+          memory.poke_word(job.table_addr + 16 * c + 4, int'(llr_field >> 32));
+          memory.poke_word(job.table_addr + 16 * c + 8, code_field);
           memory.poke_word(job.table_addr + 16 * c + 12, 0);
         end
         job.out_bytes = 32 * job.candidates.size();
@@ -481,6 +511,8 @@ module cfec_tb_harness
   function automatic void write_descriptor(cfec_tb_job job, int slot);
     int unsigned word[8];
     int ring = job.ring;
+    longint unsigned in_field;
+    longint unsigned out_field;
     job.slot = slot;
     job.desc_addr = ring_base[ring] + 32 * slot;
     word = '{default: 0};
@@ -488,18 +520,30 @@ module cfec_tb_harness
       word[0] = (job.tag & 'hFFFF) | (job.link << 25);
       word[1] = (job.a & 'h7FF) | ((job.e & 'h3FFF) << 16);
       word[2] = job.expect_rnti & 'hFFFF;
+      if (job.has_fault("reserved")) word[3] = 32'h1;
     end else begin
       word[0] = (job.tag & 'hFFFF) | ((job.stream_tag & 'hFF) << 16) | ((job.src_stream & 1) << 24) |
           ((job.link & 1) << 25) | ((job.tail_en & 1) << 26) | ((job.scale_ovr & 1) << 27) |
           ((job.tail_idx & 'hF) << 28);
-      if (ring == RING_BLIND_SEARCH) word[1] = job.candidates.size();
-      else word[1] = (job.a & 'h7FF) | ((job.e & 'h3FFF) << 16);
+      if (ring == RING_BLIND_SEARCH) begin
+        word[1] = job.has_fault("count") ? job.fault_value("count") : job.candidates.size();
+        if (job.has_fault("reserved")) word[1] |= 32'h0010_0000;
+      end else begin
+        word[1] = (job.a & 'h7FF) | ((job.e & 'h3FFF) << 16);
+        if (job.has_fault("reserved")) word[3] = 32'h1;
+      end
       word[2] = (job.rnti_mask & 'hFF) | ((job.factor & 'hFF) << 8) | ((job.shift & 'hF) << 16);
     end
-    word[4] = int'(ring == RING_BLIND_SEARCH ? job.table_addr : job.in_addr);
-    word[5] = int'((ring == RING_BLIND_SEARCH ? job.table_addr : job.in_addr) >> 32);
-    word[6] = int'(job.out_addr);
-    word[7] = int'(job.out_addr >> 32);
+    in_field = ring == RING_BLIND_SEARCH ? job.table_addr : job.in_addr;
+    out_field = job.out_addr;
+    if (job.has_fault("in_misalign")) in_field += 8;
+    if (job.has_fault("in_high")) in_field |= 64'h100_0000_0000;
+    if (job.has_fault("out_misalign")) out_field += 8;
+    if (job.has_fault("out_high")) out_field |= 64'h100_0000_0000;
+    word[4] = int'(in_field);
+    word[5] = int'(in_field >> 32);
+    word[6] = int'(out_field);
+    word[7] = int'(out_field >> 32);
     foreach (word[i]) memory.poke_word(job.desc_addr + 4 * i, word[i]);
   endfunction
 
@@ -510,8 +554,20 @@ module cfec_tb_harness
 
   function automatic void arm_faults(cfec_tb_job job);
     if (job.has_fault("desc_read")) memory.add_read_trigger(job.desc_addr, fault_resp);
-    if (job.has_fault("llr_read"))
+    if (job.ring == RING_BLIND_SEARCH && !blind_whole(job)) begin
+      if (job.has_fault("table_read"))
+        memory.add_read_trigger(job.table_addr + 16 * job.fault_value("table_read"), fault_resp);
+      foreach (job.candidates[c])
+        if (job.candidates[c].has_fault("llr_read") && job.candidates[c].expect_status == STATUS_LLR_READ_ERR)
+          memory.add_read_trigger(job.candidates[c].in_addr + 16 * job.candidates[c].fault_value("llr_read"), fault_resp);
+      if (job.has_fault("result_write")) begin
+        longint unsigned entry = job.out_addr + 32 * job.fault_value("result_write");
+        memory.add_write_trigger(entry, entry + 32, fault_resp, 0, 0, 0);
+      end
+    end else if (job.ring != RING_BLIND_SEARCH && job.has_fault("llr_read") &&
+                 !(job.expect_status inside {STATUS_PARAM_ERR, STATUS_UNSUPPORTED})) begin
       memory.add_read_trigger(job.in_addr + 16 * job.fault_value("llr_read"), fault_resp);
+    end
     if (job.has_fault("payload_write"))
       memory.add_error_range(job.out_addr, job.out_addr + job.out_bytes, 1, fault_resp);
     if (job.has_fault("cpl_write"))
@@ -519,6 +575,18 @@ module cfec_tb_harness
                                ring_base[RING_COMPLETION] + (16 << ring_log2[RING_COMPLETION]),
                                fault_resp, 1, 32'h3000_FFFF,
                                (job.tag & 'hFFFF) | (job.ring << 28));
+  endfunction
+
+  // A decode job that carries an encode job's codeword takes the signs of its
+  // LLRs from the codeword the encoder wrote, and keeps their magnitudes.
+  function automatic void take_codeword(cfec_tb_job job);
+    for (int k = 0; k < job.e; k++) begin
+      byte unsigned bits = memory.peek(job.source.out_addr + k / 8);
+      byte signed value = byte'(job.llr[k]);
+      byte signed magnitude = value < 0 ? -value : value;
+      job.llr[k] = bits[k % 8] ? -magnitude : magnitude;
+      if (!job.src_stream) memory.poke(job.in_addr + k, job.llr[k]);
+    end
   endfunction
 
   bit skip_first_frame;  // the frame of the first stream job is already queued
@@ -575,6 +643,8 @@ module cfec_tb_harness
         while (posted < batch && next[r] < ring_jobs[r].size() && !abort) begin
           cfec_tb_job job = ring_jobs[r][next[r]];
           if (serial && outstanding > 0 && posted == 0) break;
+          if (job.source != null && !job.source.done) break;
+          if (job.source != null) take_codeword(job);
           if ((producer[r] + 1) % size == consumer[r]) begin
             int unsigned value;
             reg_read(ring_register(r, RING_CONS), value);
@@ -705,14 +775,31 @@ module cfec_tb_harness
       check(!memory.was_written(job.out_addr + i), $sformatf("%s: byte %0d beyond the payload written", name, i));
   endfunction
 
+  // An entry that is not fully written must lie under a write that was
+  // answered with an error.
+  function automatic bit write_failed_over(longint unsigned low, longint unsigned high);
+    for (int i = first_write; i < memory.write_log.size(); i++)
+      if (memory.write_log[i].resp != RESP_OKAY && memory.write_log[i].address < high &&
+          memory.write_log[i].address + 16 * memory.write_log[i].beats > low)
+        return 1;
+    return 0;
+  endfunction
+
   function automatic void check_blind_entries(cfec_tb_job job, string name);
+    int entry_bytes = 32 * job.candidates.size();
     foreach (job.candidates[c]) begin
       cfec_tb_job candidate = job.candidates[c];
       longint unsigned entry = job.out_addr + 32 * c;
       int unsigned w0 = memory.peek_word(entry);
       int unsigned w1 = memory.peek_word(entry + 4);
+      int written = 0;
       string label = $sformatf("%s candidate %0d", name, c);
-      check(memory.was_written(entry), $sformatf("%s: result entry not written", label));
+      for (int i = 0; i < 32; i++) written += memory.was_written(entry + i);
+      if (written != 32) begin
+        check(job.expect_blind_status == STATUS_WRITE_ERR && written == 0 && write_failed_over(entry, entry + 32),
+              $sformatf("%s: %0d of 32 result entry bytes written", label, written));
+        continue;
+      end
       check(int'(w0 & 'hFF) == candidate.expect_status,
             $sformatf("%s: STATUS %s, expected %s", label, status_name(w0 & 'hFF), status_name(candidate.expect_status)));
       if (candidate.expect_status == STATUS_OK) begin
@@ -720,35 +807,55 @@ module cfec_tb_harness
         check(int'((w0 >> 8) & 7) == candidate.expect_rnti_idx, $sformatf("%s: RNTI_IDX %0d, expected %0d", label, (w0 >> 8) & 7, candidate.expect_rnti_idx));
         check(int'((w0 >> 12) & 7) == candidate.expect_path, $sformatf("%s: PATH %0d, expected %0d", label, (w0 >> 12) & 7, candidate.expect_path));
         check(int'((w0 >> 16) & 'h3FF) == candidate.expect_metric, $sformatf("%s: METRIC %0d, expected %0d", label, (w0 >> 16) & 'h3FF, candidate.expect_metric));
-        check(int'(w1 & 'hFFFF) == candidate.expect_rnti, $sformatf("%s: RNTI %h, expected %h", label, w1 & 'hFFFF, candidate.expect_rnti));
+        check((w0 & 32'hFC00_8000) == 0, $sformatf("%s: reserved bits of word 0 set (%h)", label, w0));
+        check(w1 == candidate.expect_rnti, $sformatf("%s: word 1 %h, expected RNTI %h", label, w1, candidate.expect_rnti));
         for (int i = 0; i < 24; i++) begin
           byte unsigned expected = (i < candidate.expect_payload.size()) ? candidate.expect_payload[i] : 8'h00;
           byte unsigned observed = memory.peek(entry + 8 + i);
           check(observed == expected, $sformatf("%s: payload byte %0d is %02h, expected %02h", label, i, observed, expected));
         end
+      end else begin
+        int nonzero = 0;
+        for (int i = 1; i < 32; i++) nonzero += memory.peek(entry + i) != 0;
+        check(nonzero == 0, $sformatf("%s: status %s with %0d other bytes not 0", label, status_name(w0 & 'hFF), nonzero));
       end
     end
+    for (int i = entry_bytes; i < entry_bytes + 32; i++)
+      check(!memory.was_written(job.out_addr + i), $sformatf("%s: byte %0d beyond the last entry written", name, i));
   endfunction
 
-  // A blind descriptor that fails as a whole carries its own expect status and
-  // writes no entries. Otherwise its completion follows from the entries.
+  // A blind descriptor that fails as a whole reads no table and writes no
+  // entries. Otherwise every candidate has an entry.
   function automatic bit blind_whole(cfec_tb_job job);
-    return job.has_fault("desc_read") || job.expect_status inside {STATUS_DESC_READ_ERR, STATUS_UNSUPPORTED,
-                                                                  STATUS_PARAM_ERR, STATUS_TABLE_ERR};
+    return job.expect_blind_status inside {STATUS_DESC_READ_ERR, STATUS_UNSUPPORTED, STATUS_PARAM_ERR};
   endfunction
 
+  function automatic void check_blind_untouched(cfec_tb_job job, string name);
+    for (int i = first_read; i < memory.read_log.size(); i++)
+      if (overlaps(memory.read_log[i].address, memory.read_log[i].address + 16 * memory.read_log[i].beats,
+                   job.table_addr, 16 * job.candidates.size()))
+        fail($sformatf("%s: status %s but its candidate table was read", name, status_name(job.expect_blind_status)));
+    for (int i = 0; i < job.out_bytes + 32; i++)
+      check(!memory.was_written(job.out_addr + i), $sformatf("%s: status %s but result byte %0d written", name,
+                                                             status_name(job.expect_blind_status), i));
+  endfunction
+
+  // Expected record of a descriptor: its own line for a blind search
   function automatic void blind_expectation(cfec_tb_job job, output int status, output int passed);
-    status = STATUS_OK;
-    passed = 0;
-    if (blind_whole(job)) begin
-      status = job.expect_status;
-      return;
-    end
-    foreach (job.candidates[c]) begin
-      int candidate_status = job.candidates[c].expect_status;
-      if (candidate_status == STATUS_OK) passed++;
-      else if (candidate_status != STATUS_CRC_FAIL) status = STATUS_CAND_ERR;
-    end
+    status = job.expect_blind_status;
+    passed = job.expect_cand_pass;
+  endfunction
+
+  function automatic int record_status(cfec_tb_job job);
+    return job.ring == RING_BLIND_SEARCH ? job.expect_blind_status : job.expect_status;
+  endfunction
+
+  // A blind record carries CYCLES when any candidate reached the decoder
+  function automatic bit blind_decoded(cfec_tb_job job);
+    if (blind_whole(job)) return 0;
+    foreach (job.candidates[c])
+      if (job.candidates[c].expect_status inside {STATUS_OK, STATUS_CRC_FAIL}) return 1;
+    return 0;
   endfunction
 
   task automatic process_record(int unsigned word[4], int slot, int phase);
@@ -794,6 +901,17 @@ module cfec_tb_harness
       if (status inside {STATUS_OK, STATUS_CRC_FAIL, STATUS_WRITE_ERR}) check(cycles != 0, $sformatf("%s: CYCLES 0 for a decoded job", name));
       else check(cycles == 0, $sformatf("%s: CYCLES %0d for a job that was not decoded", name, cycles));
     end
+    if (ring == RING_ENCODE)
+      check(rnti_hit == 0 && rnti_idx == 0 && rnti == 0 && path == 0 && metric == 0 && cycles == 0,
+            $sformatf("%s: encode record with hit=%0d idx=%0d rnti=%h path=%0d metric=%0d cycles=%0d", name, rnti_hit,
+                      rnti_idx, rnti, path, metric, cycles));
+    if (ring == RING_BLIND_SEARCH) begin
+      if (blind_decoded(job)) check(cycles != 0, $sformatf("%s: CYCLES 0 with candidates decoded", name));
+      else check(cycles == 0, $sformatf("%s: CYCLES %0d with no candidate decoded", name, cycles));
+      check(rnti_hit == 0 && rnti_idx == 0 && rnti == 0 && path == 0 && metric == 0,
+            $sformatf("%s: blind record with result fields hit=%0d idx=%0d rnti=%h path=%0d metric=%0d", name,
+                      rnti_hit, rnti_idx, rnti, path, metric));
+    end
     check(status == expect_status, $sformatf("%s: STATUS %s (%02h), expected %s (%02h)", name, status_name(status),
                                              status, status_name(expect_status), expect_status));
     if (ring == RING_DECODE && status == STATUS_OK && expect_status == STATUS_OK) begin
@@ -813,6 +931,7 @@ module cfec_tb_harness
 
     // Memory effects
     if (ring == RING_BLIND_SEARCH && !blind_whole(job)) check_blind_entries(job, name);
+    else if (ring == RING_BLIND_SEARCH) check_blind_untouched(job, name);
     else check_payload(job, name);
 
     // Record written after the job's payload responses
@@ -1012,10 +1131,8 @@ module cfec_tb_harness
     check(monitor_written == records, $sformatf("%0d record writes for %0d records", monitor_written, records));
 
     foreach (jobs[i]) begin
-      int status = jobs[i].expect_status;
-      int passed;
+      int status = record_status(jobs[i]);
       check(jobs[i].done, $sformatf("job %0d (ring %0d tag %0d) never completed", i, jobs[i].ring, jobs[i].tag));
-      if (jobs[i].ring == RING_BLIND_SEARCH) blind_expectation(jobs[i], status, passed);
       if (status == STATUS_CRC_FAIL) expect_crc_fail++;
       else if (status != STATUS_OK) expect_errors++;
       if (jobs[i].has_fault("cpl_write")) cpl_faults++;
@@ -1023,6 +1140,7 @@ module cfec_tb_harness
     check(halts == cpl_faults + extra_cpl_faults,
           $sformatf("%0d completion-ring halts for %0d record write faults", halts, cpl_faults + extra_cpl_faults));
 
+    check(memory.triggers.size() == 0, $sformatf("%0d armed bus faults never hit", memory.triggers.size()));
     check_bus_use(first_read, first_write);
 
     // Counters and indices
@@ -1104,6 +1222,8 @@ module cfec_tb_harness
             if (overlaps(low, high, job.candidates[c].in_addr, job.candidates[c].e)) begin
               known = 1;
               check(id == ID_RD_LLR, $sformatf("candidate LLR read at %h with ID %0d", low, id));
+              check(job.candidates[c].expect_status != STATUS_TABLE_ERR,
+                    $sformatf("job %0d candidate %0d: LLRs read after its table entry failed", j, c));
             end
         end
       end

@@ -79,7 +79,8 @@ package cfec_tb_pkg;
   // ---------------------------------------------------------------------------
   // One request descriptor as read from a case file, with its layout in memory
   // and what the bench saw of it. A blind descriptor keeps its candidates in
-  // candidates[], itself first.
+  // candidates[], itself first, so its expect fields are those of entry 0 and
+  // its own result sits in the blind fields.
   class cfec_tb_job;
     int                ring;
     int                tag;
@@ -107,8 +108,13 @@ package cfec_tb_pkg;
     bit                expect_has_payload;
     byte unsigned      expect_payload[$];
     bit                has_expect;
+    bit                has_blind_expect;  // descriptor result of a blind search
+    int                expect_blind_status;
+    int                expect_cand_pass;
 
     cfec_tb_job        candidates[$];
+    int                source_tag;       // encode job whose codeword this decode job carries
+    cfec_tb_job        source;
 
     int                number;           // position in the case file
     int                position;         // position in its ring

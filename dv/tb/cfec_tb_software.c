@@ -20,6 +20,7 @@ static uint32_t reply_resp;
 static int failures;
 static int build_l;
 static int build_encoder;
+static int build_tail;
 static int request_ready;
 
 /* BUS ACCESS */
@@ -123,11 +124,13 @@ static void software_main(void) {
   expect("ID", CFEC_ID, 0xFFFFFFFFu, CFEC_ID_RESET);
   expect("ID magic", CFEC_ID, CFEC_ID_MAGIC_MASK, CFEC_FIELD(CFEC_ID_MAGIC, CFEC_ID_MAGIC));
   cap = reg_read(CFEC_CAP);
-  if (!(cap & CFEC_CAP_DECODER) || !(cap & CFEC_CAP_FAST_NODES) || (cap & CFEC_CAP_TAIL) ||
+  if (!(cap & CFEC_CAP_DECODER) || !(cap & CFEC_CAP_BLIND) || !(cap & CFEC_CAP_SEGMENTATION) ||
+      !(cap & CFEC_CAP_FAST_NODES) || !(cap & CFEC_CAP_TAIL) != !build_tail ||
+      !(cap & CFEC_CAP_ENCODER) != !build_encoder ||
       CFEC_GET(CFEC_CAP_L, cap) != (uint32_t)build_l || CFEC_GET(CFEC_CAP_LOG2_N, cap) != 10 ||
-      CFEC_GET(CFEC_CAP_LOG2_RING, cap) != CFEC_RING_SIZE_MAX ||
-      (!build_encoder && (cap & CFEC_CAP_ENCODER))) {
-    printf("software: CAP 0x%08x does not match L=%d ENCODER=%d\n", cap, build_l, build_encoder);
+      CFEC_GET(CFEC_CAP_LOG2_RING, cap) != CFEC_RING_SIZE_MAX) {
+    printf("software: CAP 0x%08x does not match L=%d ENCODER=%d TAIL=%d\n", cap, build_l,
+           build_encoder, build_tail);
     failures++;
   }
 
@@ -203,9 +206,10 @@ static void software_entry(void) { software_main(); }
 extern "C" {
 #endif
 
-void cfec_sw_start(int l, int encoder) {
+void cfec_sw_start(int l, int encoder, int tail) {
   build_l = l;
   build_encoder = encoder;
+  build_tail = tail;
   failures = 0;
   if (!stack) stack = (char *)malloc(STACK_BYTES);
   getcontext(&software_context);

@@ -5,6 +5,7 @@ import numpy as np
 from .code import LINK_DL, code_params, construct
 from .decision import STATUS_CRC_FAIL, STATUS_OK, check_paths, select_path
 from .decoder import FixedDecoder
+from .encoder import encode
 from .ratematch import recover, scale_llrs
 
 ST_OK = 0x00
@@ -17,10 +18,18 @@ ST_LENGTH_ERR = 0x06
 ST_TIMEOUT = 0x07
 ST_UNSUPPORTED = 0x08
 ST_MISSING_FRAME = 0x09
+ST_TABLE_ERR = 0x0A
+ST_CAND_ERR = 0x0B
 
 RING_DECODE = 0
 RING_BLIND = 1
 RING_ENCODE = 2
+
+CANDIDATES_MAX = 64
+
+# Descriptor and table-entry faults that make a field out of range
+DESCRIPTOR_FIELD_FAULTS = ("in_misalign", "in_high", "out_misalign", "out_high", "reserved")
+ENTRY_FIELD_FAULTS = ("entry_reserved", "llr_misalign", "llr_high")
 
 
 @dataclass
@@ -60,6 +69,20 @@ class Job:
     llrs: np.ndarray = None
     faults: list = field(default_factory=list)
     note: str = ""
+    candidates: list = field(default_factory=list)
+    rnti: int = 0                 # encode: scrambles the CRC (downlink)
+    payload: np.ndarray = None    # encode: payload bits
+    source: int = 0               # decode: tag of the encode job whose codeword it carries
+
+    def fault(self, kind):
+        """Arguments of the first fault of this kind, or None."""
+        for entry in self.faults:
+            if entry[0] == kind:
+                return tuple(entry[1:])
+        return None
+
+    def has_fault(self, kind):
+        return self.fault(kind) is not None
 
 
 @dataclass
@@ -72,6 +95,8 @@ class Result:
     metric: int = 0
     payload: np.ndarray = None
     blocks: list = field(default_factory=list)
+    entries: list = field(default_factory=list)
+    cand_pass: int = 0
 
 
 def decode_blocks(params, channel_llrs, paths, rnti_table, fast=False, tail=None, check=True,
@@ -100,13 +125,29 @@ def decode_blocks(params, channel_llrs, paths, rnti_table, fast=False, tail=None
     return outcomes
 
 
-def job_precheck(job, supported_tail=False, supported_segmentation=False):
-    """Status of a job that never decodes, or None."""
-    if job.ring != RING_DECODE:
-        return ST_UNSUPPORTED
+def blind_count(job):
+    """Candidate count written in word 1 of a blind descriptor."""
+    override = job.fault("count")
+    return len(job.candidates) if override is None else int(override[0])
+
+
+def job_precheck(job, supported_tail=True, supported_segmentation=True, supported_encoder=True):
+    """Status of a descriptor that never decodes or encodes, or None."""
+    stream = job.ring == RING_DECODE and job.src_stream
+    for kind in DESCRIPTOR_FIELD_FAULTS:
+        if job.has_fault(kind) and not (stream and kind.startswith("in_")):
+            return ST_PARAM_ERR
+    if job.ring == RING_BLIND:
+        if not 1 <= blind_count(job) <= CANDIDATES_MAX:
+            return ST_PARAM_ERR
+        if job.tail_en and not supported_tail:
+            return ST_UNSUPPORTED
+        return None
     params = code_params(job.link, job.a, job.e)
     if not params.valid:
         return ST_PARAM_ERR
+    if job.ring == RING_ENCODE:
+        return None if supported_encoder else ST_UNSUPPORTED
     if params.segmented and not supported_segmentation:
         return ST_UNSUPPORTED
     if job.tail_en and not supported_tail:
@@ -114,8 +155,17 @@ def job_precheck(job, supported_tail=False, supported_segmentation=False):
     return None
 
 
-def decode_job(job, registers, paths, fast=False, supported_tail=False,
-               supported_segmentation=False, check=True, trace=False):
+def candidate_precheck(candidate):
+    """PARAM_ERR for a table entry out of range, or None."""
+    if any(candidate.has_fault(kind) for kind in ENTRY_FIELD_FAULTS):
+        return ST_PARAM_ERR
+    if not code_params(LINK_DL, candidate.a, candidate.e).valid:
+        return ST_PARAM_ERR
+    return None
+
+
+def decode_job(job, registers, paths, fast=False, supported_tail=True,
+               supported_segmentation=True, check=True, trace=False):
     status = job_precheck(job, supported_tail, supported_segmentation)
     if status is not None:
         return Result(status=status)
@@ -146,5 +196,54 @@ def decode_job(job, registers, paths, fast=False, supported_tail=False,
     return result
 
 
-__all__ = ["Job", "Registers", "Result", "TailEntry", "decode_job", "decode_blocks",
-           "job_precheck", "STATUS_OK", "STATUS_CRC_FAIL"]
+def encode_job(job):
+    """Completion of an encode descriptor, with the codeword as its payload."""
+    status = job_precheck(job)
+    if status is None and job.has_fault("llr_read"):
+        status = ST_LLR_READ_ERR
+    if status is None and job.has_fault("payload_write"):
+        status = ST_WRITE_ERR
+    if status is not None:
+        return Result(status=status)
+    codeword, _, _ = encode(job.link, job.a, job.e, job.payload, job.rnti)
+    return Result(status=ST_OK, payload=codeword.astype(np.uint8))
+
+
+def blind_search(job, registers, paths, fast=False, check=True):
+    """Descriptor result of a blind search with one entry per candidate.
+
+    A table_read fault names the first entry read with an error. That entry
+    and every later one get TABLE_ERR.
+    """
+    status = job_precheck(job)
+    if status is not None:
+        return Result(status=status)
+    table_fault = job.fault("table_read")
+    first_bad = int(table_fault[0]) if table_fault is not None else len(job.candidates)
+    entries = []
+    for index, candidate in enumerate(job.candidates):
+        if index >= first_bad:
+            entries.append(Result(status=ST_TABLE_ERR))
+            continue
+        status = candidate_precheck(candidate)
+        if status is None and candidate.has_fault("llr_read"):
+            status = ST_LLR_READ_ERR
+        if status is not None:
+            entries.append(Result(status=status))
+            continue
+        decode = Job(link=LINK_DL, a=candidate.a, e=candidate.e, rnti_mask=job.rnti_mask,
+                     scale_ovr=job.scale_ovr, factor=job.factor, shift=job.shift,
+                     tail_en=job.tail_en, tail_idx=job.tail_idx, llrs=candidate.llrs)
+        entries.append(decode_job(decode, registers, paths, fast=fast, check=check))
+
+    passed = sum(entry.status == ST_OK for entry in entries)
+    status = ST_OK
+    if any(entry.status not in (ST_OK, ST_CRC_FAIL) for entry in entries):
+        status = ST_CAND_ERR
+    if job.has_fault("result_write"):
+        status = ST_WRITE_ERR
+    return Result(status=status, entries=entries, cand_pass=passed)
+
+
+__all__ = ["Job", "Registers", "Result", "TailEntry", "blind_search", "decode_job", "encode_job",
+           "decode_blocks", "job_precheck", "candidate_precheck", "STATUS_OK", "STATUS_CRC_FAIL"]

@@ -2,7 +2,11 @@ import numpy as np
 import pytest
 
 import gen_cases
-from cfec_model.job import ST_OK
+from cfec_model.code import LINK_DL, LINK_UL
+from cfec_model.encoder import codeword_llrs, encode
+from cfec_model.job import (RING_BLIND, RING_ENCODE, ST_CAND_ERR, ST_CRC_FAIL, ST_LLR_READ_ERR,
+                            ST_OK, ST_PARAM_ERR, ST_TABLE_ERR, ST_WRITE_ERR, Job, Registers,
+                            blind_search, encode_job, job_precheck)
 
 
 def statuses(name, paths=2):
@@ -20,7 +24,7 @@ def test_stream_faults_follow_the_tag_rules():
 def test_error_statuses():
     assert statuses("bus_errors")[0] == [0x02, 0x03, 0x04, 0x00, 0x00, 0x03]
     assert statuses("param_error")[0] == [0x05] * 6 + [0x00, 0x05, 0x00]
-    assert statuses("unsupported")[0] == [0x08] * 5 + [0x00]
+    assert statuses("unsupported")[0] == [0x00] * 6 + [0x05]
 
 
 def test_equal_metric_tie_has_two_winners():
@@ -74,3 +78,91 @@ def test_path_leaves_rebuild_the_selected_path():
 def test_directed_cases_build_at_l8(name):
     case = gen_cases.build_case(name, gen_cases.default_seed(name), 8)
     assert case.jobs and len(case.expected) == len(case.jobs)
+
+
+def blind_descriptor(count, rnti=0x3C5A, **fields):
+    rng = np.random.default_rng(count)
+    candidates = []
+    for index in range(count):
+        payload = rng.integers(0, 2, 20).astype(np.int8)
+        codeword, _, _ = encode(LINK_DL, 20, 96, payload, rnti)
+        candidates.append(Job(link=LINK_DL, a=20, e=96, ring=RING_BLIND,
+                              llrs=codeword_llrs(codeword, 31)))
+    return Job(link=LINK_DL, a=20, e=96, ring=RING_BLIND, candidates=candidates, **fields)
+
+
+def blind_registers():
+    registers = Registers()
+    registers.rnti[5] = (0x3C5A, True)
+    return registers
+
+
+def test_blind_entries_and_completion():
+    job = blind_descriptor(6)
+    job.candidates[1].faults = [("llr_read", 0)]
+    job.candidates[2].a = 11
+    job.candidates[3].llrs = -job.candidates[3].llrs
+    result = blind_search(job, blind_registers(), 2)
+    assert [entry.status for entry in result.entries] == [ST_OK, ST_LLR_READ_ERR, ST_PARAM_ERR,
+                                                          ST_CRC_FAIL, ST_OK, ST_OK]
+    assert (result.status, result.cand_pass) == (ST_CAND_ERR, 3)
+    assert all(entry.rnti_idx == 5 for entry in result.entries if entry.status == ST_OK)
+
+
+def test_blind_table_error_and_write_error():
+    job = blind_descriptor(5, faults=[("table_read", 2)])
+    result = blind_search(job, blind_registers(), 2)
+    assert [entry.status for entry in result.entries] == [ST_OK] * 2 + [ST_TABLE_ERR] * 3
+    assert (result.status, result.cand_pass) == (ST_CAND_ERR, 2)
+    job = blind_descriptor(3, faults=[("result_write", 1)])
+    result = blind_search(job, blind_registers(), 2)
+    assert (result.status, result.cand_pass) == (ST_WRITE_ERR, 3)
+
+
+def test_blind_mask_and_descriptor_errors():
+    result = blind_search(blind_descriptor(2, rnti_mask=0xDF), blind_registers(), 2)
+    assert (result.status, result.cand_pass) == (ST_OK, 0)
+    for fields, status in (({"faults": [("count", 0)]}, ST_PARAM_ERR),
+                           ({"faults": [("count", 65)]}, ST_PARAM_ERR),
+                           ({"faults": [("in_misalign",)]}, ST_PARAM_ERR),
+                           ({"tail_en": 1, "faults": [("out_high",)]}, ST_PARAM_ERR)):
+        result = blind_search(blind_descriptor(2, **fields), blind_registers(), 2)
+        assert (result.status, result.entries) == (status, [])
+
+
+def test_blind_case_file(tmp_path):
+    _, case = statuses("blind_rnti")
+    path = gen_cases.write_case(case, 2, str(tmp_path), "test")
+    lines = open(path).read().splitlines()
+    jobs = [line for line in lines if line.startswith("job ")]
+    blind = [line for line in lines if line.startswith("blind ")]
+    assert len(jobs) == sum(len(job.candidates) for job in case.jobs)
+    assert len(blind) == len(case.jobs)
+    for result, line in zip(case.expected, blind):
+        assert line.split()[1:] == ["%02x" % result.status, str(result.cand_pass)]
+
+
+def test_encode_jobs():
+    rng = np.random.default_rng(3)
+    payload = rng.integers(0, 2, 361).astype(np.int8)
+    job = Job(link=LINK_UL, a=361, e=1089, ring=RING_ENCODE, payload=payload)
+    result = encode_job(job)
+    codeword, _, _ = encode(LINK_UL, 361, 1089, payload)
+    assert result.status == ST_OK and np.array_equal(result.payload, codeword)
+    assert result.payload[-1] == 0
+    for fields, status in (({"faults": [("llr_read", 0)]}, ST_LLR_READ_ERR),
+                           ({"faults": [("payload_write",)]}, ST_WRITE_ERR),
+                           ({"faults": [("out_misalign",)]}, ST_PARAM_ERR),
+                           ({"a": 1707, "payload": None}, ST_PARAM_ERR)):
+        options = {"link": LINK_UL, "a": 361, "e": 1089, "ring": RING_ENCODE, "payload": payload}
+        options.update(fields)
+        assert encode_job(Job(**options)).status == status
+    assert job_precheck(job, supported_encoder=False) == 0x08
+
+
+def test_encode_loop_case():
+    _, case = statuses("enc_loop", 8)
+    sources = {job.tag: job for job in case.jobs if job.ring == RING_ENCODE}
+    for job, result in zip(case.jobs, case.expected):
+        if job.source:
+            assert np.array_equal(result.payload, sources[job.source].payload)

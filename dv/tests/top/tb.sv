@@ -13,7 +13,7 @@ module tb
       .TAIL   (TAIL)
   ) harness ();
 
-  import "DPI-C" context function void cfec_sw_start(input int l, input int encoder);
+  import "DPI-C" context function void cfec_sw_start(input int l, input int encoder, input int tail);
   import "DPI-C" context function int cfec_sw_step(input int read_data, input int resp,
                                                    output int op, output int offset, output int data);
   import "DPI-C" context function int cfec_sw_failures();
@@ -54,8 +54,8 @@ module tb
   endfunction
 
   function automatic void build_register_table();
-    int unsigned cap_mask = 32'hFFFF_FFE9 | (ENCODER ? 32'h0 : 32'h4);
-    int unsigned cap_value = 32'h21 | (L << 8) | (10 << 12) | (12 << 16);
+    int unsigned cap_mask = 32'hFFFF_FFFF;
+    int unsigned cap_value = 32'h33 | (int'(ENCODER) << 2) | (int'(TAIL) << 3) | (L << 8) | (10 << 12) | (12 << 16);
     string ring_names[4] = '{"DEC", "BLIND", "ENC", "CPL"};
     registers.delete();
     add_register(REG_ID, 0, 32'hCFEC_0100, 32'hFFFF_FFFF, "ID");
@@ -233,7 +233,7 @@ module tb
     logic [1:0] resp = 0;
     int accesses = 0;
     int failures;
-    cfec_sw_start(int'(L), int'(ENCODER));
+    cfec_sw_start(int'(L), int'(ENCODER), int'(TAIL));
     while (cfec_sw_step(int'(read_data), int'(resp), op, offset, data) != 0) begin
       accesses++;
       if (op == 1) begin
@@ -252,6 +252,33 @@ module tb
   // ---------------------------------------------------------------------------
   // TEST: RESET IN MID-TRAFFIC
   // ---------------------------------------------------------------------------
+  // A blind descriptor with some result entries written and at least two
+  // candidates still to go
+  // An encode job whose payload has been read and whose codeword is not
+  // complete in memory
+  function automatic bit encode_in_progress();
+    foreach (harness.ring_jobs[RING_ENCODE][i]) begin
+      cfec_tb_job job = harness.ring_jobs[RING_ENCODE][i];
+      bit payload_read = 0;
+      if (!job.posted || job.done) continue;
+      foreach (harness.memory.read_log[r])
+        if (harness.memory.read_log[r].address == job.in_addr) payload_read = 1;
+      if (payload_read && !harness.memory.was_written(job.out_addr + job.out_bytes - 1)) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit blind_in_progress();
+    foreach (harness.jobs[i]) begin
+      cfec_tb_job job = harness.jobs[i];
+      int written = 0;
+      if (job.ring != RING_BLIND_SEARCH || !job.posted || job.done) continue;
+      foreach (job.candidates[c]) written += harness.memory.was_written(job.out_addr + 32 * c);
+      if (written > 0 && written + 2 <= job.candidates.size()) return 1;
+    end
+    return 0;
+  endfunction
+
   task automatic test_reset();
     int unsigned value;
     logic [1:0] write_resp;
@@ -280,16 +307,30 @@ module tb
         end
         // A random point in a later decode, with the bus busy
         repeat ($urandom_range(1500, 100)) @(posedge harness.clk);
+        if ($test$plusargs("reset_in_blind")) begin
+          waited = 0;
+          while (!blind_in_progress() && waited < 500_000) begin
+            @(posedge harness.clk);
+            waited++;
+          end
+          if (!blind_in_progress()) fail("reset test: no blind search in progress to reset under");
+          else repeat ($urandom_range(200, 0)) @(posedge harness.clk);
+        end
         waited = 0;
         busy = 0;
         while (!busy && waited < 2000) begin
           int unsigned status_value;
           harness.reg_read(REG_STATUS, status_value);
-          busy = (status_value & STATUS_DEC_BUSY) != 0 &&
-              (harness.memory.reads_in_flight > 0 || harness.memory.write_queue.size() > 0 || harness.llr_tvalid);
+          if ($test$plusargs("reset_in_encode"))
+            busy = (status_value & STATUS_ENC_BUSY) != 0 && encode_in_progress();
+          else
+            busy = (status_value & STATUS_DEC_BUSY) != 0 &&
+                (harness.memory.reads_in_flight > 0 || harness.memory.write_queue.size() > 0 || harness.llr_tvalid);
           waited++;
         end
         if (harness.records < 1) fail("reset test: no job completed before the reset");
+        if ($test$plusargs("reset_in_blind") && !blind_in_progress()) fail("reset test: the blind search ended before the reset");
+        if ($test$plusargs("reset_in_encode") && !encode_in_progress()) fail("reset test: no encode job in progress at the reset");
         if (!busy) fail("reset test: no decode with bus traffic to reset under");
         $display("reset at cycle %0d: %0d records, %0d reads in flight, %0d writes open, stream valid %b", harness.cycle,
                  harness.records, harness.memory.reads_in_flight, harness.memory.write_queue.size(), harness.llr_tvalid);
@@ -442,19 +483,24 @@ module tb
   // ---------------------------------------------------------------------------
   task automatic test_completion_pause();
     int unsigned running = CTRL_DEC_EN | CTRL_BLIND_EN | CTRL_ENC_EN | CTRL_CPL_EN;
+    int pause_cycles = 5000;
+    int held_min = 0;  // jobs that must be loaded and held when the pause ends
+    int held = 0;
+    longint paused;
+    longint resumed;
+    void'($value$plusargs("pause_cycles=%d", pause_cycles));
+    void'($value$plusargs("held_jobs=%d", held_min));
     harness.start_case();
     fork
       harness.run_software();
       begin
-        longint paused;
-        longint resumed;
         int writes = 0;
         int records_before;
         while (harness.records < 1) @(posedge harness.clk);
         harness.reg_write(REG_CTRL, running & ~CTRL_CPL_EN);
         paused = harness.axil.last_write_cycle;
         records_before = harness.records;
-        repeat (5000) @(posedge harness.clk);
+        repeat (pause_cycles) @(posedge harness.clk);
         harness.reg_write(REG_CTRL, running);
         resumed = harness.axil.last_write_cycle;
 
@@ -467,6 +513,200 @@ module tb
       end
     join
     harness.finish_case();
+
+    // Jobs loaded but not completed when the write-back resumes are held in
+    // the pipeline behind it
+    foreach (harness.jobs[i])
+      if (harness.jobs[i].last_llr_cycle >= 0 && harness.jobs[i].last_llr_cycle < resumed &&
+          harness.jobs[i].record_cycle > resumed)
+        held++;
+    $display("completion_pause: %0d jobs loaded and held at the end of the %0d-cycle pause", held, pause_cycles);
+    check(held >= held_min, $sformatf("completion_pause: %0d jobs held at the end of the pause, %0d needed", held,
+                                      held_min));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TEST: BLIND RECORD HELD BY A FULL COMPLETION RING
+  // ---------------------------------------------------------------------------
+  // A blind record that waits for a slot comes long after the B response of
+  // its last result entry.
+  task automatic check_blind_held();
+    longint longest = -1;
+    foreach (harness.jobs[i]) begin
+      cfec_tb_job job = harness.jobs[i];
+      longint last_entry = -1;
+      int record_index;
+      if (job.ring != RING_BLIND_SEARCH || !job.done || harness.blind_whole(job)) continue;
+      foreach (harness.memory.write_log[w])
+        if (harness.overlaps(harness.memory.write_log[w].address,
+                             harness.memory.write_log[w].address + 16 * harness.memory.write_log[w].beats,
+                             job.out_addr, job.out_bytes) &&
+            harness.memory.write_log[w].response_cycle > last_entry)
+          last_entry = harness.memory.write_log[w].response_cycle;
+      record_index = harness.find_write(harness.ring_base[RING_COMPLETION] + 16 * job.slot_record);
+      if (last_entry >= 0 && record_index >= 0 &&
+          harness.memory.write_log[record_index].request_cycle - last_entry > longest)
+        longest = harness.memory.write_log[record_index].request_cycle - last_entry;
+    end
+    $display("completion_full: longest wait of a blind record after its last entry %0d cycles", longest);
+    check(longest > harness.full_hold / 2, "completion_full: no blind record waited for the full completion ring");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TEST: BLIND-SEARCH THROUGHPUT
+  // ---------------------------------------------------------------------------
+  // Candidates of one code leave the decoder at a steady rate, so the spacing
+  // of their result-entry writes is the cost of a candidate. CYCLES gives the
+  // decode cycles, and the rest of each candidate's cost is the decoder's start,
+  // end and idle cycles.
+  function automatic longint entry_write_cycle(cfec_tb_job job, int candidate);
+    longint unsigned entry = job.out_addr + 32 * candidate;
+    foreach (harness.memory.write_log[w])
+      if (harness.memory.write_log[w].address <= entry &&
+          harness.memory.write_log[w].address + 16 * harness.memory.write_log[w].beats > entry)
+        return harness.memory.write_log[w].request_cycle;
+    return -1;
+  endfunction
+
+  task automatic test_blind_throughput();
+    cfec_tb_job decode_job;
+    cfec_tb_job single;
+    cfec_tb_job search;
+    longint entry_cycle[$];
+    longint decode_spacing[$];
+    int skip = 4;  // the first entries include the pipeline fill
+    int overhead_limit = -1;
+    real decode_per_candidate;
+    real cycles_per_candidate;
+    real overhead;
+
+    void'($value$plusargs("overhead_limit=%d", overhead_limit));
+    // Each ring's jobs go in one doorbell, and the rings one after the other
+    harness.serial = 1;
+    harness.serial_batch = 64;
+    for (int r = 0; r < 3; r++) harness.ring_log2[r] = 7;
+    harness.memory.nominal = 1;
+    harness.axil.gap_max = 0;
+    harness.run_case();
+
+    foreach (harness.jobs[i]) begin
+      cfec_tb_job job = harness.jobs[i];
+      if (job.ring == RING_DECODE) begin
+        if (decode_job == null) decode_job = job;
+        else decode_spacing.push_back(entry_write_cycle(job, 0) - entry_write_cycle(decode_job, 0));
+        decode_job = job;
+      end else if (job.ring == RING_BLIND_SEARCH && job.candidates.size() == 1) single = job;
+      else if (job.ring == RING_BLIND_SEARCH && (search == null || job.candidates.size() > search.candidates.size())) search = job;
+    end
+    if (decode_job == null || single == null || search == null || search.candidates.size() <= skip + 1) begin
+      fail("blind_throughput: the case needs a decode job, a one-candidate and a long blind descriptor");
+      return;
+    end
+    foreach (search.candidates[c]) begin
+      entry_cycle.push_back(entry_write_cycle(search, c));
+      if (entry_cycle[c] < 0) fail($sformatf("blind_throughput: no write of entry %0d", c));
+    end
+    if (harness.errors > 0) return;
+
+    decode_per_candidate = real'(search.cycles) / search.candidates.size();
+    cycles_per_candidate = real'(entry_cycle[$] - entry_cycle[skip]) / (search.candidates.size() - 1 - skip);
+    overhead = cycles_per_candidate - decode_per_candidate;
+    $display("CFEC_BLIND candidates=%0d decode_job_cycles=%0d one_candidate_cycles=%0d search_cycles=%0d",
+             search.candidates.size(), decode_job.cycles, single.cycles, search.cycles);
+    $display("CFEC_BLIND decode_cycles_per_candidate=%.2f cycles_per_candidate=%.2f overhead_per_candidate=%.2f",
+             decode_per_candidate, cycles_per_candidate, overhead);
+    $display("CFEC_BLIND first_entry_after_doorbell=%0d record_after_doorbell=%0d", entry_cycle[0] - search.doorbell_cycle,
+             search.record_cycle - search.doorbell_cycle);
+    for (int c = 1; c < entry_cycle.size(); c++) $display("CFEC_BLIND_ENTRY %0d spacing=%0d", c, entry_cycle[c] - entry_cycle[c-1]);
+    foreach (decode_spacing[i]) $display("CFEC_DECODE_JOB %0d spacing=%0d", i + 1, decode_spacing[i]);
+
+    check(single.cycles == decode_job.cycles,
+          $sformatf("blind_throughput: one candidate takes %0d decode cycles, the decode job of its code %0d", single.cycles,
+                    decode_job.cycles));
+    check(search.cycles == search.candidates.size() * single.cycles,
+          $sformatf("blind_throughput: CYCLES %0d for %0d candidates of %0d cycles each", search.cycles,
+                    search.candidates.size(), single.cycles));
+    // Back-to-back decode jobs of the same code pay the same start and end
+    // cycles, so a candidate that costs more has idled
+    check(decode_spacing.size() > 3, "blind_throughput: the case needs four or more decode jobs of the candidate code");
+    if (decode_spacing.size() > 3) begin
+      real job_spacing = real'(decode_spacing[$]);
+      for (int i = 2; i < decode_spacing.size(); i++) if (decode_spacing[i] < job_spacing) job_spacing = decode_spacing[i];
+      $display("CFEC_BLIND decode_job_spacing=%.2f idle_per_candidate=%.2f", job_spacing, cycles_per_candidate - job_spacing);
+      check(cycles_per_candidate <= job_spacing,
+            $sformatf("blind_throughput: %.2f cycles per candidate, back-to-back decode jobs of its code take %.2f",
+                      cycles_per_candidate, job_spacing));
+    end
+    if (overhead_limit >= 0)
+      check(overhead <= overhead_limit,
+            $sformatf("blind_throughput: %.2f cycles per candidate beyond its decode cycles, limit %0d", overhead,
+                      overhead_limit));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TEST: LOAD DURING THE PREVIOUS DECODE
+  // ---------------------------------------------------------------------------
+  // Jobs are posted in pairs at nominal latency. The second job of a pair must
+  // have all its LLRs read before the first job's record is written.
+  task automatic test_load_overlap();
+    int pairs = 0;
+    harness.serial = 1;
+    harness.serial_batch = 2;
+    harness.memory.nominal = 1;
+    harness.axil.gap_max = 0;
+    harness.run_case();
+    for (int i = 0; i + 1 < harness.ring_jobs[RING_DECODE].size(); i += 2) begin
+      cfec_tb_job first = harness.ring_jobs[RING_DECODE][i];
+      cfec_tb_job second = harness.ring_jobs[RING_DECODE][i + 1];
+      if (first.src_stream || second.src_stream) continue;
+      pairs++;
+      $display("CFEC_OVERLAP first a=%0d e=%0d second a=%0d e=%0d: second loaded %0d cycles before the first record",
+               first.a, first.e, second.a, second.e, first.record_cycle - second.last_llr_cycle);
+      check(second.last_llr_cycle >= 0 && second.last_llr_cycle < first.record_cycle,
+            $sformatf("load_overlap: job %0d (A=%0d E=%0d) loaded at cycle %0d, after the record of job %0d at %0d",
+                      second.number, second.a, second.e, second.last_llr_cycle, first.number, first.record_cycle));
+    end
+    check(pairs > 0, "load_overlap: the case has no pair of memory jobs");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TEST: ENCODE THROUGHPUT
+  // ---------------------------------------------------------------------------
+  // Encode jobs of one code go in one doorbell at nominal latency. The spacing
+  // of their codeword writes is the cost of a job at the ports.
+  task automatic test_encode_throughput();
+    cfec_tb_job previous;
+    int codes = 0;
+    harness.serial = 1;
+    harness.serial_batch = 64;
+    for (int r = 0; r < 3; r++) harness.ring_log2[r] = 7;
+    harness.memory.nominal = 1;
+    harness.axil.gap_max = 0;
+    harness.run_case();
+
+    foreach (harness.ring_jobs[RING_ENCODE][i]) begin
+      cfec_tb_job job = harness.ring_jobs[RING_ENCODE][i];
+      longint spacing_sum = 0;
+      int spacing_count = 0;
+      int first = i;
+      if (previous != null && previous.a == job.a && previous.e == job.e && previous.link == job.link) continue;
+      previous = job;
+      for (int k = i + 1; k < harness.ring_jobs[RING_ENCODE].size(); k++) begin
+        cfec_tb_job next = harness.ring_jobs[RING_ENCODE][k];
+        if (next.a != job.a || next.e != job.e || next.link != job.link) break;
+        // the first two jobs of a run include the pipeline fill
+        if (k - first >= 3) begin
+          spacing_sum += entry_write_cycle(next, 0) - entry_write_cycle(harness.ring_jobs[RING_ENCODE][k - 1], 0);
+          spacing_count++;
+        end
+      end
+      if (spacing_count == 0) continue;
+      codes++;
+      $display("CFEC_ENCODE link=%0d a=%0d e=%0d jobs=%0d cycles_per_job=%.1f cycles_at_32_bits=%.1f bits_per_cycle=%.1f",
+               job.link, job.a, job.e, spacing_count + 3, real'(spacing_sum) / spacing_count, real'(job.e) / 32,
+               real'(job.e) * spacing_count / spacing_sum);
+    end
+    check(codes > 0, "encode_throughput: the case has no run of four or more encode jobs of one code");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -541,6 +781,7 @@ module tb
         if (harness.jobs.size() < 4) fail("completion_full: the case needs at least 4 jobs");
         harness.run_case();
         check(harness.full_seen > 0, "completion_full: the completion ring never filled");
+        if ($test$plusargs("blind_held")) check_blind_held();
       end
 
       "completion_error": begin
@@ -560,6 +801,12 @@ module tb
       end
 
       "coalescing": test_coalescing();
+
+      "blind_throughput": test_blind_throughput();
+
+      "load_overlap": test_load_overlap();
+
+      "encode_throughput": test_encode_throughput();
 
       "completion_pause": test_completion_pause();
 
