@@ -142,8 +142,8 @@ rows T1 to T7.
      - An error affects only its candidate's entry. After a table read error
        every candidate not read gets a TABLE_ERR entry. The completion
        reports CAND_ERR.
-     - ``top_blind_llr_error`` and ``top_blind_decerr`` (candidate
-       10 of 64), ``top_blind_table_error``, ``unit_blind``.
+     - ``top_blind_llr_error`` and ``top_blind_llr_error_decerr``
+       (candidate 10 of 64), ``top_blind_table_error``, ``unit_blind``.
    * - T1
      - A stream job on tail entry 2 waits for its frame while software
        rewrites the entry, and a 64-candidate blind search sees a rewrite
