@@ -124,10 +124,11 @@ static void software_main(void) {
   expect("ID", CFEC_ID, 0xFFFFFFFFu, CFEC_ID_RESET);
   expect("ID magic", CFEC_ID, CFEC_ID_MAGIC_MASK, CFEC_FIELD(CFEC_ID_MAGIC, CFEC_ID_MAGIC));
   cap = reg_read(CFEC_CAP);
-  if (!(cap & CFEC_CAP_DECODER) || !(cap & CFEC_CAP_FAST_NODES) || !(cap & CFEC_CAP_TAIL) != !build_tail ||
+  if (!(cap & CFEC_CAP_DECODER) || !(cap & CFEC_CAP_BLIND) || !(cap & CFEC_CAP_SEGMENTATION) ||
+      !(cap & CFEC_CAP_FAST_NODES) || !(cap & CFEC_CAP_TAIL) != !build_tail ||
+      !(cap & CFEC_CAP_ENCODER) != !build_encoder ||
       CFEC_GET(CFEC_CAP_L, cap) != (uint32_t)build_l || CFEC_GET(CFEC_CAP_LOG2_N, cap) != 10 ||
-      CFEC_GET(CFEC_CAP_LOG2_RING, cap) != CFEC_RING_SIZE_MAX ||
-      (!build_encoder && (cap & CFEC_CAP_ENCODER))) {
+      CFEC_GET(CFEC_CAP_LOG2_RING, cap) != CFEC_RING_SIZE_MAX) {
     printf("software: CAP 0x%08x does not match L=%d ENCODER=%d TAIL=%d\n", cap, build_l,
            build_encoder, build_tail);
     failures++;
