@@ -11,8 +11,10 @@ CA-SCL decoder is the reference for frame-error figures. The hardest units
 have benches of their own.
 
 Every check runs in CI through ``.ci/run``, which calls ``make lint``,
-``make model``, ``make test``, ``make elab`` and ``make mutants`` and ends with
-the count of passed and failed checks.
+``make model``, ``make test``, ``make elab``, ``make mutants`` and
+``make formal`` and ends with the count of passed and failed checks. Tests
+listed in ``dv/tests/known_failures.txt`` still run and are reported as known
+issues.
 
 Testbench
 ---------
@@ -52,20 +54,45 @@ Bench          What it checks
                write strobes, done after the last B, reset in mid-traffic
 ``jobq``       ring order per ring, PHASE over many laps, a full completion
                ring, descriptor, payload and record write errors with retry,
-               every PARAM_ERR rule, UNSUPPORTED descriptors, load errors
+               every PARAM_ERR rule, load errors, the two code blocks of a
+               segmented job, the encode path, the tail entry copied at fetch
+               with rewrites around the fetch edge, builds without the
+               encoder and without tail mode
+``blind``      the table reader and result entries: entry addresses and
+               count, TABLE_ERR fill, the record after every entry's B
+               response, CAND_PASS and CAND_ERR, turn-taking with the decode
+               ring, no idle decoder cycle between candidates, reset in
+               mid-search
 ``ingress``    channel buffer contents against a position model for both
                target codes, puncture, shorten, the boundary, repetition, all
-               saturated LLRs, scaling, each stream fault, read errors
-``codecon``    information and PC maps and the interleaver against the model
-               and py3gpp for random codes of every N, mode and link
+               saturated LLRs, scaling, each stream fault, read errors, the
+               block split of segmented jobs inside a beat
+``codecon``    information and PC maps, the interleaver and every leaf read
+               against the model's fast-leaf schedule for random codes of
+               every N, mode and link, tail marks, the encoder's context port
 ``array``      f/g and lazy copy against an eager-copy model with random
                forks and kills
-``core``       u bits, metrics and live flags of every path at decode end
-               against the model for random codes (single-bit leaves)
+``metric``     every leaf kind and size from 1 to 64 at L = 2, 4 and 8
+               against the model's own leaf code: survivor parents, codeword
+               bits, live flags and metrics; the least-reliable search alone;
+               repetition ties, SPC parity flips and saturated Rate-0 leaves
+``decmem``     the polar transform of multi-bit leaves into u rows, the PC
+               register over whole leaves, and the G operand of the partial
+               sums, against the model's functions
+``core``       decided bits, metrics and live flags of every path at decode
+               end against the model's fast-node decoder at L = 2, 4 and 8,
+               in list and tail mode with random tail entries
+``encoder``    every output bit against the model for random K, E, links and
+               segmentation, CRC, interleaving, transform, sub-block
+               interleaving and repetition against py3gpp, read and write
+               errors, reset in mid-encode
 ``sorter``     selection against a plain sort, exhaustive at L = 2 and 4,
                random at L = 8
 ``decision``   CRC, RNTI, PC checks and selection: ties, all fail,
-               unprogrammed and masked RNTIs, PC violation, empty jobs
+               unprogrammed and masked RNTIs, PC violation, empty jobs,
+               two-block decisions with the filler removed
+``dma``        (also) 16 LLR bursts in flight and one beat per cycle at 150
+               cycles of memory latency
 ============== ==============================================================
 
 Top-level cases
@@ -122,7 +149,23 @@ enc_codewords         encode jobs of both links, segmented and of largest size
 enc_loop              every codeword decoded again, from memory and stream
 enc_errors            encode range, address, read and write errors
 enc_mixed             encode, decode and blind completions interleaved
+tail_random           random codes on both links with random tail entries (T
+                      up to 2,047, S in and around the tail, unused S slots)
+                      and AWGN, jobs with and without TAIL_EN interleaved
+tail_pc_uplink        UCI A = 16, E = 216 with its PC bits in the tail, a PC
+                      leaf held in list mode by S, and noise-only frames whose
+                      wrong payload passes CRC6
+tail_code_set         every code of the configured code set without and then
+                      with its tail entry, back to back
+tail_blind            blind descriptors with TAIL_EN and the same candidates
+                      without it, between decode jobs
+tail_reset            tail-mode jobs only, for the reset test
+tail_rewrite          two files with the same jobs whose tail entry 5 differs
+                      in T
 ===================== =======================================================
+
+The tail cases run in the default build and in the build with ``TAIL`` = 0,
+where every TAIL_EN descriptor must complete with UNSUPPORTED.
 
 The directed top-level tests reuse these cases:
 
@@ -146,12 +189,19 @@ Test                          Check
 ``top_enc_throughput``        cycles per encode job of the two target codes,
                               printed against 32 bits per cycle
 ``top_enc_decoder_only``      encode descriptors in the decoder-only build
+``top_tail_rewrite``          TAIL_T rewritten while jobs that use the entry
+                              are queued: a queued job may show either entry,
+                              and a job posted after the rewrite the new one
+``top_tail_saving``           CYCLES of every code of the configured code set
+                              with tail mode off and on, failing below a 10%
+                              average saving
+``top_latency_dci``,          latency of an idle-decoder job against 1,200 and
+``top_latency_uci``           3,500 cycles, and its CYCLES
 ============================= ==================================================
 
 Planned cases
 ~~~~~~~~~~~~~
 
-* tail mode on UCI A = 16, E = 216 with the weight-matched PC bit in the tail;
 * encoder output against py3gpp at the top level (the model's encoder is
   checked against py3gpp in ``make model`` and ``unit_encoder``).
 
@@ -187,7 +237,8 @@ that runs the decoder:
 * no pointer names a row that another live path is about to overwrite
   (``cfec_llr_mem``, against the reference counts on every write);
 * re-encoding a path's decisions reproduces its partial sums
-  (``cfec_dec_core``, every live path at decode end).
+  (``cfec_psum``, every live path at decode end, with multi-bit leaves
+  transformed as the decision memory does).
 
 Proofs
 ------
@@ -208,8 +259,9 @@ Proofs
   all three rings, lets every channel stall, and is checked to depth 15.
   ``blind.sby`` posts to the blind ring alone with no stalls and is checked
   to depth 24, the first depth at which a two-candidate descriptor can
-  complete. ``make formal`` takes about 8 minutes, most of it in
-  ``blind.sby``.
+  complete. The harness runs the build without the encoder and tail mode, so
+  encode and TAIL_EN descriptors take the path of a descriptor that fails
+  its checks. ``make formal`` takes about 10 minutes on a loaded machine.
 
 Each property is also written as concurrent SVA and run in the simulator
 (``unit_sorter`` and ``unit_rings_sva``).
@@ -217,13 +269,52 @@ Each property is also written as concurrent SVA and run in the simulator
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 one-line faults on lines drawn once with
+``dv/mutants/mutants.tsv`` holds one-line faults on lines drawn with
 ``shuf`` across the units by ``dv/mutants/draw_mutants.py``, which takes each
-line's fault from a fixed operator list. These are deliberate test bugs.
-Each is applied to a copy of ``rtl/`` and run against the test named in its
-row. A mutant counts as killed only when a check fails (a test check, an
-assertion or the cycle watchdog). Two rows are waived in
-``dv/mutants/waivers.txt`` with their reasons.
+line's fault from a fixed operator list. These are deliberate test bugs. The
+first draw gave 30 rows, and later draws added rows for the metric unit, the
+partial sums and decision memory, the encoder, the blind-search table reader
+and the tail unit. Rows leave the table only when their line is gone, and
+six have (M11, M18, M28, M29, M41 and M42). Each mutant is
+applied to a copy of ``rtl/`` and run against the test named in its row, and
+it counts as killed only when a check fails (a test check, an assertion or
+the cycle watchdog). Two rows are waived in ``dv/mutants/waivers.txt`` with
+their reasons. Two more survive because they only add a loop turn that
+writes past the end of an array, and ``dv/mutants/equivalent.txt`` lists
+them: ``dv/mutants/prove_equivalent.sh`` proves each mutated module equal to
+the original with a sequential equivalence check, at L = 2, every time the
+mutants run.
+
+Frame-error rate of the RTL
+---------------------------
+
+``make fer-rtl`` measures the frame-error rate of ``cfec_top`` itself at
+L = 8, outside CI. Verilator builds the top with the behavioural macro
+models, and a C++ testbench in ``dv/fer`` plays the software and a memory of
+fixed latency. Every frame is posted as a decode descriptor with its LLRs in
+memory and tail mode off, and its completion record and payload are read
+back through the rings. The frames are those of ``make fer`` (same channel,
+quantization, seeds and chunks), so the floating-point CA-SCL, the model's
+fixed point and the RTL decode the same noise. A frame is correct only when
+its record holds OK and the written payload equals the transmitted one. The
+points run from one clearly above FER 1e-2 to the first point where all three
+curves are below it.
+
+Es/N0 at FER 1e-2, 4,000 frames per point, seed 1:
+
+====== ========= ========= ========= ======= ======
+Code   Float     Fixed     RTL       Gap     Result
+====== ========= ========= ========= ======= ======
+DCI    -7.29 dB  -7.26 dB  -7.26 dB  0.02 dB PASS
+UCI    -6.05 dB  -6.05 dB  -6.05 dB  0.00 dB PASS
+====== ========= ========= ========= ======= ======
+
+The gap is taken between the RTL and the floating-point CA-SCL, and its limit
+is 0.25 dB. The RTL decided every one of the 24,000 frames exactly as the
+fixed-point model did. Stream input, blind search, encoding, tail mode, bus
+backpressure and error paths are not part of this measurement and are
+covered by ``make test``. The run takes about 42 minutes on three processes
+after a build of about 14 minutes.
 
 Known issues
 ------------
@@ -237,48 +328,53 @@ built.
 
    * - Item
      - Reason
-   * - Fast-node leaves (Rate-0, Rate-1, repetition, SPC)
-     - Not built. The decoder runs single-bit leaves only.
-   * - Latency targets (DCI 1,200 cycles, UCI 3,500 cycles)
-     - Missed. With single-bit leaves the decode alone takes 3,002 and 6,279
-       cycles (``make test``, ``unit_core``). The model predicts 798 and
-       1,887 cycles with fast nodes (``make budget``).
-   * - Tail mode
-     - Not built. Descriptors with TAIL_EN complete with UNSUPPORTED.
-   * - Tail-mode saving of 10%
-     - Missed by the model's prediction: the greedy T and S search gives a
-       3.2% average saving over the code set (``make tailsearch``,
-       ``make budget``).
-   * - Blind search
-     - Not built. Blind-search descriptors complete with UNSUPPORTED.
-   * - Encoder
-     - Not built. Encode descriptors complete with UNSUPPORTED, and the
-       ``ENCODER`` parameter changes nothing yet.
-   * - Code-block segmentation
-     - Not built. Segmented uplink jobs complete with UNSUPPORTED.
-   * - Frame-error targets of the RTL
-     - Not measured on the RTL. The model's fixed point is within 0.02 dB
-       (DCI) and 0.00 dB (UCI) of the floating-point CA-SCL at FER 1e-2
-       (``make fer``).
+   * - Tail-mode saving of 10% (``top_tail_saving``)
+     - Missed. The RTL saves 6.9% on average over the configured code set
+       at L = 8 (``make test``, ``top_tail_saving``, listed in
+       ``dv/tests/known_failures.txt``). The model's budget predicts 7.2%
+       (``make budget``). The whole-leaf rule saves more than splitting fast
+       nodes (7.4% against 6.7% in the model search, ``make tailsearch``), and
+       neither reaches 10% on this code set.
+   * - Tail-mode frame-error loss of 0.1 dB
+     - Missed in the model: with the table that the search found on 16,000
+       frames, the loss at FER 1e-2 reaches 0.14 dB (DL A = 40, E = 216) and
+       exceeds 0.1 dB on four codes of the set (``make fer``). The RTL's own
+       loss in tail mode is not measured, because ``make fer-rtl`` runs with
+       tail mode off.
+   * - Encoder throughput
+     - One encode job runs at a time, and the next payload read waits for
+       the previous write. At the top a DCI job takes 117 cycles and a UCI job
+       150 (``top_enc_throughput``), against 13.5 and 32 cycles at 32 bits per
+       cycle. The transform itself runs at 32 bits per cycle.
+   * - Segmented jobs
+     - The second code block of a segmented job is built into its own context
+       with the same code as the first, and it is still decoded when the
+       first block fails. Both cost cycles and a context, not results.
    * - Proof of the job rings
      - Bounded only, and induction did not converge. At depth 15
-       ``rings.sby`` reaches the first decode and encode completions, but no
+       ``rings.sby`` reaches the first decode completions, but no
        blind-search completion, no second completion and no record retry.
        ``blind.sby`` reaches the first one- and two-candidate blind
        completions, but only with the other rings idle and no stalls.
-       Neither proof reaches a completion ring that wraps or fills, and
-       neither resets in mid-traffic or clears a ring. The harness decoder
-       answers with any status, so result entry contents, CYCLES and the
-       turn-taking of the decode and blind rings are left to simulation
-       (``unit_blind`` and the assertions in the RTL). The same properties
-       run as SVA in ``unit_rings_sva`` over thousands of laps, with stalls,
-       resets and ring clears.
-   * - Full-size synthesis
-     - The whole top at L = 8 runs out of memory in synthesis on a 23 GB
-       machine. L = 8 is synthesized unit by unit (``make synth-units``).
-   * - Coverage, proofs in CI and layout
-     - ``make formal`` runs outside CI. Line and branch coverage and
-       ``make pnr`` are not yet run. The top-level testbench compiles and
-       runs in Verilator, but no make target runs it there yet.
-   * - Code construction without an encoder port
-     - The encoder's client port of code construction is not built.
+       Neither proof reaches a completion ring that wraps or fills, resets in
+       mid-traffic or clears a ring, and both run the build without the
+       encoder and tail mode. The same properties run as SVA in
+       ``unit_rings_sva`` over thousands of laps, with stalls, resets and ring
+       clears.
+   * - Whole-top synthesis margin
+     - All three builds meet 3,125 ps at L = 8 (``make synth``): the default
+       build by 178 ps and, in the run before the last ingress change, the
+       decoder-only build by 11 ps and the build without tail mode by 68 ps.
+       Runs of the same design have differed by about 80 ps, and paths within
+       that margin remain in the decoder dispatch, the ingress walk and the
+       metric unit. The reset is left untimed in synthesis (``syn/cfec.sdc``).
+   * - Layout and equivalence
+     - ``make pnr`` (placement, routing, both corners, hold) and the
+       equivalence check of routed netlists are not run, and no synthesized
+       netlist has run a top-level test.
+   * - Line and branch coverage
+     - Not measured in CI yet (see Coverage).
+   * - Blind descriptor word 3 and the odd trailing codeword bit
+     - The specification does not say whether word 3 of a blind descriptor is
+       reserved, or which value the trailing bit of a segmented codeword with
+       odd E takes. The design and the model write 0 for the bit.
