@@ -444,35 +444,63 @@ DCI    30     29       63    628           798     1,200
 UCI    71     70       165   1,627         1,887   3,500
 ====== ====== ======== ===== ============= ======= ======
 
+The RTL decodes both target codes in fewer cycles than the budget (445 and
+1,170), because a fork step takes 3 cycles instead of 5.
+
 The same run predicts the tail-mode saving with the T and S values of the
-model's greedy search (``make tailsearch``). It averages 3.2% over the code
-set, against a target of 10%.
+model's greedy search (``make tailsearch``), which the interface
+specification lists with the configured code set. It averages 7.2% over the
+set with the whole-leaf rule, against a target of 10%. On the RTL the saving
+is 6.9% (``top_tail_saving``), from 4.3% to 13.9% per code, a little lower
+than predicted because a tail leaf takes two cycles to update.
 
 Synthesis
 ---------
 
 Synthesis maps the design to the ASAP7 RVT cells at the slow corner with the
-``fakeram7_64x256`` and ``fakeregfile_128x64`` macros, at 3,125 ps. The whole
-top at L = 8 does not fit in the memory of our machines, so the product size
-is synthesized unit by unit. A unit run puts the top level's port delays (30%
-of the period) on the unit's own ports, so paths that start at a unit input
-are pessimistic there.
+``fakeram7_64x256`` and ``fakeregfile_128x64`` macros, at 3,125 ps, with the
+constraints of ``syn/cfec.sdc``: 30% of the period on every data port, and
+the reset left untimed until its buffer tree is built at placement. The whole
+top is synthesized at the product size in every shipped build. A unit run
+puts the top level's port delays on the unit's own ports, so paths that start
+at a unit input are pessimistic there.
 
 ============================== ======== ========= ========== ==========================
 Run                            Cells    Registers Slack      Measured by
 ============================== ======== ========= ========== ==========================
-whole top, L = 2               231,760  45,082    +131 ps    ``make synth SYNTH_SIZES=2``
-``cfec_dec_core``, L = 8       192,321  23,581    +32 ps     ``make synth-units``
-``cfec_decision``, L = 8       34,266   6,521     +617 ps    ``make synth-units``
-``cfec_ingress``               97,594   18,031    +32 ps     ``make synth-units``
+whole top, default, L = 8      697,787  102,014   +178 ps    ``make synth``
+whole top, decoder-only, L = 8 613,274  89,857    +11 ps     ``make synth``
+whole top, no tail mode, L = 8 667,983  98,504    +68 ps     ``make synth``
+``cfec_metric``, L = 8         175,196  14,448    +77 ps     ``make synth-units``
+``cfec_decision``, L = 8       39,373   7,792     +400 ps    ``make synth-units``
+``cfec_ingress``               97,693   18,073    +250 ps    ``make synth-units``
 ``cfec_codecon``               41,383   8,647     +214 ps    ``make synth-units``
 ``cfec_dma``                   37,997   9,929     +767 ps    ``make synth-units``
 ``cfec_encoder``               62,304   6,154     +218 ps    ``make synth-units``
 ``cfec_regs``                  7,769    1,533     +806 ps    ``make synth-units``
-``cfec_jobq``                  14,122   3,931     +232 ps    ``make synth-units``
+``cfec_jobq``                  16,356   4,426     +266 ps    ``make synth-units``
 ============================== ======== ========= ========== ==========================
 
-The whole top at L = 2 held 4 ``fakeram7_64x256`` and 2 ``fakeregfile_128x64``
-macros when it was synthesized. The LLR read buffer of the DMA has since
-added 2 ``fakeram7_64x256``, and ``cfec_dec_core`` at L = 8 holds 16 and 8.
-Layout has not been run.
+The decoder-only and no-tail figures come from the run before the last
+change to the ingress walk, which shortened a path of the default build. The
+default build holds 18 ``fakeram7_64x256`` (16 for
+the path LLRs, 2 for the DMA's LLR read buffer) and 8 ``fakeregfile_128x64``.
+Whole-top synthesis takes about 8 minutes and 2.4 GB per build on 4 threads.
+
+Elaboration size
+~~~~~~~~~~~~~~~~
+
+Whole-top synthesis at L = 8 used to run out of the machine's 23 GB, and
+Verilator's lint of the top took about 9 GB. We measured every unit alone.
+Two constructs were the cause, and both were rewritten:
+
+* ``cfec_psum`` selected each path's left-child slot through variable part
+  selects of 512-bit vectors per path and stage. Synthesis elaborated it into
+  a 100 MB flat design with a 626 MB peak. It now picks the child stage per
+  bank with an AND-OR of fixed-width slots, which takes 29 MB.
+* ``cfec_decision`` computed a constant interleaver table in a function that
+  read the 164-entry package table on every one of about 40,000 loop passes,
+  which cost Verilator 8.9 GB in its parameter stage. The function now copies
+  the table once, and the unit takes 62 MB.
+
+The whole top now lints in about 0.4 GB.
