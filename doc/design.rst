@@ -471,6 +471,7 @@ Run                            Cells    Registers Slack      Measured by
 whole top, default, L = 8      697,787  102,014   +178 ps    ``make synth``
 whole top, decoder-only, L = 8 613,274  89,857    +11 ps     ``make synth``
 whole top, no tail mode, L = 8 667,983  98,504    +68 ps     ``make synth``
+``cfec_dec_core``, L = 8       386,992  43,393    +36 ps     ``make synth-units``
 ``cfec_metric``, L = 8         175,196  14,448    +77 ps     ``make synth-units``
 ``cfec_decision``, L = 8       39,373   7,792     +400 ps    ``make synth-units``
 ``cfec_ingress``               97,693   18,073    +250 ps    ``make synth-units``
