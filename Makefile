@@ -12,7 +12,7 @@ CASE_DIR    := build/cases
 CASE_L      := 8
 PYTHON      ?= python3
 
-.PHONY: all lint test elab model cases mutants formal budget fer tailsearch synth synth-units clean
+.PHONY: all lint test elab model cases mutants coverage formal budget fer tailsearch synth synth-units clean
 
 all: lint test elab
 
@@ -71,6 +71,10 @@ elab:
 	  if $(call syn_lint,$(TOP),$$params,$(MACRO_MODELS),$(RTL_LIST)) >build/elab_$$build.log 2>&1; \
 	  then echo "PASS elab_$$build"; else echo "FAIL elab_$$build (see build/elab_$$build.log)"; status=1; fi; \
 	done; exit $$status
+
+# COVERAGE
+coverage: cases
+	@PYTHON=$(PYTHON) dv/coverage/run.sh
 
 # MUTANTS
 mutants: cases

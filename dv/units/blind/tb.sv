@@ -42,10 +42,10 @@ module tb;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  task automatic fail(input string message);
+  function automatic void fail(input string message);
     errors++;
     $error("cycle %0d: %s", cycle, message);
-  endtask
+  endfunction
 
   // ---------------------------------------------------------------------------
   // PLANS

@@ -456,8 +456,9 @@ module tb #(
     build.slot = CTX_W'(slot);
     build.code = code;
     do begin
+      @(posedge clk);
       ready_seen = build_ready;
-      tick();
+      #1;
     end while (!ready_seen);
     accept_cycle = cycle;
     build_valid = 1'b0;
@@ -925,8 +926,9 @@ module tb #(
     build.slot = CTX_W'(slot);
     build.code = code;
     do begin
+      @(posedge clk);
       ready_seen = build_ready;
-      tick();
+      #1;
     end while (!ready_seen);
     build_valid = 1'b0;
     build = '0;
@@ -979,8 +981,9 @@ module tb #(
         enc_build_valid = 1'b1;
         enc_build_code = code;
         do begin
+          @(posedge clk);
           ready_seen = enc_build_ready;
-          tick();
+          #1;
         end while (!ready_seen && ENCODER);
         enc_build_valid = 1'b0;
         enc_build_code = '0;
@@ -1088,8 +1091,9 @@ module tb #(
     build.slot = CTX_W'(1);
     build.code = code;
     do begin
+      @(posedge clk);
       ready_seen = build_ready;
-      tick();
+      #1;
     end while (!ready_seen);
     build_valid = 1'b0;
     repeat ($urandom_range(1, 90)) tick();

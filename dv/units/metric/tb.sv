@@ -437,9 +437,11 @@ module tb;
     $display("L = %0d: %0d leaves, %0d orders of %0d checked", L, leaf_count, order_checked,
              order_sent);
     for (int kind = 0; kind < 6; kind++) begin
+      leaf_type_e kind_type;
+      kind_type = leaf_type_e'(kind);
       for (int size = 0; size <= MAX_FAST_LOG2; size++) begin
         if (cycles_max[kind][size] >= 0) begin
-          $display("cycles %s size %0d: %0d to %0d", leaf_type_e'(kind).name(), 1 << size,
+          $display("cycles %s size %0d: %0d to %0d", kind_type.name(), 1 << size,
                    cycles_min[kind][size], cycles_max[kind][size]);
         end
       end

@@ -1,0 +1,81 @@
+// Cover points of the completion records and the completion ring.
+module cfec_cover_cpl
+  import cfec_pkg::*;
+(
+    input logic    i_clk,
+    input logic    i_rst_n,
+    input logic    i_record_issue,
+    input status_e i_record_status,
+    input logic    i_entry_take,
+    input status_e i_entry_status,
+    input logic    i_record_wait,
+    input logic    i_ring_full,
+    input logic    i_ring_last,
+    input logic    i_record_done
+);
+
+  // A status counts on a completion record or on a blind-search result entry
+  function automatic logic written(status_e status);
+    return (i_record_issue && (i_record_status == status)) ||
+        (i_entry_take && (i_entry_status == status));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // COVER POINTS
+  // ---------------------------------------------------------------------------
+  c_ok :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) written(ST_OK));
+
+  c_crc_fail :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) written(ST_CRC_FAIL));
+
+  c_desc_read_err :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) written(ST_DESC_READ_ERR));
+
+  c_llr_read_err :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) written(ST_LLR_READ_ERR));
+
+  c_write_err :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) written(ST_WRITE_ERR));
+
+  c_param_err :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) written(ST_PARAM_ERR));
+
+  c_length_err :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) written(ST_LENGTH_ERR));
+
+  c_timeout :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) written(ST_TIMEOUT));
+
+  c_unsupported :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) written(ST_UNSUPPORTED));
+
+  c_missing_frame :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) written(ST_MISSING_FRAME));
+
+  c_table_err :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) written(ST_TABLE_ERR));
+
+  c_cand_err :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) written(ST_CAND_ERR));
+
+  c_ring_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_record_wait && i_ring_full);
+
+  c_ring_wrap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_record_done && i_ring_last);
+
+endmodule
+
+bind cfec_jobq_cpl cfec_cover_cpl u_cover (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_record_issue (rec_issue && (rec_state_r == REC_IDLE)),
+    .i_record_status(head_rec.status),
+    .i_entry_take   (p_take && take_entry),
+    .i_entry_status (take_head.status),
+    .i_record_wait  (head_ready && cpl_en && (rec_state_r == REC_IDLE)),
+    .i_ring_full    (ring_full),
+    .i_ring_last    (prod_r == cpl_mask),
+    .i_record_done  (pend_pop && (rec_state_r == REC_WAIT))
+);
