@@ -285,6 +285,42 @@ them: ``dv/mutants/prove_equivalent.sh`` proves each mutated module equal to
 the original with a sequential equivalence check, at L = 2, every time the
 mutants run.
 
+Coverage
+--------
+
+``make coverage`` runs the unit benches and the top-level cases in Verilator
+with line and user coverage, merges the data of the passing runs with
+``verilator_coverage`` and prints a PASS or FAIL line for lines, branches and
+cover points. The target is 90% of the lines and 90% of the branches of
+``rtl/``, and every cover point of the test plan. The runs are listed in
+``dv/coverage/runs.txt`` and take their arguments from ``dv/tests/tests.txt``.
+They are the tests at L = 8 and the benches without a size, plus one top-level
+run without tail mode. The top level is built with the default parameters,
+with ``ENCODER`` = 0 and with ``TAIL`` = 0, so the branches of the other build
+values are measured rather than excluded. Random-state tests are left out
+because Verilator cannot start one module alone from random values, and the
+array bench is left out because it runs at L = 4.
+
+Branches are the if and else arms, the arms of ``?:`` and the case items,
+merged over instances and builds. Only code that cannot run in a shipped
+build is excluded, each exclusion with its reason in
+``dv/coverage/exclusions.txt``. These are the functions that build constant
+tables at elaboration. The cover points are cover properties bound into
+``cfec_jobq_cpl``, ``cfec_codecon``, ``cfec_ingress_stream`` and
+``cfec_decision_select`` in the top-level builds.
+
+The one measurement so far ran on the tree before the top-level tests of
+blind search, segmentation, the encoder and tail mode were added, and before
+the last RTL timing changes. It has not been repeated on the current tree.
+
+=========================== ============== ======
+Figure (``make coverage``)  Measured       Target
+=========================== ============== ======
+Lines of ``rtl/``           98.0%          90%
+Branches of ``rtl/``        96.1%          90%
+Test-plan cover points      7 of 8 items   all
+=========================== ============== ======
+
 Frame-error rate of the RTL
 ---------------------------
 
@@ -372,8 +408,13 @@ built.
      - ``make pnr`` (placement, routing, both corners, hold) and the
        equivalence check of routed netlists are not run, and no synthesized
        netlist has run a top-level test.
-   * - Line and branch coverage
-     - Not measured in CI yet (see Coverage).
+   * - Coverage in CI
+     - ``make coverage`` takes about 35 to 40 minutes from a clean tree, so it
+       runs outside CI, and its one measurement predates the latest tests and
+       RTL (see Coverage). In that run no passing run wrote the status codes
+       UNSUPPORTED, TABLE_ERR or CAND_ERR, so the status-code cover point was
+       missed there. Package functions and continuous assigns get no line
+       points in Verilator.
    * - Blind descriptor word 3 and the odd trailing codeword bit
      - The specification does not say whether word 3 of a blind descriptor is
        reserved, or which value the trailing bit of a segmented codeword with
