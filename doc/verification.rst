@@ -415,6 +415,12 @@ built.
        UNSUPPORTED, TABLE_ERR or CAND_ERR, so the status-code cover point was
        missed there. Package functions and continuous assigns get no line
        points in Verilator.
+   * - Independent check of puncturing, shortening, channel interleaving and
+       PC bits
+     - py3gpp lacks these steps, so the encoder and decoder are checked
+       against the model's own code there. The served package sionna
+       implements 5G polar rate matching with the channel interleaver, but it
+       needs PyTorch and has not been tried.
    * - Blind descriptor word 3 and the odd trailing codeword bit
      - The specification does not say whether word 3 of a blind descriptor is
        reserved, or which value the trailing bit of a segmented codeword with

@@ -111,6 +111,11 @@ The test command is `make lint model test elab mutants formal`, which
 | `make fer-rtl` | frame-error rate of the RTL in Verilator (outside CI) |
 | `make budget`, `make fer`, `make tailsearch` | the model's figures (outside CI) |
 
-py3gpp has no list decoder, no puncturing or shortening and no channel
-interleaver, so the model's own code stands alone there. Its floating-point
-CA-SCL decoder is the reference for frame-error figures.
+py3gpp cross-checks the model's CRC attach, input interleaving, polar
+transform and frozen set where its construction applies, sub-block
+interleaving and repetition (`make model`, `unit_encoder`). py3gpp has no
+list decoder, puncturing, shortening, channel interleaver or PC bits, so the
+model's own code stands alone there, and its floating-point CA-SCL decoder is
+the reference for frame-error figures. The served package sionna implements
+5G polar rate matching with the channel interleaver and a list decoder, but
+it needs PyTorch and is not used yet (known-issues list).
