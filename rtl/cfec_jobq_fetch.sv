@@ -340,7 +340,6 @@ module cfec_jobq_fetch
     if (!desc_err_r) begin
       job_fields.tag = desc_r.w0.tag;
       job_fields.tail_en = desc_r.w0.tail_en;
-      job_fields.tail_idx = desc_r.w0.tail_idx;
       job_fields.tail = desc_tail;
       job_fields.rnti_mask = desc_r.w2.rnti_mask;
       job_fields.factor = desc_r.w2.factor;

@@ -236,7 +236,6 @@ package cfec_pkg;
     logic                    src_stream;
     logic [STREAM_TAG_W-1:0] stream_tag;
     logic                    tail_en;
-    logic [3:0]              tail_idx;
     tail_entry_t             tail;        // 0 without tail_en
     logic [7:0]              rnti_mask;
     logic [15:0]             rnti;        // encode jobs
