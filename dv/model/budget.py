@@ -7,9 +7,18 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from cfec_model.code import LINK_DL, LINK_UL, code_params, construct
 from cfec_model.schedule import (LEAF_INFO, LEAF_NAMES, LEAF_PC, LEAF_RATE0, LEAF_RATE1,
-                                 LEAF_REP, TAIL_RULE, TAIL_RULES, TAIL_SPLIT, TAIL_WHOLE, build_schedule,
-                                 schedule_summary)
+                                 LEAF_REP, TAIL_RULE, TAIL_RULES, TAIL_SPLIT, TAIL_SPLIT_S, TAIL_WHOLE,
+                                 build_schedule, schedule_summary)
+from cfec_model import timing as rtl_timing
+from cfec_model.timing import RTL, Timing, decode_timing
 
+# Pricing of the leaf schedule: a replay of the RTL sequencer with the RTL's leaf latencies
+# (default), or the budget table of the architecture.
+PRICING_RTL = "rtl"
+PRICING_ARCH = "architecture"
+PRICINGS = (PRICING_RTL, PRICING_ARCH)
+
+# ARCHITECTURE BUDGET TABLE
 MACRO_MIN_LOG2 = 7          # LLR vectors of 128 entries or more sit in macros
 PE_PER_PATH = 32
 FORK_STEP = 5
@@ -97,31 +106,155 @@ def decode_cycles(schedule, log2n, paths):
     return totals
 
 
-def code_budget(link, a, e, paths=8, tail=None, rule=TAIL_RULE):
+def code_budget(link, a, e, paths=8, tail=None, rule=TAIL_RULE, pricing=PRICING_RTL, timing=RTL,
+                large_tail=False, frozen_in_list=False):
     params = code_params(link, a, e)
     construction = construct(params)
     t, s = tail if tail else (0, ())
-    schedule = build_schedule(construction.kinds, fast=True, tail_t=t, tail_s=s, tail_rule=rule)
-    totals = decode_cycles(schedule, params.log2n, paths)
+    schedule = build_schedule(construction.kinds, fast=True, tail_t=t, tail_s=s, tail_rule=rule,
+                              large_tail=large_tail, frozen_in_list=frozen_in_list)
+    if pricing == PRICING_ARCH:
+        totals = decode_cycles(schedule, params.log2n, paths)
+    elif pricing == PRICING_RTL:
+        cycles, counts = decode_timing(schedule, params.log2n, paths, timing)
+        totals = {"cycles": cycles, "internal": len(schedule) - 1,
+                  "fork_steps": counts[rtl_timing.FORK] // rtl_timing.SORT_STEP, "leaves": len(schedule), "counts": counts}
+    else:
+        raise ValueError(pricing)
     totals["schedule"] = schedule
     totals["latency"] = (INGRESS + CONSTRUCTION + totals["cycles"] * params.blocks
                          + DECISION[link] + WRITE_BACK)
     return params, totals
 
 
-def tail_savings(table, rule, paths=8):
+def tail_savings(table, rule, paths=8, pricing=PRICING_RTL):
     rows = []
     for (link, a, e), (t, s) in table.items():
-        _, plain = code_budget(link, a, e, paths)
-        _, tailed = code_budget(link, a, e, paths, (t, s), rule)
+        _, plain = code_budget(link, a, e, paths, pricing=pricing)
+        _, tailed = code_budget(link, a, e, paths, (t, s), rule, pricing=pricing)
         rows.append(((link, a, e), t, s, plain["cycles"], tailed["cycles"],
                      1 - tailed["cycles"] / plain["cycles"]))
     return rows
 
 
+def code_name(code):
+    link, a, e = code
+    return "%s %d/%d" % ("DL" if link == LINK_DL else "UL", a, e)
+
+
+# BREAKDOWN
+BREAKDOWN = (("F", (rtl_timing.F_STEP,)), ("G", (rtl_timing.G_STEP,)),
+             ("comb", (rtl_timing.COMBINE,)), ("issue", (rtl_timing.ISSUE,)),
+             ("search", (rtl_timing.SEARCH,)), ("fork", (rtl_timing.FORK,)),
+             ("one", (rtl_timing.ONE,)), ("bubble", rtl_timing.BUBBLES))
+BUBBLES = rtl_timing.BUBBLES
+
+
+def print_breakdown(table, paths):
+    print("decode cycles by category, %s pricing, L = %d" % (PRICING_RTL, paths))
+    print("%-11s %-4s %6s " % ("code", "tail", "cycles") +
+          " ".join("%6s" % name for name, _ in BREAKDOWN) + "   bubbles: " +
+          " ".join("%5s" % name for name in BUBBLES))
+    for code in CODE_SET:
+        for label, tail in (("off", None), ("on", table[code])):
+            _, totals = code_budget(*code, paths, tail, TAIL_WHOLE)
+            counts = totals["counts"]
+            assert sum(counts.values()) == totals["cycles"]
+            print("%-11s %-4s %6d " % (code_name(code), label, totals["cycles"]) +
+                  " ".join("%6d" % sum(counts[c] for c in group) for _, group in BREAKDOWN) +
+                  "            " + " ".join("%5d" % counts[c] for c in BUBBLES))
+
+
+# PREDICTIONS
+# Candidate changes of the tail path: schedule options and tail-leaf timing.
+CHANGES = {
+    "b": ("split rule for S", {"tail_rule": TAIL_SPLIT_S}, RTL),
+    "c": ("tail nodes of any size", {"large_tail": True}, RTL),
+    "d": ("one-cycle tail leaf", {}, Timing(tail_latency=1)),
+    "e1": ("Rate-0 and PC leaves in list mode", {"frozen_in_list": True}, RTL),
+    "e2": ("no hold after a tail update", {}, Timing(tail_hold=False)),
+    "e3": ("S leaves priced as tail leaves, a bound", {"no_s": True}, RTL),
+}
+COMBINATIONS = ("b", "c", "d", "e1", "e2", "e3", "bc", "cd", "bd", "bcd", "de1", "de3", "cde3",
+                "bcde2")
+
+
+def change_setup(letters):
+    options, latency, hold = {}, RTL.tail_latency, RTL.tail_hold
+    names = []
+    for letter in ("e1", "e2", "e3", "b", "c", "d"):
+        if letter in letters:
+            letters = letters.replace(letter, "")
+            names.append(letter)
+            _, extra, timing = CHANGES[letter]
+            options.update(extra)
+            latency = min(latency, timing.tail_latency)
+            hold = hold and timing.tail_hold
+    return sorted(names), options, Timing(tail_latency=latency, tail_hold=hold)
+
+
+def tail_steps(code, options):
+    """T values at which a leaf boundary reaches N - T, ascending."""
+    params = code_params(*code)
+    kinds = construct(params).kinds
+    firsts = {leaf.first for leaf in build_schedule(kinds, fast=True)}
+    schedule_options = {key: value for key, value in options.items() if key != "no_s"}
+    firsts |= {leaf.first for leaf in build_schedule(kinds, fast=True, tail_t=params.n,
+                                                     tail_s=(), **schedule_options)}
+    return sorted(params.n - first for first in firsts)
+
+
+def saving(code, paths, t, s, options, timing, plain):
+    extra = dict(options)
+    rule = extra.pop("tail_rule", TAIL_WHOLE)
+    if extra.pop("no_s", False):
+        s = ()
+    _, tailed = code_budget(*code, paths, (t, s), rule, timing=timing, **extra)
+    return 1 - tailed["cycles"] / plain
+
+
+def t_for_target(code, paths, s, options, timing, plain, target=0.10):
+    for t in tail_steps(code, options):
+        if saving(code, paths, t, s, options, timing, plain) >= target:
+            return t
+    return None
+
+
+def print_predictions(table, paths):
+    plain = {code: code_budget(*code, paths)[1]["cycles"] for code in CODE_SET}
+    print()
+    print("saving at each T step, whole-leaf rule, S of the table kept (a)")
+    for code in CODE_SET:
+        t_now, s = table[code]
+        n = code_params(*code).n
+        steps = []
+        for t in tail_steps(code, {}):
+            if t == 0:
+                continue
+            steps.append("%d:%.1f" % (t, 100 * saving(code, paths, t, s, {}, RTL, plain[code])))
+        print("%-11s N %4d T %3d  " % (code_name(code), n, t_now) + " ".join(steps))
+
+    print()
+    print("predicted saving at the table's T and S, and T for 10% on every code")
+    print("%-8s " % "change" + " ".join("%11s" % code_name(code) for code in CODE_SET) + "    mean")
+    rows = [("now", [], {}, RTL)] + [(letters,) + change_setup(letters) for letters in COMBINATIONS]
+    for letters, names, options, timing in rows:
+        savings = [saving(code, paths, *table[code], options, timing, plain[code])
+                   for code in CODE_SET]
+        needed = [t_for_target(code, paths, table[code][1], options, timing, plain[code])
+                  for code in CODE_SET]
+        label = "+".join(names) if names else letters
+        print("%-8s " % label + " ".join("%10.1f%%" % (100 * x) for x in savings) +
+              " %6.1f%%" % (100 * sum(savings) / len(savings)))
+        print("%-8s " % "  T 10%" + " ".join("%11s" % ("-" if t is None else t) for t in needed))
+    print("changes: " + "; ".join("%s %s" % (letter, CHANGES[letter][0]) for letter in CHANGES))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--L", type=int, default=8)
+    parser.add_argument("--pricing", choices=PRICINGS, default=PRICING_RTL,
+                        help="replay of the RTL sequencer (default) or the architecture table")
     parser.add_argument("--schedule", action="store_true", help="print every leaf")
     parser.add_argument("--rule", choices=TAIL_RULES, help="tail rule of --tail and --schedule")
     parser.add_argument("--tail", action="append", default=[],
@@ -133,11 +266,12 @@ def main():
         tables[options.rule or TAIL_RULE][(int(link), int(a), int(e))] = (
             int(t), tuple(int(x) for x in s.split(",") if x))
 
+    print("%s pricing, L = %d" % (options.pricing, options.L))
     print("%-4s %5s %5s %5s %5s %7s %7s %6s %9s %8s %6s %8s" % (
         "link", "A", "E", "N", "K", "leaves", "intern", "forks", "decode", "latency", "limit",
         "of limit"))
     for link, a, e in CODE_SET:
-        params, totals = code_budget(link, a, e, options.L)
+        params, totals = code_budget(link, a, e, options.L, pricing=options.pricing)
         share = totals["latency"] / LIMIT[link]
         print("%-4s %5d %5d %5d %5d %7d %7d %6d %9d %8d %6d %7.0f%%" % (
             "DL" if link == LINK_DL else "UL", a, e, params.n, params.k, totals["leaves"],
@@ -148,7 +282,8 @@ def main():
                                            for (kind, size), count in sorted(counts.items())))
         if options.schedule:
             rule = options.rule or TAIL_RULE
-            _, totals = code_budget(link, a, e, options.L, tables[rule].get((link, a, e)), rule)
+            _, totals = code_budget(link, a, e, options.L, tables[rule].get((link, a, e)), rule,
+                                    pricing=options.pricing)
             for leaf in totals["schedule"]:
                 print("        %4d %-5s %2d%s" % (leaf.first, LEAF_NAMES[leaf.kind], leaf.size,
                                                   " tail" if leaf.tail else ""))
@@ -160,13 +295,18 @@ def main():
         print("tail rule %s%s" % (rule, " (built)" if rule == TAIL_RULE else ""))
         print("%-4s %5s %5s %5s %-20s %9s %9s %7s" % ("link", "A", "E", "T", "S", "no tail",
                                                      "tail", "saving"))
-        rows = tail_savings(tables[rule], rule, options.L)
-        for (link, a, e), t, s, plain, tailed, saving in rows:
+        rows = tail_savings(tables[rule], rule, options.L, options.pricing)
+        for (link, a, e), t, s, plain, tailed, share in rows:
             print("%-4s %5d %5d %5d %-20s %9d %9d %6.1f%%" % (
                 "DL" if link == LINK_DL else "UL", a, e, t, ",".join(map(str, s)) or "-",
-                plain, tailed, 100 * saving))
+                plain, tailed, 100 * share))
         print("average decode-cycle saving over the code set: %.1f%%"
               % (100 * sum(row[-1] for row in rows) / len(rows)))
+
+    if options.pricing == PRICING_RTL:
+        print()
+        print_breakdown(tables[TAIL_WHOLE], options.L)
+        print_predictions(tables[TAIL_WHOLE], options.L)
 
 
 if __name__ == "__main__":

@@ -17,7 +17,9 @@ MAX_FAST_LOG2 = 6
 
 TAIL_SPLIT = "split"
 TAIL_WHOLE = "whole"
+TAIL_SPLIT_S = "split_s"
 TAIL_RULES = (TAIL_SPLIT, TAIL_WHOLE)
+TAIL_RULES_ALL = TAIL_RULES + (TAIL_SPLIT_S,)
 TAIL_RULE = TAIL_WHOLE
 
 
@@ -49,13 +51,17 @@ def node_kind(segment):
     return None
 
 
-def build_schedule(kinds, fast=True, tail_t=0, tail_s=(), tail_rule=TAIL_RULE):
+def build_schedule(kinds, fast=True, tail_t=0, tail_s=(), tail_rule=TAIL_RULE, large_tail=False,
+                   frozen_in_list=False):
     """Depth-first leaf list of the decoding tree.
 
     A fast node that crosses N - T or holds an index of S is split under the split rule and
-    kept whole in list mode under the whole-leaf rule.
+    kept whole in list mode under the whole-leaf rule. The split_s rule splits only the nodes
+    at or past N - T that hold an index of S, so every S index there becomes a one-bit list leaf.
+    With large_tail, a fast node of any size that lies in the tail and holds no index of S is
+    one tail leaf. With frozen_in_list, Rate-0 and parity-check leaves are never tail leaves.
     """
-    if tail_rule not in TAIL_RULES:
+    if tail_rule not in TAIL_RULES_ALL:
         raise ValueError(tail_rule)
     kinds = np.asarray(kinds)
     n = len(kinds)
@@ -69,13 +75,20 @@ def build_schedule(kinds, fast=True, tail_t=0, tail_s=(), tail_rule=TAIL_RULE):
     def walk(log2size, first):
         size = 1 << log2size
         segment = kinds[first:first + size]
-        kind = node_kind(segment) if (size == 1 or (fast and log2size <= MAX_FAST_LOG2)) else None
-        if kind is not None and size > 1 and tail_rule == TAIL_SPLIT:
-            crosses = first < boundary <= first + size - 1
-            if crosses or holds_special(first, size):
-                kind = None
+        in_tail = first >= boundary and not holds_special(first, size)
+        kind = None
+        if size == 1 or (fast and log2size <= MAX_FAST_LOG2) or (fast and large_tail and in_tail):
+            kind = node_kind(segment)
+        if kind is not None and size > 1:
+            if tail_rule == TAIL_SPLIT:
+                crosses = first < boundary <= first + size - 1
+                if crosses or holds_special(first, size):
+                    kind = None
+            elif tail_rule == TAIL_SPLIT_S:
+                if first >= boundary and holds_special(first, size):
+                    kind = None
         if kind is not None:
-            tail = first >= boundary and not holds_special(first, size)
+            tail = in_tail and not (frozen_in_list and kind in (LEAF_RATE0, LEAF_PC))
             leaves.append(Leaf(kind, log2size, first, tail))
             return
         walk(log2size - 1, first)

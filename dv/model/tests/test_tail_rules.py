@@ -1,7 +1,7 @@
 import numpy as np
 import pytest
 
-from budget import CODE_SET, SHORT_LEAF, TAIL_TABLES, code_budget, leaf_cycles
+from budget import CODE_SET, PRICING_ARCH, SHORT_LEAF, TAIL_TABLES, code_budget, leaf_cycles
 from cfec_model.code import FROZEN, LINK_DL, LINK_UL, code_params, construct
 from cfec_model.decoder import FixedDecoder
 from cfec_model.encoder import encode
@@ -87,8 +87,8 @@ def test_tail_leaf_price():
     for kind in (LEAF_RATE1, LEAF_SPC, LEAF_REP, LEAF_INFO, LEAF_RATE0, LEAF_PC):
         assert leaf_cycles(Leaf(kind, 4 if kind not in (LEAF_INFO, LEAF_PC) else 0, 0, True),
                            8) == (SHORT_LEAF, 0)
-    _, plain = code_budget(LINK_DL, 40, 432)
-    _, tailed = code_budget(LINK_DL, 40, 432, tail=(16, ()), rule=TAIL_WHOLE)
+    _, plain = code_budget(LINK_DL, 40, 432, pricing=PRICING_ARCH)
+    _, tailed = code_budget(LINK_DL, 40, 432, tail=(16, ()), rule=TAIL_WHOLE, pricing=PRICING_ARCH)
     listed, _ = leaf_cycles(Leaf(LEAF_RATE1, 4, 496, False), 8)
     assert plain["cycles"] - tailed["cycles"] == listed - SHORT_LEAF == 35
 

@@ -216,6 +216,21 @@ module tb
   int end_case[DM_JOBS];
   int end_seen;
   int done_seen;
+  // Leaf trace with +trace_leaves, for calibrating the cycle model
+  bit trace_leaves;
+  initial trace_leaves = $test$plusargs("trace_leaves");
+
+  always @(posedge clk) begin
+    if (trace_leaves && rst_n) begin
+      if (u_dut.u_seq.first_issue) $display("TRACE %0d start", cycle);
+      if (u_dut.u_seq.issue_leaf) begin
+        $display("TRACE %0d leaf %0d %0d %0d %0d", cycle, u_dut.u_seq.cur_first_r,
+                 u_dut.u_seq.cur_size_r, u_dut.u_seq.cur_kind_r, u_dut.u_seq.cur_tail_r);
+      end
+      if (u_dut.upd_valid) $display("TRACE %0d update %0d", cycle, u_dut.upd_last);
+    end
+  end
+
   int cycles_seen[CASES_MAX];
   int pending_case[$];
 
