@@ -425,8 +425,8 @@ follows, with the T and S of the tail-table search and the whole-leaf rule.
 ================ == ============= ======== ======= ====== ====================================
 Code             T  S             Tail off Tail on Saving Measured by
 ================ == ============= ======== ======= ====== ====================================
-DCI (40, 432)    32 483, 496      445      403     9.4%   ``make test``, ``unit_core_tail_l8``
-UCI (200, 1,024) 64 962, 964, 968 1,170    1,116   4.6%   ``make test``, ``unit_core_tail_l8``
+DCI (40, 432)    32 483, 496      445      407     8.5%   ``make test``, ``unit_core_tail_l8``
+UCI (200, 1,024) 64 962, 964, 968 1,170    1,122   4.1%   ``make test``, ``unit_core_tail_l8``
 ================ == ============= ======== ======= ====== ====================================
 
 Budget with fast nodes
@@ -447,12 +447,147 @@ UCI    71     70       165   1,627         1,887   3,500
 The RTL decodes both target codes in fewer cycles than the budget (445 and
 1,170), because a fork step takes 3 cycles instead of 5.
 
-The same run predicts the tail-mode saving with the T and S values of the
+The same table predicted the tail-mode saving with the T and S values of the
 model's greedy search (``make tailsearch``), which the interface
 specification lists with the configured code set. It averages 7.2% over the
-set with the whole-leaf rule, against a target of 10%. On the RTL the saving
-is 6.9% (``top_tail_saving``), from 4.3% to 13.9% per code, a little lower
-than predicted because a tail leaf takes two cycles to update.
+set with the whole-leaf rule (``budget.py --pricing architecture``), against
+a target of 10%. On the RTL the saving is 6.9% (``top_tail_saving``), from
+4.3% to 13.9% per code. The architecture table is kept as an option, and
+``make budget`` now prices schedules as the RTL runs them (below).
+
+Tail-mode cycle breakdown
+-------------------------
+
+``make budget`` prices a leaf schedule by replaying the ``cfec_seq`` state
+machine cycle by cycle, with the leaf latencies of ``cfec_metric`` and
+``cfec_tail``. Its decode cycles equal the RTL's cycle counter on all 16
+runs of ``top_tail_saving`` (8 codes, tail off and on) and on all 48 cases of
+``unit_core_l8`` and ``unit_core_tail_l8``. The replay uses these costs at
+L = 8:
+
+* An F or G step takes one cycle per row of 32 results per path, so a stage s
+  above 6 takes 2^(s-6) cycles.
+* A step that is not followed by a leaf is followed by one idle cycle, or two
+  when it wrote the macros (stage 8 and up).
+* At stages 8 and up below the root, a row that reads the macros waits while
+  the row issued two cycles earlier writes them, so rows issue two on, two off.
+* A combine takes one cycle per stage, and a leaf issue takes one cycle.
+* The next step or combine goes out in the cycle of the leaf's update. A step
+  that reads the macros waits one more cycle, because the LLR memory moves its
+  reference counts in the update cycle.
+* From issue to update, a one-bit Rate-0 or parity-check leaf takes 1 cycle, a
+  larger Rate-0 leaf 3 (sum and one-candidate step), an information bit 4
+  (one fork step), a repetition leaf 5 (sum and one fork step), a Rate-1 leaf
+  6 + 3f and an SPC leaf 7 + 3f, where f is 7 from 8 bits up, else the leaf
+  size for Rate-1 and one less for SPC. The least-reliable search takes 5 of
+  these cycles and every fork step 3.
+* A tail leaf of any kind and size takes 3 cycles from issue to update.
+* The next leaf is fetched 3 cycles after the previous one is loaded, which
+  only shows after one-bit leaves.
+
+The table splits the decode cycles of the configured code set, with the T and
+S of the interface specification and the whole-leaf rule. Bubbles are the
+idle cycles after steps, the macro-port and update waits, leaf fetch, the sum
+cycle of a repetition leaf, the two wait cycles of a tail leaf, and the last
+update.
+
+================ ==== ====== === === ======= ===== ====== ===== ============= =======
+Code             Tail Cycles F   G   Combine Issue Search Fork  One-candidate Bubbles
+================ ==== ====== === === ======= ===== ====== ===== ============= =======
+DCI (40, 108)    off  287    17  17  13      17    45     144   14            20
+DCI (40, 108)    on   247    17  17  13      17    35     111   9             28
+DCI (40, 216)    off  349    26  26  17      22    50     162   14            32
+DCI (40, 216)    on   334    26  26  17      22    45     150   13            35
+DCI (40, 432)    off  445    46  46  24      30    50     165   28            56
+DCI (40, 432)    on   420    46  46  24      30    45     144   27            58
+DCI (60, 864)    off  551    53  53  31      37    65     219   26            67
+DCI (60, 864)    on   514    53  53  31      37    55     189   23            73
+UCI (16, 216)    off  258    30  30  19      26    30     66    23            34
+UCI (16, 216)    on   235    30  30  19      26    20     45    23            42
+UCI (64, 256)    off  438    33  33  24      29    65     192   24            38
+UCI (64, 256)    on   414    33  33  24      29    60     171   24            40
+UCI (100, 576)   off  571    52  52  31      36    75     234   26            65
+UCI (100, 576)   on   546    52  52  31      36    70     213   25            67
+UCI (200, 1,024) off  1,170  119 119 65      71    140    447   60            149
+UCI (200, 1,024) on   1,098  119 119 65      71    125    384   60            155
+================ ==== ====== === === ======= ===== ====== ===== ============= =======
+
+Fork steps are 19% to 50% of a decode, and tail mode only removes the search
+and fork steps of the leaves it takes. The S leaves keep many of them, because
+every S index of the table sits in a Rate-1 leaf of 2 to 16 bits, which is
+decoded whole in list mode with up to 7 fork steps. Stage idle cycles are the largest bubble (83 of 149 on the
+uplink target), and a tail leaf adds 2 wait cycles to every leaf it takes. A
+one-bit Rate-0 or parity-check leaf is 2 cycles slower in tail mode than in
+list mode, which is why the saving of UCI (16, 216) falls from 9.7% at T = 7
+to 8.9% at T = 8.
+
+We priced each candidate change of the tail path with the same replay:
+
+* a, a larger T with more S entries. Every S index keeps its leaf in list
+  mode, so more S entries can only lower the saving at a given T. ``make
+  budget`` prints the saving at every T step with the table's S, and the row
+  "built" of the second table below is read from it.
+* b, the split rule for S only. At or past N - T, an S index is a one-bit list
+  leaf and the rest of the region is cut into the largest fast tail leaves that
+  hold no S index. A leaf that crosses N - T stays whole in list mode.
+* c, tail nodes of any size. A fast node above 64 bits that lies in the tail
+  is decided from its own stage vector, read at 64 LLRs per cycle after the
+  macro write, instead of descending to 64-bit leaves.
+* d, a tail leaf that decides in one cycle, so the next step goes out in the
+  cycle after its issue.
+* e1, Rate-0 and parity-check leaves stay in list mode inside the tail.
+* e2, no extra wait for a macro read after a tail update, since a tail update
+  moves no reference count.
+* e3, every S leaf priced as a tail leaf. No rule reaches this, so it bounds
+  what any cheaper S leaf can gain.
+
+The first table gives the saving at the T and S of the interface
+specification. The second gives, per code, the smallest T (at a leaf
+boundary, with the same S) at which the code saves 10% on its own, so the
+mean reaches 10% when every code has it. Each change leaves the tail-off
+cycles as they are.
+
+========== ====== ====== ====== ====== ====== ====== ======= ======== =====
+Change     DCI    DCI    DCI    DCI    UCI    UCI    UCI     UCI      Mean
+           40/108 40/216 40/432 60/864 16/216 64/256 100/576 200/1024
+========== ====== ====== ====== ====== ====== ====== ======= ======== =====
+built      13.9%  4.3%   5.6%   6.7%   8.9%   5.5%   4.4%    6.2%     6.9%
+b          13.9%  3.7%   4.7%   7.6%   8.9%   5.5%   4.4%    6.2%     6.9%
+c          13.9%  4.3%   5.6%   6.7%   8.9%   5.5%   4.4%    6.2%     6.9%
+d          16.4%  5.2%   6.1%   7.8%   11.6%  5.9%   4.7%    6.7%     8.0%
+e1         13.9%  4.3%   5.6%   6.7%   9.7%   5.5%   4.4%    6.2%     7.0%
+e2         13.9%  4.3%   5.6%   6.7%   8.9%   5.5%   4.4%    6.2%     6.9%
+b, d       16.4%  8.6%   7.0%   12.0%  11.6%  5.9%   4.7%    6.7%     9.1%
+b, c, d    16.4%  8.6%   7.0%   12.0%  11.6%  5.9%   4.7%    6.7%     9.1%
+d, e1      15.3%  5.2%   6.1%   7.4%   11.6%  5.9%   4.7%    6.7%     7.9%
+e3         13.9%  18.1%  11.0%  19.8%  8.9%   5.5%   4.4%    6.2%     11.0%
+d, e3      16.4%  20.1%  11.9%  22.1%  11.6%  5.9%   4.7%    6.7%     12.4%
+========== ====== ====== ====== ====== ====== ====== ======= ======== =====
+
+========== ====== ====== ====== ====== ====== ====== ======= ========
+T for 10%  DCI    DCI    DCI    DCI    UCI    UCI    UCI     UCI
+           40/108 40/216 40/432 60/864 16/216 64/256 100/576 200/1024
+========== ====== ====== ====== ====== ====== ====== ======= ========
+table T    32     32     24     44     8      16     32      56
+built      32     40     40     64     12     24     52      80
+b          32     40     40     52     12     24     52      80
+d          32     40     32     52     6      24     52      80
+b, d       32     40     28     44     6      24     52      80
+e3         32     24     24     28     12     24     52      80
+d, e3      32     24     24     28     6      24     52      80
+========== ====== ====== ====== ====== ====== ====== ======= ========
+
+No change of the tail path alone reaches 10% at the T of the table. Change c
+gains nothing there, because no node above 64 bits lies in a tail of at most
+64 bits, and it first acts at T = 128. Change e2 gains nothing, because with T at
+most 64 no tail leaf is the left half of a node of 128 bits or more, so no
+macro read follows a tail update. Rule b loses on the two
+codes whose S leaf is split into several small tail leaves, each with its own
+steps and 3-cycle update, and gains once d makes those leaves cheap. The S
+leaves are the largest single loss (e3), so b with d is the cheapest rule
+change that recovers part of it. The three uplink codes without S need a
+larger T on every rule, from 24 to 80, and their frame-error loss at that T
+must come from ``make tailsearch``.
 
 Synthesis
 ---------
