@@ -373,12 +373,14 @@ Offset    Name               Type  Reset        Fields
 0x16C     CPL_PROD           RO    0            [11:0] producer index (hardware)
 0x170     CPL_CONS           RW    0            [11:0] consumer index (software)
 0x200     RNTI0..7           RW    0            [15:0] RNTI, [16] ENABLE; entry *i* at 0x200 + 4 *i*
-0x300     TAIL_T(i)          RW    0            [10:0] T; entry *i* at 0x300 + 16 *i*, *i* from 0 to 15
+0x300     TAIL_T(i)          RW    0            [10:0] T, [15:12] FORKS; entry *i* at 0x300 + 32 *i*, *i* from 0 to 15
 0x304     TAIL_S01(i)        RW    0            [9:0] S0, [15] S0_VALID, [25:16] S1, [31] S1_VALID
 0x308     TAIL_S23(i)        RW    0            [9:0] S2, [15] S2_VALID, [25:16] S3, [31] S3_VALID
+0x30C     TAIL_S45(i)        RW    0            [9:0] S4, [15] S4_VALID, [25:16] S5, [31] S5_VALID
+0x310     TAIL_S67(i)        RW    0            [9:0] S6, [15] S6_VALID, [25:16] S7, [31] S7_VALID
 ========= ================== ===== ============ ==============================================
 
-Offset 0x30C + 16 *i* is unmapped. ``SIZE`` values above 12 read back as 12.
+Offsets 0x314 to 0x31C + 32 *i* are unmapped, so the tail table spans 0x300 to 0x4FF. ``SIZE`` values above 12 read back as 12.
 ``CAP`` holds [0] DECODER, [1] BLIND, [2] ENCODER, [3] TAIL,
 [4] SEGMENTATION, [5] FAST_NODES, [11:8] L, [15:12] log2 of the largest
 mother code (10), [19:16] log2 of the largest ring (12).
@@ -676,9 +678,9 @@ Tail mode
 ~~~~~~~~~
 
 Tail mode is built when ``TAIL`` is 1 (``CAP.TAIL`` reads 1). A job with
-TAIL_EN set takes T and the valid S entries of tail-table entry TAIL_IDX.
-Tail mode changes which leaves update metrics and sort, and it leaves the
-leaf schedule as it is:
+TAIL_EN set takes T, FORKS and the valid S entries (up to eight) of
+tail-table entry TAIL_IDX. Tail mode changes which leaves update metrics and
+sort, and it leaves the leaf schedule as it is:
 
 * a leaf is in tail mode when its first index is at least ``N - T`` and it
   holds no index of S;
@@ -704,6 +706,16 @@ The least reliable bit is the one of smallest ``|a[i]|``, the lowest index on
 a tie. The parity-check register advances over a tail leaf as it does in list
 mode, and the decision rules are unchanged.
 
+A list leaf that starts at ``N - T`` or later is one that holds an index of
+S. When FORKS is not 0, such a leaf is decoded with at most FORKS fork steps: a
+Rate-1 leaf takes ``min(FORKS, f)`` fork steps and an SPC leaf its parity
+step and ``min(FORKS, f)`` fork steps, where f is the fork count of the list
+rules above. The decode is exactly the first ``min(FORKS, f)`` fork steps of
+the uncapped decode followed by the leaf's update. Information, repetition
+and Rate-0 leaves take no more than one fork step, so FORKS does not change
+them. FORKS of 0, and any value of L - 1 or more, leaves every leaf uncapped,
+and a leaf that starts before ``N - T`` is never capped.
+
 The bounds follow from the leaf rule. When T is N or more, ``N - T`` is taken
 as 0, so every leaf that holds no index of S is in tail mode. With T = 0 no
 leaf is, whatever S holds, and the result equals that of a job without tail
@@ -712,11 +724,11 @@ on a frozen bit keeps that bit's leaf in list mode, where a frozen leaf still
 updates the metrics but forms no candidates.
 
 The entry is read once per descriptor, when its fetch completes and before
-CONS moves past it. All three registers of the entry are read in one cycle,
+CONS moves past it. All five registers of the entry are read in one cycle,
 and the copy holds every TAIL_* write that took effect before CONS moved and
 none that took effect with it or later. A later rewrite does not affect the
 descriptor. The entry of a blind-search descriptor applies to every
-candidate, and that of a segmented job to both code blocks. Because the three
+candidate, and that of a segmented job to both code blocks. Because the five
 registers cannot be written at once, software must not rewrite an entry while
 a posted descriptor that names it has not yet been passed by CONS.
 
