@@ -7,7 +7,8 @@ with a concrete case, the fix that the architecture now carries, and the test
 or run that covers it. A second reading of the plan added rows S1 and S2.
 When the tail rule changed from splitting fast nodes to the whole-leaf rule,
 one reviewer read the requirements and the changed specification, which added
-rows T1 to T7.
+rows T1 to T7. The rework of the tail path (eight S entries, the fork cap and
+the one-cycle tail leaf) was read the same way, which added rows T8 to T14.
 
 .. list-table::
    :header-rows: 1
@@ -199,3 +200,59 @@ rows T1 to T7.
      - low
      - Each is stated in one sentence.
      - Interface specification, "Tail mode"; ``unit_core_tail_l8``.
+   * - T8
+     - The change was put forward with a cycle figure of the old rule only.
+       An S index added to an 8-bit Rate-1 tail leaf at FORKS = 2 turns a
+       one-cycle leaf into a 12-cycle one, and capping the least reliable
+       leaves may cost frames.
+     - high
+     - The model prices every variant with the cycle replay and judges its
+       loss on paired frames before the rule is kept. The configured code
+       set carries T, S and FORKS from that search.
+     - ``make budget``, ``make tailsearch``, ``top_tail_saving``.
+   * - T9
+     - FORKS = 0 with an S leaf in the tail: a fork counter loaded with
+       min(FORKS, f) gives a Rate-1 leaf no fork step, and so would every
+       unmarked leaf if the mark were a cap of 0.
+     - medium
+     - The read port marks a capped leaf only when FORKS is neither 0 nor
+       L - 1 or more. An unmarked leaf loads today's fork count.
+     - ``unit_core_tail_l8`` (FORKS 0, 1, 2, 3, 7 and 15), ``top_tail_forks``.
+   * - T10
+     - A tail information bit at index 415 issued at cycle t, followed by
+       the combine over 414 and 415 at t + 1: the combine needs the decided
+       bit before anything carries it there.
+     - medium
+     - The sign decisions are formed from the captured leaf vector in the
+       issue cycle and registered into the update bundle, which the next step
+       reads as after a list leaf. An assertion checks the partial sums of
+       every tail leaf against its decisions.
+     - ``unit_core_tail_l8`` (tail information bit and Rate-1 leaf before a G
+       step and a combine), the partial-sum assertion.
+   * - T11
+     - A fetch that lands between the writes of TAIL_T and TAIL_S01 copies a
+       new T with old S indices.
+     - medium
+     - Stated: software must not rewrite an entry that a posted descriptor
+       names until CONS has passed it. All five registers are copied in one
+       cycle.
+     - Interface specification, "Tail mode"; ``top_tail_rewrite``.
+   * - T12
+     - Nothing chose FORKS, so its frame-error cost went unmeasured.
+     - medium
+     - The search picks T, S and FORKS per code under the paired-frame bound.
+     - ``make tailsearch``.
+   * - T13
+     - A driver built for the 16-byte stride writes entry 1's T at 0x310,
+       which is now TAIL_S67(0).
+     - low
+     - The C header's offsets change with the map, and the register test
+       checks the header against the block. 0x400 to 0x4FF was unmapped
+       before, so no register moved there.
+     - ``top_software_header``, ``top_registers``.
+   * - T14
+     - A three-bit FORKS cannot express a cap of up to 15 for a later list
+       size of 16.
+     - low
+     - FORKS is four bits, [15:12].
+     - Interface specification, "Register map".
