@@ -76,16 +76,18 @@ straight to write-back, so encode records stay in ring order. In a build
 without the encoder, every encode job that passes the checks completes as
 ``UNSUPPORTED``. CYCLES of an encode record reads 0.
 
-``cfec_jobq_cpl`` takes decode results and encode completions in turn. It
-writes the payload of each result through the DMA write client, waits for its
-done, then writes the completion record. The next job's
-payload write overlaps the current record write. A blind candidate writes its
-32-byte result entry instead, in two beats that place the payload 8 bytes in,
-and adds to the descriptor's CAND_PASS, error flag and cycle count. Only the
-last candidate queues a record. Write dones return in request order, so the
-done of the last entry write stands for the whole descriptor and carries any
-error of an earlier entry write with it. A record write error halts the ring
-with the record latched. ERR_ACK retries the same slot and phase.
+Write-back is split in two. ``cfec_jobq_result`` takes decode results and
+encode completions in turn, stages each job's payload write and its beats, and
+queues its completion record. A blind candidate stages its 32-byte result
+entry instead, in two beats that place the payload 8 bytes in, and adds to the
+descriptor's CAND_PASS, error flag and cycle count. Only the last candidate
+queues a record. ``cfec_jobq_cpl`` owns the DMA write client. It issues the
+payload writes, waits for their done and then writes each record to the
+completion ring, records first when both wait. The next job's payload write
+overlaps the current record write. Write dones return in request order, so
+the done of the last entry write stands for the whole descriptor and carries
+any error of an earlier entry write with it. A record write error halts the
+ring with the record latched. ERR_ACK retries the same slot and phase.
 
 Decoder job pipeline
 ~~~~~~~~~~~~~~~~~~~~

@@ -306,8 +306,9 @@ merged over instances and builds. Only code that cannot run in a shipped
 build is excluded, each exclusion with its reason in
 ``dv/coverage/exclusions.txt``. These are the functions that build constant
 tables at elaboration. The cover points are cover properties bound into
-``cfec_jobq_cpl``, ``cfec_codecon``, ``cfec_ingress_stream`` and
-``cfec_decision_select`` in the top-level builds.
+``cfec_jobq`` (reaching into ``cfec_jobq_result`` and ``cfec_jobq_cpl``),
+``cfec_codecon``, ``cfec_ingress_stream`` and ``cfec_decision_select`` in the
+top-level builds.
 
 The one measurement so far ran on the tree before the top-level tests of
 blind search, segmentation, the encoder and tail mode were added, and before

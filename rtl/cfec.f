@@ -15,6 +15,7 @@ rtl/cfec_dma_rd.sv
 rtl/cfec_dma_wr.sv
 rtl/cfec_dma.sv
 rtl/cfec_jobq_fetch.sv
+rtl/cfec_jobq_result.sv
 rtl/cfec_jobq_cpl.sv
 rtl/cfec_jobq_table.sv
 rtl/cfec_jobq.sv

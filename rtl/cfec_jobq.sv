@@ -274,19 +274,56 @@ module cfec_jobq
   // ---------------------------------------------------------------------------
   // WRITE-BACK
   // ---------------------------------------------------------------------------
+  logic                          pay_write_valid;
+  logic                          pay_write_issue;
+  pay_write_t                    pay_write;
+  logic                          beat_valid;
+  logic                          beat_pop;
+  logic         [AXI_DATA_W-1:0] beat;
+  logic                          record_valid;
+  logic                          record_pop;
+  pend_record_t                  record;
+  logic                          result_idle;
+  logic                          cpl_ring_idle;
+
+  cfec_jobq_result u_result (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_cfg            (i_cfg),
+      .i_dec_res_valid  (i_dec_res_valid),
+      .o_dec_res_ready  (o_dec_res_ready),
+      .i_dec_res        (i_dec_res),
+      .i_pay_valid      (i_pay_valid),
+      .o_pay_ready      (o_pay_ready),
+      .i_pay_data       (i_pay_data),
+      .i_enc_cpl_valid  (enc_cpl_valid),
+      .o_enc_cpl_ready  (enc_cpl_ready),
+      .i_enc_cpl        (enc_cpl),
+      .o_pay_write_valid(pay_write_valid),
+      .i_pay_write_issue(pay_write_issue),
+      .o_pay_write      (pay_write),
+      .o_beat_valid     (beat_valid),
+      .i_beat_pop       (beat_pop),
+      .o_beat           (beat),
+      .o_record_valid   (record_valid),
+      .i_record_pop     (record_pop),
+      .o_record         (record),
+      .o_idle           (result_idle)
+  );
+
   cfec_jobq_cpl u_cpl (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
       .i_cfg                (i_cfg),
-      .i_dec_res_valid      (i_dec_res_valid),
-      .o_dec_res_ready      (o_dec_res_ready),
-      .i_dec_res            (i_dec_res),
-      .i_pay_valid          (i_pay_valid),
-      .o_pay_ready          (o_pay_ready),
-      .i_pay_data           (i_pay_data),
-      .i_enc_cpl_valid      (enc_cpl_valid),
-      .o_enc_cpl_ready      (enc_cpl_ready),
-      .i_enc_cpl            (enc_cpl),
+      .i_pay_write_valid    (pay_write_valid),
+      .o_pay_write_issue    (pay_write_issue),
+      .i_pay_write          (pay_write),
+      .i_beat_valid         (beat_valid),
+      .o_beat_pop           (beat_pop),
+      .i_beat               (beat),
+      .i_record_valid       (record_valid),
+      .o_record_pop         (record_pop),
+      .i_record             (record),
       .o_wr_req_valid       (o_wr_req_valid),
       .i_wr_req_ready       (i_wr_req_ready),
       .o_wr_req_addr        (o_wr_req_addr),
@@ -306,8 +343,10 @@ module cfec_jobq
       .o_cpl_written        (o_cpl_written),
       .o_job_err_event      (o_job_err_event),
       .o_cpl_write_err_event(o_cpl_write_err_event),
-      .o_idle               (cpl_idle)
+      .o_idle               (cpl_ring_idle)
   );
+
+  assign cpl_idle = result_idle && cpl_ring_idle;
 
   // ---------------------------------------------------------------------------
   // DECODE JOBS OUT

@@ -547,6 +547,25 @@ package cfec_pkg;
   } dec_result_t;
 
   // ---------------------------------------------------------------------------
+  // WRITE-BACK
+  // ---------------------------------------------------------------------------
+  localparam int unsigned WB_BEATS_W = 5;  // up to 16 payload beats
+
+  // Payload or result-entry write of one job
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [DMA_LEN_W-1:0]  bytes;
+    logic [WB_BEATS_W-1:0] beats;
+    logic                  last;   // last write of its descriptor, whose record follows
+  } pay_write_t;
+
+  // Completion record waiting for its turn on the ring
+  typedef struct packed {
+    cpl_t rec;
+    logic pay;  // written only after the done of its payload write
+  } pend_record_t;
+
+  // ---------------------------------------------------------------------------
   // ENCODER
   // ---------------------------------------------------------------------------
   localparam int unsigned ENC_LANES = 32;  // rate-matched bits per cycle

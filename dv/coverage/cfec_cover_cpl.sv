@@ -67,15 +67,16 @@ module cfec_cover_cpl
 
 endmodule
 
-bind cfec_jobq_cpl cfec_cover_cpl u_cover (
+// Result entries are taken in the result stage and records issued in the completion writer
+bind cfec_jobq cfec_cover_cpl u_cover (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
-    .i_record_issue (rec_issue && (rec_state_r == REC_IDLE)),
-    .i_record_status(head_rec.status),
-    .i_entry_take   (p_take && take_entry),
-    .i_entry_status (take_head.status),
-    .i_record_wait  (head_ready && cpl_en && (rec_state_r == REC_IDLE)),
-    .i_ring_full    (ring_full),
-    .i_ring_last    (prod_r == cpl_mask),
-    .i_record_done  (pend_pop && (rec_state_r == REC_WAIT))
+    .i_record_issue (u_cpl.rec_issue && (u_cpl.rec_state_r == u_cpl.REC_IDLE)),
+    .i_record_status(u_cpl.head_rec.status),
+    .i_entry_take   (u_result.p_take && u_result.take_entry),
+    .i_entry_status (u_result.take_head.status),
+    .i_record_wait  (u_cpl.head_ready && u_cpl.cpl_en && (u_cpl.rec_state_r == u_cpl.REC_IDLE)),
+    .i_ring_full    (u_cpl.ring_full),
+    .i_ring_last    (u_cpl.prod_r == u_cpl.cpl_mask),
+    .i_record_done  (u_cpl.o_record_pop && (u_cpl.rec_state_r == u_cpl.REC_WAIT))
 );
