@@ -315,6 +315,16 @@ block passes, the second is not decided and the job completes with CRC_FAIL.
 The record carries the selected path and metric of the second block and the
 sum of the two decode cycle counts, saturated at 65,535.
 
+The second block is decoded even when the first block fails, because the
+first block's checks run only in the decision, which starts after both blocks
+have decoded. We kept it that way. Skipping the decode would need a decision
+start for the first block alone and an abort of the core in mid-decode that
+restores the lazy-copy pointers and reference counts and hands back the
+decision-memory slot and the context. CYCLES of such a job would then depend
+on when the abort arrived rather than only on the code. The cost is one
+block's decode, and only on a segmented job whose first block fails (see the
+known issues in ``doc/verification.rst``).
+
 Encoder
 ~~~~~~~
 

@@ -229,7 +229,8 @@ Case                       Content
                            E = 432
 ``seg_sizes``              odd and even A and E, both thresholds, A = 1,013 and 1,706
 ``seg_noisy``              segmented jobs on AWGN, one of which fails
-``seg_block_fail``         either block inverted, and a wrong or inverted trailing LLR
+``seg_block_fail``         either block inverted, and a wrong or inverted trailing LLR, each
+                           code with a clean job and a job of the code of one block
 ``seg_mixed``              segmented jobs between unsegmented, stream and blind jobs
 ``seg_back_to_back``       segmented jobs only
 ``seg_overlap``            pairs of a segmented job and the job behind it

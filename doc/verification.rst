@@ -142,7 +142,9 @@ blind_interleaved     blind and decode descriptors between stream jobs
 blind_random          random blind descriptors with table and LLR errors
 seg_sizes             odd and even A, odd E, both thresholds, A = 1,706
 seg_noisy             segmented jobs on AWGN
-seg_block_fail        one block failing, and the trailing odd LLR
+seg_block_fail        either block failing, and the trailing odd LLR, each
+                      code beside a passing job of the same code and a job
+                      with the code of one of its blocks
 seg_mixed             segmented jobs between unsegmented, stream and blind
 seg_back_to_back      segmented jobs only
 enc_codewords         encode jobs of both links, segmented and of largest size
@@ -184,6 +186,11 @@ Test                          Check
                               segmented jobs loaded behind it
 ``top_seg_load_overlap``      the job behind a segmented job is loaded before
                               the segmented job's record
+``top_seg_fail_cycles``       ``seg_block_fail``: every decoded segmented job,
+                              with either block failing or none, reports
+                              twice the CYCLES of the unsegmented job of
+                              ``ceil(A/2)`` and ``floor(E/2)``, and jobs of one
+                              code report the same CYCLES
 ``top_enc_reset``             reset while an encode job is between its payload
                               read and the end of its codeword
 ``top_enc_throughput``        cycles per encode job of the two target codes,
@@ -386,7 +393,13 @@ built.
    * - Segmented jobs
      - The second code block of a segmented job is built into its own context
        with the same code as the first, and it is still decoded when the
-       first block fails. Both cost cycles and a context, not results.
+       first block fails. Both cost cycles and a context, not results. The
+       decode of the second block keeps the core busy for one block's decode
+       cycles, 861 for A = 361, E = 1,089 and 1,580 for A = 1,013, E = 2,048
+       at L = 8 (``make test``, ``top_seg_fail_cycles``), which delays the
+       failing job's record and the next job's decode. Skipping it would save
+       at most that, less the decision time of the first block. The design
+       notes give the reason it is kept.
    * - Proof of the job rings
      - Bounded only, and induction did not converge. At depth 15
        ``rings.sby`` reaches the first decode completions, but no

@@ -801,16 +801,35 @@ def flip_block(job, block):
     job.llrs[piece] = -job.llrs[piece]
 
 
+def block_code(link, a, e):
+    params = code_params(link, a, e)
+    return (params.k, params.e_block, params.log2n, params.mode, params.n_pc, params.n_wm)
+
+
+def make_block_job(case, rng, a, e):
+    half_a, half_e = -(-a // 2), e // 2
+    assert block_code(LINK_UL, a, e) == block_code(LINK_UL, half_a, half_e)
+    make_job(case, rng, LINK_UL, half_a, half_e,
+             note="A=%d E=%d, one block of the code of A=%d E=%d" % (half_a, half_e, a, e))
+
+
+# The job with the code of one block gives the testbench the decode cycles of a block
 def case_seg_block_fail(case, rng, paths):
-    for a, e, block in ((361, 1089, 0), (361, 1089, 1), (1013, 2048, 0), (1013, 2048, 1)):
-        job = make_job(case, rng, LINK_UL, a, e)
-        flip_block(job, block)
-        job.note = "A=%d E=%d, block %d inverted" % (a, e, block)
+    for a, e in ((361, 1089), (1013, 2048)):
+        for block in (0, 1):
+            job = make_job(case, rng, LINK_UL, a, e)
+            flip_block(job, block)
+            job.note = "A=%d E=%d, block %d inverted" % (a, e, block)
+            if block == 0:
+                make_block_job(case, rng, a, e)
+        make_job(case, rng, LINK_UL, a, e, note="A=%d E=%d, both blocks clean" % (a, e))
     job = make_job(case, rng, LINK_UL, 600, 1401, note="A=600 E=1401, trailing LLR of -128")
     job.llrs[-1] = -128
+    make_block_job(case, rng, 600, 1401)
     job = make_job(case, rng, LINK_UL, 601, 1401, note="A=601 E=1401, trailing LLR inverted")
     job.llrs[-1] = -job.llrs[-1]
-    assert_segmented(case, True)
+    make_block_job(case, rng, 601, 1401)
+    assert_segmented(case, lambda job: "one block" not in job.note)
 
 
 def case_seg_mixed(case, rng, paths):
@@ -1641,7 +1660,8 @@ CHECKS = {
     "blind_throughput": lambda r: r[-1].status == ST_OK and r[-1].cand_pass == 44,
     "seg_sizes": lambda r: all(x.status == ST_OK for x in r),
     "seg_noisy": lambda r: {x.status for x in r} == {ST_OK, ST_CRC_FAIL},
-    "seg_block_fail": lambda r: [x.status for x in r] == [ST_CRC_FAIL] * 4 + [ST_OK] * 2,
+    "seg_block_fail": lambda r: [x.status for x in r] == [ST_CRC_FAIL, ST_OK, ST_CRC_FAIL, ST_OK] * 2
+    + [ST_OK] * 4,
     "seg_mixed": lambda r: all(x.status == ST_OK for x in r[:-1]),
     "enc_codewords": lambda r: all(x.status == ST_OK for x in r),
     "enc_loop": lambda r: all(x.status == ST_OK for x in r),

@@ -670,6 +670,61 @@ module tb
   endtask
 
   // ---------------------------------------------------------------------------
+  // TEST: DECODE CYCLES OF SEGMENTED JOBS
+  // ---------------------------------------------------------------------------
+  // CYCLES does not depend on the LLRs and sums the decode cycles of the job's
+  // code blocks. A block of a segmented job has the code of the unsegmented
+  // job of ceil(A/2) and floor(E/2), so a decoded segmented job must report
+  // twice that job's CYCLES, also when its first block fails.
+  function automatic bit decoded_job(cfec_tb_job job);
+    return job.done && !job.tail_en && (job.expect_status inside {STATUS_OK, STATUS_CRC_FAIL});
+  endfunction
+
+  function automatic bit segmented_job(cfec_tb_job job);
+    return job.link == 1 && (job.a >= 1013 || (job.a >= 360 && job.e >= 1088));
+  endfunction
+
+  task automatic test_segment_cycles();
+    int failed_checked = 0;
+    harness.run_case();
+
+    foreach (harness.ring_jobs[RING_DECODE][i]) begin
+      cfec_tb_job job = harness.ring_jobs[RING_DECODE][i];
+      cfec_tb_job block = null;
+      if (!decoded_job(job)) continue;
+
+      // same code, same cycles
+      for (int k = 0; k < i; k++) begin
+        cfec_tb_job other = harness.ring_jobs[RING_DECODE][k];
+        if (decoded_job(other) && other.link == job.link && other.a == job.a && other.e == job.e)
+          check(other.cycles == job.cycles,
+                $sformatf("segment_cycles: job %0d (A=%0d E=%0d) CYCLES %0d, job %0d of the same code %0d",
+                          job.number, job.a, job.e, job.cycles, other.number, other.cycles));
+      end
+
+      if (!segmented_job(job)) continue;
+      foreach (harness.ring_jobs[RING_DECODE][k]) begin
+        cfec_tb_job other = harness.ring_jobs[RING_DECODE][k];
+        if (decoded_job(other) && !segmented_job(other) && other.link == job.link &&
+            other.a == ceil_div(job.a, 2) && other.e == job.e / 2)
+          block = other;
+      end
+      if (block == null) begin
+        fail($sformatf("segment_cycles: no decoded job of A=%0d E=%0d for the blocks of job %0d",
+                       ceil_div(job.a, 2), job.e / 2, job.number));
+        continue;
+      end
+      $display("CFEC_SEGMENT job=%0d a=%0d e=%0d status=%s cycles=%0d block_cycles=%0d", job.number, job.a,
+               job.e, status_name(job.expect_status), job.cycles, block.cycles);
+      check(job.cycles == 2 * block.cycles,
+            $sformatf("segment_cycles: job %0d (A=%0d E=%0d, %s) CYCLES %0d, expected twice the %0d of one block",
+                      job.number, job.a, job.e, status_name(job.expect_status), job.cycles, block.cycles));
+      if (job.expect_status == STATUS_CRC_FAIL) failed_checked++;
+    end
+    check(failed_checked > 0, "segment_cycles: the case has no failing segmented job with a job of its block code");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // TEST: ENCODE THROUGHPUT
   // ---------------------------------------------------------------------------
   // Encode jobs of one code go in one doorbell at nominal latency. The spacing
@@ -941,6 +996,8 @@ module tb
       "blind_throughput": test_blind_throughput();
 
       "load_overlap": test_load_overlap();
+
+      "segment_cycles": test_segment_cycles();
 
       "encode_throughput": test_encode_throughput();
 
