@@ -776,7 +776,7 @@ its last LLR arrives, with the memory model at its fixed nominal latency.
 Decode cycles, as reported in CYCLES, run from the first F or G step of a
 code block to the update of its last leaf, summed over the job's code blocks.
 Both blocks of a segmented job are decoded, and counted, even when the first
-fails its checks. Decode cycles do not depend on the LLRs, because every leaf takes a fixed number of
-steps. The tail-mode saving of a code is one minus the ratio of its decode
+fails its checks. Decode cycles do not depend on the LLRs, because every
+leaf takes a fixed number of steps. The tail-mode saving of a code is one minus the ratio of its decode
 cycles with and without tail mode, and the saving of the configured code set
 is the mean of the per-code savings.
