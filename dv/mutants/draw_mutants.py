@@ -42,7 +42,7 @@ def mutate(text):
     return None
 
 
-def candidates(files, assertion_free):
+def candidates(files, assertion_free, match=None):
     rows = []
     for path in files:
         lines = Path(path).read_text().splitlines()
@@ -51,6 +51,8 @@ def candidates(files, assertion_free):
             if assertion_free.search(line):
                 in_checks = True
             if in_checks or SKIP.match(line) or "<=" not in line and "=" not in line and "if" not in line:
+                continue
+            if match and not match.search(line):
                 continue
             new = mutate(line)
             if new is None or new == line:
@@ -76,6 +78,8 @@ def main():
                         help="UNIT=TEST:FILE[,FILE...]")
     parser.add_argument("--count", type=int, required=True, help="rows per unit")
     parser.add_argument("--seed", default="cfec")
+    parser.add_argument("--control", type=int, help="control rows per unit, half rounded up if not given")
+    parser.add_argument("--match", help="only lines that match this expression")
     args = parser.parse_args()
 
     table = Path(args.table)
@@ -84,16 +88,17 @@ def main():
     next_id = 1 + max([int(row.split("\t")[0][1:]) for row in existing[1:]] or [0])
     taken = {(row.split("\t")[3], row.split("\t")[4]) for row in existing[1:]}
     checks = re.compile(r"^\s*// ASSERTIONS|^\s*`ifndef SYNTHESIS|^\s*// synopsys translate_off")
+    match = re.compile(args.match) if args.match else None
+    control_count = args.count - args.count // 2 if args.control is None else args.control
 
     for spec in args.unit:
         unit, rest = spec.split("=", 1)
         test, files = rest.split(":", 1)
-        rows = [row for row in shuffled(candidates(files.split(","), checks), args.seed)
+        rows = [row for row in shuffled(candidates(files.split(","), checks, match), args.seed)
                 if (row[0], str(row[1])) not in taken]
         control = [row for row in rows if row[4] == "control"]
         data = [row for row in rows if row[4] == "data"]
-        half = args.count // 2
-        picked = control[: args.count - half] + data[:half]
+        picked = control[:control_count] + data[: args.count - control_count]
         if len(picked) < args.count:
             picked += [row for row in rows if row not in picked][: args.count - len(picked)]
         for path, number, old, new, kind in picked:
