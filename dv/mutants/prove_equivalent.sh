@@ -5,8 +5,9 @@ work=$(dirname "$mutated")/equivalence
 mkdir -p "$work"
 sed "s/^module $module\b/module ${module}_gold/" "$original" >"$work/gold.sv"
 sed "s/^module $module\b/module ${module}_gate/" "$mutated" >"$work/gate.sv"
+packages=$(grep "_pkg\.sv$" rtl/cfec.f | tr '\n' ' ')
 cat >"$work/equiv.ys" <<SCRIPT
-read_slang -DSYNTHESIS rtl/cfec_pkg.sv $work/gold.sv $work/gate.sv --top ${module}_gold --top ${module}_gate $parameters
+read_slang -DSYNTHESIS $packages $work/gold.sv $work/gate.sv --top ${module}_gold --top ${module}_gate $parameters
 proc
 memory
 memory_map
