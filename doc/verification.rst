@@ -270,20 +270,357 @@ Mutants
 -------
 
 ``dv/mutants/mutants.tsv`` holds one-line faults on lines drawn with
-``shuf`` across the units by ``dv/mutants/draw_mutants.py``, which takes each
-line's fault from a fixed operator list. These are deliberate test bugs. The
-first draw gave 30 rows, and later draws added rows for the metric unit, the
-partial sums and decision memory, the encoder, the blind-search table reader
-and the tail unit. Rows leave the table only when their line is gone, and
-six have (M11, M18, M28, M29, M41 and M42). Each mutant is
-applied to a copy of ``rtl/`` and run against the test named in its row, and
-it counts as killed only when a check fails (a test check, an assertion or
-the cycle watchdog). Two rows are waived in ``dv/mutants/waivers.txt`` with
-their reasons. Two more survive because they only add a loop turn that
-writes past the end of an array, and ``dv/mutants/equivalent.txt`` lists
-them: ``dv/mutants/prove_equivalent.sh`` proves each mutated module equal to
-the original with a sequential equivalence check, at L = 2, every time the
-mutants run.
+``shuf`` by ``dv/mutants/draw_mutants.py``, which takes each line's fault from
+a fixed operator list. These are deliberate test bugs. Each mutant is applied
+to a copy of ``rtl/`` and run against the test named in its row, and it counts
+as killed only when a check fails (a test check, an assertion or the cycle
+watchdog). A mutant that does not build or a run that reaches the wall-clock
+limit is not a kill.
+
+The first draw gave 30 rows, and later draws added rows for the metric unit,
+the partial sums and decision memory, the encoder, the blind-search table
+reader and the tail unit. The latest draw, with seed ``colonsay``, added two
+rows each for the DMA arbiter and address register, the interrupt unit, the
+encoder's rate matching and the decision unit's check and select stages, and
+four for segmentation. The segmentation rows come from the lines of
+``cfec_ingress.sv``, ``cfec_ingress_map.sv``, ``cfec_ingress_stream.sv`` and
+``cfec_dec_ctl.sv`` that name the block-split signals (``--match``), two from
+the ingress and two from the decoder dispatch. The decision rows were drawn
+as data rows (``--control 0``), so that the table holds 25 control and 25
+data rows. Both decision rows fell in the select stage.
+
+Rows leave the table only when their line is gone or the mutant does not
+build, and eight have. The lines of M11, M18, M28, M29, M41 and M42 are gone.
+M49 and M50 narrowed a cast in ``cfec_dma_addr`` to zero bits on the
+two-client write side and do not build, so two more arbiter rows were drawn
+in their place with the same seed.
+
+Of the 50 rows, 42 are killed and 2 are waived in ``dv/mutants/waivers.txt``
+with their reasons. The other six survive their tests and are listed with
+their reasons in ``dv/mutants/equivalent.txt``.
+``dv/mutants/prove_equivalent.sh`` proves each of them equal to the original
+module every time the mutants run:
+
+* M36, M44, M55, M56 and M58 only add a loop or generate turn that writes
+  past the end of an array. Every signal of the same name must match in the
+  two copies, by induction over two cycles, at the size given in the file.
+* M46 changes the reset value of a flag in ``cfec_ingress`` that every
+  accepted load writes before it is read. The pipeline tags differ while the
+  unit is idle, so only the ports are compared (``--from-reset``). Both copies
+  start with every flop at zero and take any inputs, reset included. The
+  index walk, stream input and channel buffer are cut out, so their outputs
+  are free inputs shared by both copies. The proof takes about two minutes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 20 32 32 14 8
+
+   * - Row
+     - Line
+     - Old text
+     - New text
+     - Test
+     - Result
+   * - M01
+     - ``cfec_regs.sv:191``
+     - ``assign live = run_r && i_rst_n;``
+     - ``assign live = run_r || i_rst_n;``
+     - ``unit_regs``
+     - killed
+   * - M02
+     - ``cfec_irq.sv:38``
+     - ``assign cpl_set = count_hit || timer_hit;``
+     - ``assign cpl_set = count_hit && timer_hit;``
+     - ``unit_regs``
+     - killed
+   * - M03
+     - ``cfec_irq.sv:59``
+     - ``if (!i_rst_n) begin``
+     - ``if (i_rst_n) begin``
+     - ``unit_regs``
+     - killed
+   * - M04
+     - ``cfec_regs.sv:510``
+     - ``if (read_ring == 2'(r)) begin``
+     - ``if (read_ring != 2'(r)) begin``
+     - ``unit_regs``
+     - killed
+   * - M05
+     - ``cfec_jobq_cpl.sv:492``
+     - ``assign pay_done = i_wr_done_valid && (order_head.kind == KIND_PAYLOAD);``
+     - ``assign pay_done = i_wr_done_valid && (order_head.kind != KIND_PAYLOAD);``
+     - ``unit_jobq``
+     - killed
+   * - M06
+     - ``cfec_jobq.sv:233``
+     - ``assign dec_res_fire = i_dec_res_valid && o_dec_res_ready;``
+     - ``assign dec_res_fire = i_dec_res_valid || o_dec_res_ready;``
+     - ``unit_jobq``
+     - killed
+   * - M07
+     - ``cfec_jobq_cpl.sv:432``
+     - ``if (rec_issue || pay_issue) begin``
+     - ``if (rec_issue && pay_issue) begin``
+     - ``unit_jobq``
+     - killed
+   * - M08
+     - ``cfec_jobq_cpl.sv:447``
+     - ``wr_req_addr_r  <= i_cfg.ring_base[RING_CPL] + (AXI_ADDR_W'(prod_r) << CPL_SHIFT);``
+     - ``wr_req_addr_r  <= i_cfg.ring_base[RING_CPL] - (AXI_ADDR_W'(prod_r) << CPL_SHIFT);``
+     - ``unit_jobq``
+     - killed
+   * - M09
+     - ``cfec_dma_wr.sv:354``
+     - ``done_valid_r <= b_here && flag_head;``
+     - ``done_valid_r <= b_here || flag_head;``
+     - ``unit_dma``
+     - killed
+   * - M10
+     - ``cfec_dma_split.sv:44``
+     - ``assign o_req_ready = i_run && !queue_full;``
+     - ``assign o_req_ready = i_run || !queue_full;``
+     - ``unit_dma``
+     - killed
+   * - M12
+     - ``cfec_dma.sv:77``
+     - ``run_r <= 1'b0;``
+     - ``run_r <= 1'b1;``
+     - ``unit_dma``
+     - killed
+   * - M13
+     - ``cfec_ingress_stream.sv:80``
+     - ``if (pop) read_ptr_r <= !read_ptr_r;``
+     - ``if (pop) read_ptr_r <= read_ptr_r;``
+     - ``unit_ingress``
+     - killed
+   * - M14
+     - ``cfec_ingress.sv:83``
+     - ``assign o_load_ready = load_ready_r && i_rst_n;``
+     - ``assign o_load_ready = load_ready_r || i_rst_n;``
+     - ``unit_ingress``
+     - killed
+   * - M15
+     - ``cfec_ingress_stream.sv:121``
+     - ``lanes = lanes + (LANE_W + 1)'(head.keep[lane]);``
+     - ``lanes = lanes - (LANE_W + 1)'(head.keep[lane]);``
+     - ``unit_ingress``
+     - killed
+   * - M16
+     - ``cfec_ingress_stream.sv:120``
+     - ``for (int lane = 0; lane < LANES; lane++) begin``
+     - ``for (int lane = 0; lane <= LANES; lane++) begin``
+     - ``unit_ingress``
+     - killed
+   * - M17
+     - ``cfec_codecon_walk.sv:69``
+     - ``rank_valid_r <= 1'b0;``
+     - ``rank_valid_r <= 1'b1;``
+     - ``unit_codecon``
+     - killed
+   * - M19
+     - ``cfec_codecon_walk.sv:44``
+     - ``active_r <= 1'b0;``
+     - ``active_r <= 1'b1;``
+     - ``unit_codecon``
+     - killed
+   * - M20
+     - ``cfec_codecon_walk.sv:68``
+     - ``if (!i_rst_n) begin``
+     - ``if (i_rst_n) begin``
+     - ``unit_codecon``
+     - killed
+   * - M21
+     - ``cfec_llr_mem.sv:122``
+     - ``count_r[stage][bank] <= count_t'(bank == 0);``
+     - ``count_r[stage][bank] <= count_t'(bank != 0);``
+     - ``unit_core``
+     - killed
+   * - M22
+     - ``cfec_seq.sv:192``
+     - ``buf_valid_r     <= 1'b0;``
+     - ``buf_valid_r     <= 1'b1;``
+     - ``unit_core``
+     - killed
+   * - M23
+     - ``cfec_llr_mem.sv:103``
+     - ``for (int path = 0; path < L; path++) begin``
+     - ``for (int path = 0; path <= L; path++) begin``
+     - ``unit_core``
+     - waived
+   * - M24
+     - ``cfec_llr_mem.sv:115``
+     - ``for (int path = 0; path < L; path++) begin``
+     - ``for (int path = 0; path <= L; path++) begin``
+     - ``unit_core``
+     - waived
+   * - M25
+     - ``cfec_sorter.sv:124``
+     - ``surv_valid_r[j] <= 1'b0;``
+     - ``surv_valid_r[j] <= 1'b1;``
+     - ``unit_sorter``
+     - killed
+   * - M26
+     - ``cfec_sorter.sv:44``
+     - ``ahead[k][i] = i_cand_valid[k] ? (!i_cand_valid[i] || (i_metric[k] <= i_metric[i]))``
+     - ``ahead[k][i] = i_cand_valid[k] ? (!i_cand_valid[i] && (i_metric[k] <= i_metric[i]))``
+     - ``unit_sorter``
+     - killed
+   * - M27
+     - ``cfec_sorter.sv:47``
+     - ``ahead[i][k] = !ahead[k][i];``
+     - ``ahead[i][k] = ahead[k][i];``
+     - ``unit_sorter``
+     - killed
+   * - M30
+     - ``cfec_decision_ctl.sv:115``
+     - ``assign is_dl = (link_r == LINK_DL);``
+     - ``assign is_dl = (link_r != LINK_DL);``
+     - ``unit_decision``
+     - killed
+   * - M31
+     - ``cfec_dma_addr.sv:56``
+     - ``assign o_issue = i_run && grant_found && i_allow && (!o_axi_axvalid || i_axi_axready);``
+     - ``assign o_issue = i_run || grant_found && i_allow && (!o_axi_axvalid || i_axi_axready);``
+     - ``unit_dma``
+     - killed
+   * - M32
+     - ``cfec_codecon.sv:78``
+     - ``ready_r <= 1'b0;``
+     - ``ready_r <= 1'b1;``
+     - ``unit_codecon``
+     - killed
+   * - M33
+     - ``cfec_metric.sv:97``
+     - ``assign sum_leaf    = leaf_start && ((i_leaf_kind == LEAF_REP) ||``
+     - ``assign sum_leaf    = leaf_start && ((i_leaf_kind != LEAF_REP) ||``
+     - ``unit_metric_l8``
+     - killed
+   * - M34
+     - ``cfec_leaf_order.sv:71``
+     - ``link.partner = LEAF_OFFSET_W'(position - span);``
+     - ``link.partner = LEAF_OFFSET_W'(position + span);``
+     - ``unit_metric_l8``
+     - killed
+   * - M35
+     - ``cfec_decmem.sv:198``
+     - ``leaf_parity[path][class_index] = feed && (^(leaf_u[path] & CLASS_MASK[class_index]));``
+     - ``leaf_parity[path][class_index] = feed || (^(leaf_u[path] & CLASS_MASK[class_index]));``
+     - ``unit_decmem_l8``
+     - killed
+   * - M36
+     - ``cfec_psum.sv:229``
+     - ``for (int path = 0; path < L; path++) begin``
+     - ``for (int path = 0; path <= L; path++) begin``
+     - ``unit_decmem_l8``
+     - equivalent
+   * - M37
+     - ``cfec_encoder.sv:100``
+     - ``assign output_start = (state_r == EN_PLACE) && transform_done;``
+     - ``assign output_start = (state_r != EN_PLACE) && transform_done;``
+     - ``unit_encoder``
+     - killed
+   * - M38
+     - ``cfec_enc_transform.sv:51``
+     - ``chunk_r <= chunk_r + 1'b1;``
+     - ``chunk_r <= chunk_r - 1'b1;``
+     - ``unit_encoder``
+     - killed
+   * - M39
+     - ``cfec_jobq_table.sv:121``
+     - ``cand_job.cand_last = head_whole || cand_last;``
+     - ``cand_job.cand_last = head_whole && cand_last;``
+     - ``unit_blind``
+     - killed
+   * - M40
+     - ``cfec_jobq_table.sv:105``
+     - ``entry_bad = (entry.w2.a < A_W'(A_MIN)) || (entry.w2.a > A_W'(A_MAX_DL)) ||``
+     - ``entry_bad = (entry.w2.a < A_W'(A_MIN)) && (entry.w2.a > A_W'(A_MAX_DL)) ||``
+     - ``unit_blind``
+     - killed
+   * - M43
+     - ``cfec_tail.sv:137``
+     - ``stage_valid_r <= 1'b0;``
+     - ``stage_valid_r <= 1'b1;``
+     - ``unit_core_tail_l8``
+     - killed
+   * - M44
+     - ``cfec_tail.sv:99``
+     - ``for (int group = 0; group < GROUPS; group++) begin``
+     - ``for (int group = 0; group <= GROUPS; group++) begin``
+     - ``unit_core_tail_l8``
+     - equivalent
+   * - M45
+     - ``cfec_ingress.sv:249``
+     - ``.i_active_nxt   ((state_nxt == JOB_RUN) && from_stream && !cmd_abort_r),``
+     - ``.i_active_nxt   ((state_nxt != JOB_RUN) && from_stream && !cmd_abort_r),``
+     - ``unit_ingress``
+     - killed
+   * - M46
+     - ``cfec_ingress.sv:108``
+     - ``cmd_abort_r <= 1'b0;``
+     - ``cmd_abort_r <= 1'b1;``
+     - ``unit_ingress``
+     - equivalent
+   * - M47
+     - ``cfec_dec_ctl.sv:457``
+     - ``dm_owed_pop = i_dm_release_valid && (!dm_owed_head.pair || dm_owed_second_r);``
+     - ``dm_owed_pop = i_dm_release_valid || (!dm_owed_head.pair || dm_owed_second_r);``
+     - ``unit_jobq``
+     - killed
+   * - M48
+     - ``cfec_dec_ctl.sv:119``
+     - ``ds_second_r <= ds_split && !ds_second_r;``
+     - ``ds_second_r <= ds_split || !ds_second_r;``
+     - ``unit_jobq``
+     - killed
+   * - M51
+     - ``cfec_irq.sv:36``
+     - ``assign count_hit = (pending_sum != '0) && (pending_sum >= (COUNT_W + 1)'(threshold));``
+     - ``assign count_hit = (pending_sum == '0) && (pending_sum >= (COUNT_W + 1)'(threshold));``
+     - ``unit_regs``
+     - killed
+   * - M52
+     - ``cfec_irq.sv:79``
+     - ``status_nxt = (status_r & ~i_irq_clear) | status_set;``
+     - ``status_nxt = (status_r & i_irq_clear) | status_set;``
+     - ``unit_regs``
+     - killed
+   * - M53
+     - ``cfec_enc_ratematch.sv:250``
+     - ``lane_count = first_count + (second_goes_on ? second_room : LANE_COUNT_W'(second_length_r));``
+     - ``lane_count = first_count - (second_goes_on ? second_room : LANE_COUNT_W'(second_length_r));``
+     - ``unit_encoder``
+     - killed
+   * - M54
+     - ``cfec_enc_ratematch.sv:193``
+     - ``rows = (SIDE_W + 1)'(side_in) - column;``
+     - ``rows = (SIDE_W - 1)'(side_in) - column;``
+     - ``unit_encoder``
+     - killed
+   * - M55
+     - ``cfec_decision_select.sv:73``
+     - ``for (int p = 0; p < L; p++) begin``
+     - ``for (int p = 0; p <= L; p++) begin``
+     - ``unit_decision``
+     - equivalent
+   * - M56
+     - ``cfec_decision_select.sv:78``
+     - ``for (int level = 0; level < int'(SELECT_LEVELS); level++) begin``
+     - ``for (int level = 0; level <= int'(SELECT_LEVELS); level++) begin``
+     - ``unit_decision``
+     - equivalent
+   * - M57
+     - ``cfec_dma_addr.sv:60``
+     - ``assign o_take[client] = o_issue && (grant_client == CLIENT_W'(client));``
+     - ``assign o_take[client] = o_issue && (grant_client != CLIENT_W'(client));``
+     - ``unit_dma``
+     - killed
+   * - M58
+     - ``cfec_dma_addr.sv:59``
+     - ``for (genvar client = 0; client < CLIENTS; client++) begin : g_take``
+     - ``for (genvar client = 0; client <= CLIENTS; client++) begin : g_take``
+     - ``unit_dma``
+     - equivalent
 
 Coverage
 --------
