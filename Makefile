@@ -34,8 +34,11 @@ model:
 	then echo "PASS model_pytest"; else echo "FAIL model_pytest (see build/model_pytest.log)"; tail -5 build/model_pytest.log; exit 1; fi
 
 # MODEL FIGURES, outside CI
+CAP         ?= 0
+TAIL_TIMING ?= rtl
+
 budget:
-	$(PYTHON) dv/model/budget.py --L 8
+	$(PYTHON) dv/model/budget.py --L 8 --cap $(CAP) --tail-timing $(TAIL_TIMING)
 
 fer:
 	$(PYTHON) dv/model/fer.py --float --frames 4000 --seed 1

@@ -10,7 +10,7 @@ from cfec_model.schedule import (LEAF_INFO, LEAF_NAMES, LEAF_PC, LEAF_RATE0, LEA
                                  LEAF_REP, TAIL_RULE, TAIL_RULES, TAIL_SPLIT, TAIL_SPLIT_S, TAIL_WHOLE,
                                  build_schedule, schedule_summary)
 from cfec_model import timing as rtl_timing
-from cfec_model.timing import RTL, Timing, decode_timing
+from cfec_model.timing import NO_REDUCTION, RTL, Timing, decode_timing
 
 # Pricing of the leaf schedule: a replay of the RTL sequencer with the RTL's leaf latencies
 # (default), or the budget table of the architecture.
@@ -81,8 +81,12 @@ def leaf_cycles(leaf, paths):
         return FORK_STEP, 1
     if leaf.kind == LEAF_RATE1:
         steps = min(paths - 1, leaf.size)
+        if leaf.fork_cap:
+            steps = min(steps, leaf.fork_cap)
     else:
         steps = min(paths, leaf.size)
+        if leaf.fork_cap:
+            steps = min(steps, leaf.fork_cap + 1)
     return SEARCH + FORK_STEP * steps, steps
 
 
@@ -107,12 +111,15 @@ def decode_cycles(schedule, log2n, paths):
 
 
 def code_budget(link, a, e, paths=8, tail=None, rule=TAIL_RULE, pricing=PRICING_RTL, timing=RTL,
-                large_tail=False, frozen_in_list=False):
+                large_tail=False, frozen_in_list=False, fork_cap=0):
     params = code_params(link, a, e)
     construction = construct(params)
-    t, s = tail if tail else (0, ())
+    t, s = tail[:2] if tail else (0, ())
+    if tail and len(tail) > 2:
+        fork_cap = tail[2]
     schedule = build_schedule(construction.kinds, fast=True, tail_t=t, tail_s=s, tail_rule=rule,
-                              large_tail=large_tail, frozen_in_list=frozen_in_list)
+                              large_tail=large_tail, frozen_in_list=frozen_in_list,
+                              fork_cap=fork_cap)
     if pricing == PRICING_ARCH:
         totals = decode_cycles(schedule, params.log2n, paths)
     elif pricing == PRICING_RTL:
@@ -127,14 +134,21 @@ def code_budget(link, a, e, paths=8, tail=None, rule=TAIL_RULE, pricing=PRICING_
     return params, totals
 
 
-def tail_savings(table, rule, paths=8, pricing=PRICING_RTL):
+def tail_savings(table, rule, paths=8, pricing=PRICING_RTL, timing=RTL, fork_cap=0):
     rows = []
-    for (link, a, e), (t, s) in table.items():
+    for (link, a, e), entry in table.items():
+        t, s = entry[:2]
+        cap = entry[2] if len(entry) > 2 else fork_cap
         _, plain = code_budget(link, a, e, paths, pricing=pricing)
-        _, tailed = code_budget(link, a, e, paths, (t, s), rule, pricing=pricing)
-        rows.append(((link, a, e), t, s, plain["cycles"], tailed["cycles"],
+        _, tailed = code_budget(link, a, e, paths, (t, s, cap), rule, pricing=pricing,
+                                timing=timing)
+        rows.append(((link, a, e), t, s, cap, plain["cycles"], tailed["cycles"],
                      1 - tailed["cycles"] / plain["cycles"]))
     return rows
+
+
+TAIL_TIMINGS = {"rtl": RTL, "d-lite": Timing(tail_quick=NO_REDUCTION),
+                "d": Timing(tail_latency=1)}
 
 
 def code_name(code):
@@ -171,26 +185,32 @@ CHANGES = {
     "b": ("split rule for S", {"tail_rule": TAIL_SPLIT_S}, RTL),
     "c": ("tail nodes of any size", {"large_tail": True}, RTL),
     "d": ("one-cycle tail leaf", {}, Timing(tail_latency=1)),
+    "d-lite": ("one-cycle tail leaf for Rate-0, information, Rate-1 and PC", {},
+               Timing(tail_quick=NO_REDUCTION)),
     "e1": ("Rate-0 and PC leaves in list mode", {"frozen_in_list": True}, RTL),
     "e2": ("no hold after a tail update", {}, Timing(tail_hold=False)),
     "e3": ("S leaves priced as tail leaves, a bound", {"no_s": True}, RTL),
+    "f1": ("S leaves capped at 1 fork step", {"fork_cap": 1}, RTL),
+    "f2": ("S leaves capped at 2 fork steps", {"fork_cap": 2}, RTL),
+    "f3": ("S leaves capped at 3 fork steps", {"fork_cap": 3}, RTL),
 }
-COMBINATIONS = ("b", "c", "d", "e1", "e2", "e3", "bc", "cd", "bd", "bcd", "de1", "de3", "cde3",
-                "bcde2")
+COMBINATIONS = (("b",), ("c",), ("d",), ("e1",), ("e2",), ("e3",), ("b", "c"), ("c", "d"),
+                ("b", "d"), ("b", "c", "d"), ("d", "e1"), ("d", "e3"), ("c", "d", "e3"),
+                ("b", "c", "d", "e2"), ("d-lite",), ("e3", "d-lite"),
+                ("f1",), ("f2",), ("f3",), ("f1", "d-lite"), ("f2", "d-lite"), ("f3", "d-lite"),
+                ("f1", "d"), ("f2", "d"), ("f3", "d"))
 
 
-def change_setup(letters):
-    options, latency, hold = {}, RTL.tail_latency, RTL.tail_hold
-    names = []
-    for letter in ("e1", "e2", "e3", "b", "c", "d"):
-        if letter in letters:
-            letters = letters.replace(letter, "")
-            names.append(letter)
-            _, extra, timing = CHANGES[letter]
-            options.update(extra)
-            latency = min(latency, timing.tail_latency)
-            hold = hold and timing.tail_hold
-    return sorted(names), options, Timing(tail_latency=latency, tail_hold=hold)
+def change_setup(names):
+    options = {}
+    latency, hold, quick = RTL.tail_latency, RTL.tail_hold, set(RTL.tail_quick)
+    for name in names:
+        _, extra, timing = CHANGES[name]
+        options.update(extra)
+        latency = min(latency, timing.tail_latency)
+        hold = hold and timing.tail_hold
+        quick |= set(timing.tail_quick)
+    return options, Timing(tail_latency=latency, tail_hold=hold, tail_quick=tuple(sorted(quick)))
 
 
 def tail_steps(code, options):
@@ -225,7 +245,7 @@ def print_predictions(table, paths):
     print()
     print("saving at each T step, whole-leaf rule, S of the table kept (a)")
     for code in CODE_SET:
-        t_now, s = table[code]
+        t_now, s = table[code][:2]
         n = code_params(*code).n
         steps = []
         for t in tail_steps(code, {}):
@@ -236,18 +256,17 @@ def print_predictions(table, paths):
 
     print()
     print("predicted saving at the table's T and S, and T for 10% on every code")
-    print("%-8s " % "change" + " ".join("%11s" % code_name(code) for code in CODE_SET) + "    mean")
-    rows = [("now", [], {}, RTL)] + [(letters,) + change_setup(letters) for letters in COMBINATIONS]
-    for letters, names, options, timing in rows:
-        savings = [saving(code, paths, *table[code], options, timing, plain[code])
+    print("%-10s " % "change" + " ".join("%11s" % code_name(code) for code in CODE_SET) + "    mean")
+    rows = [("now", {}, RTL)] + [(", ".join(names),) + change_setup(names) for names in COMBINATIONS]
+    for label, options, timing in rows:
+        savings = [saving(code, paths, *table[code][:2], options, timing, plain[code])
                    for code in CODE_SET]
         needed = [t_for_target(code, paths, table[code][1], options, timing, plain[code])
                   for code in CODE_SET]
-        label = "+".join(names) if names else letters
-        print("%-8s " % label + " ".join("%10.1f%%" % (100 * x) for x in savings) +
+        print("%-10s " % label + " ".join("%10.1f%%" % (100 * x) for x in savings) +
               " %6.1f%%" % (100 * sum(savings) / len(savings)))
-        print("%-8s " % "  T 10%" + " ".join("%11s" % ("-" if t is None else t) for t in needed))
-    print("changes: " + "; ".join("%s %s" % (letter, CHANGES[letter][0]) for letter in CHANGES))
+        print("%-10s " % "  T 10%" + " ".join("%11s" % ("-" if t is None else t) for t in needed))
+    print("changes: " + "; ".join("%s %s" % (name, CHANGES[name][0]) for name in CHANGES))
 
 
 def main():
@@ -258,13 +277,18 @@ def main():
     parser.add_argument("--schedule", action="store_true", help="print every leaf")
     parser.add_argument("--rule", choices=TAIL_RULES, help="tail rule of --tail and --schedule")
     parser.add_argument("--tail", action="append", default=[],
-                        help="link:A:E:T:S1,S2 tail entry, overrides the built-in table")
+                        help="link:A:E:T:S1,S2[:C] tail entry, overrides the built-in table")
+    parser.add_argument("--cap", type=int, default=0,
+                        help="fork-step cap C of the S leaves in the tail, 0 for none")
+    parser.add_argument("--tail-timing", choices=TAIL_TIMINGS, default="rtl",
+                        help="tail-leaf latency of the savings tables")
     options = parser.parse_args()
     tables = {rule: dict(TAIL_TABLES[rule]) for rule in TAIL_RULES}
     for entry in options.tail:
-        link, a, e, t, s = (entry.split(":") + [""])[:5]
+        link, a, e, t, s, c = (entry.split(":") + ["", ""])[:6]
         tables[options.rule or TAIL_RULE][(int(link), int(a), int(e))] = (
-            int(t), tuple(int(x) for x in s.split(",") if x))
+            int(t), tuple(int(x) for x in s.split(",") if x), int(c or options.cap))
+    timing = TAIL_TIMINGS[options.tail_timing]
 
     print("%s pricing, L = %d" % (options.pricing, options.L))
     print("%-4s %5s %5s %5s %5s %7s %7s %6s %9s %8s %6s %8s" % (
@@ -283,23 +307,26 @@ def main():
         if options.schedule:
             rule = options.rule or TAIL_RULE
             _, totals = code_budget(link, a, e, options.L, tables[rule].get((link, a, e)), rule,
-                                    pricing=options.pricing)
+                                    pricing=options.pricing, fork_cap=options.cap)
             for leaf in totals["schedule"]:
-                print("        %4d %-5s %2d%s" % (leaf.first, LEAF_NAMES[leaf.kind], leaf.size,
-                                                  " tail" if leaf.tail else ""))
+                print("        %4d %-5s %2d%s%s" % (leaf.first, LEAF_NAMES[leaf.kind], leaf.size,
+                                                    " tail" if leaf.tail else "",
+                                                    " cap %d" % leaf.fork_cap if leaf.fork_cap
+                                                    else ""))
 
     for rule in TAIL_RULES:
         if not tables[rule]:
             continue
         print()
-        print("tail rule %s%s" % (rule, " (built)" if rule == TAIL_RULE else ""))
-        print("%-4s %5s %5s %5s %-20s %9s %9s %7s" % ("link", "A", "E", "T", "S", "no tail",
-                                                     "tail", "saving"))
-        rows = tail_savings(tables[rule], rule, options.L, options.pricing)
-        for (link, a, e), t, s, plain, tailed, share in rows:
-            print("%-4s %5d %5d %5d %-20s %9d %9d %6.1f%%" % (
+        print("tail rule %s%s, %s tail timing" % (rule, " (built)" if rule == TAIL_RULE else "",
+                                                  options.tail_timing))
+        print("%-4s %5s %5s %5s %-20s %3s %9s %9s %7s" % ("link", "A", "E", "T", "S", "C",
+                                                         "no tail", "tail", "saving"))
+        rows = tail_savings(tables[rule], rule, options.L, options.pricing, timing, options.cap)
+        for (link, a, e), t, s, cap, plain, tailed, share in rows:
+            print("%-4s %5d %5d %5d %-20s %3d %9d %9d %6.1f%%" % (
                 "DL" if link == LINK_DL else "UL", a, e, t, ",".join(map(str, s)) or "-",
-                plain, tailed, 100 * share))
+                cap, plain, tailed, 100 * share))
         print("average decode-cycle saving over the code set: %.1f%%"
               % (100 * sum(row[-1] for row in rows) / len(rows)))
 

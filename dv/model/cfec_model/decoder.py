@@ -61,7 +61,7 @@ class FixedDecoder:
     """Fixed-point list decoder, batched over frames and paths."""
 
     def __init__(self, construction, paths, fast=False, tail_t=0, tail_s=(), check=True,
-                 schedule=None, tail_rule=TAIL_RULE):
+                 schedule=None, tail_rule=TAIL_RULE, fork_cap=0):
         self.construction = construction
         self.kinds = construction.kinds
         self.n = len(self.kinds)
@@ -70,7 +70,7 @@ class FixedDecoder:
         self.check = check
         if schedule is None:
             schedule = build_schedule(self.kinds, fast=fast, tail_t=tail_t, tail_s=tail_s,
-                                      tail_rule=tail_rule)
+                                      tail_rule=tail_rule, fork_cap=fork_cap)
         self.schedule = schedule
         self.leaf_at = {(leaf.first, leaf.log2size): leaf for leaf in schedule}
         self.stats = {"fork_steps": 0, "leaves": 0}
@@ -202,9 +202,9 @@ class FixedDecoder:
             origin = state["origin"]
             beta = np.repeat(bit[:, :, None], size, axis=2)
         elif kind == LEAF_RATE1:
-            beta, origin = self._rate1(hard, magnitude, origin)
+            beta, origin = self._rate1(hard, magnitude, origin, leaf.fork_cap)
         elif kind == LEAF_SPC:
-            beta, origin = self._spc(hard, magnitude, origin)
+            beta, origin = self._spc(hard, magnitude, origin, leaf.fork_cap)
         else:
             raise ValueError(kind)
 
@@ -221,8 +221,10 @@ class FixedDecoder:
     def _reliability_order(self, magnitude):
         return np.argsort(magnitude, axis=2, kind="stable")
 
-    def _rate1(self, hard, magnitude, origin):
+    def _rate1(self, hard, magnitude, origin, cap=0):
         steps = min(self.paths - 1, hard.shape[2])
+        if cap:
+            steps = min(steps, cap)
         order = self._reliability_order(magnitude)[:, :, :steps]
         state = {"origin": origin, "beta": hard.copy(), "order": order, "magnitude": magnitude}
         for step in range(steps):
@@ -234,8 +236,10 @@ class FixedDecoder:
             np.put_along_axis(state["beta"], position, flipped, axis=2)
         return state["beta"], state["origin"]
 
-    def _spc(self, hard, magnitude, origin):
+    def _spc(self, hard, magnitude, origin, cap=0):
         steps = min(self.paths, hard.shape[2])
+        if cap:
+            steps = min(steps, cap + 1)
         order = self._reliability_order(magnitude)[:, :, :steps]
         least = order[:, :, :1]
         least_weight = np.take_along_axis(magnitude, least, axis=2)[:, :, 0]

@@ -29,6 +29,7 @@ class Leaf:
     log2size: int
     first: int
     tail: bool
+    fork_cap: int = 0       # most fork steps of a list leaf, 0 for no cap
 
     @property
     def size(self):
@@ -52,7 +53,7 @@ def node_kind(segment):
 
 
 def build_schedule(kinds, fast=True, tail_t=0, tail_s=(), tail_rule=TAIL_RULE, large_tail=False,
-                   frozen_in_list=False):
+                   frozen_in_list=False, fork_cap=0):
     """Depth-first leaf list of the decoding tree.
 
     A fast node that crosses N - T or holds an index of S is split under the split rule and
@@ -60,6 +61,8 @@ def build_schedule(kinds, fast=True, tail_t=0, tail_s=(), tail_rule=TAIL_RULE, l
     at or past N - T that hold an index of S, so every S index there becomes a one-bit list leaf.
     With large_tail, a fast node of any size that lies in the tail and holds no index of S is
     one tail leaf. With frozen_in_list, Rate-0 and parity-check leaves are never tail leaves.
+    A fork_cap above 0 limits the fork steps of every Rate-1 or SPC list leaf that starts at or
+    past N - T, which is one that holds an index of S.
     """
     if tail_rule not in TAIL_RULES_ALL:
         raise ValueError(tail_rule)
@@ -89,7 +92,10 @@ def build_schedule(kinds, fast=True, tail_t=0, tail_s=(), tail_rule=TAIL_RULE, l
                     kind = None
         if kind is not None:
             tail = in_tail and not (frozen_in_list and kind in (LEAF_RATE0, LEAF_PC))
-            leaves.append(Leaf(kind, log2size, first, tail))
+            cap = 0
+            if fork_cap and first >= boundary and not tail and kind in (LEAF_RATE1, LEAF_SPC):
+                cap = fork_cap
+            leaves.append(Leaf(kind, log2size, first, tail, cap))
             return
         walk(log2size - 1, first)
         walk(log2size - 1, first + size // 2)

@@ -1,6 +1,7 @@
 from dataclasses import dataclass
 
-from .schedule import LEAF_INFO, LEAF_RATE0, LEAF_RATE1, LEAF_REP, LEAF_SPC, MAX_FAST_LOG2
+from .schedule import (LEAF_INFO, LEAF_PC, LEAF_RATE0, LEAF_RATE1, LEAF_REP, LEAF_SPC,
+                       MAX_FAST_LOG2)
 
 MACRO_STAGE = 7             # first stage held in macros
 WIDE_STAGE = 6              # 32 f/g results per row
@@ -35,30 +36,37 @@ class Timing:
 
     tail_latency: int = TAIL_LAT
     tail_hold: bool = True          # a macro read after a tail update waits one more cycle
+    tail_quick: tuple = ()          # tail leaf kinds updated the cycle after their issue
 
 
 RTL = Timing()
 
+# tail leaves whose decision needs no reduction over the leaf
+NO_REDUCTION = (LEAF_RATE0, LEAF_INFO, LEAF_RATE1, LEAF_PC)
+
 (IDLE, FETCH, COMBINE_ST, STEP, LOAD, LEAF, DRAIN) = range(7)
 
 
-def fork_steps(kind, log2size, paths):
+def fork_steps(kind, log2size, paths, cap=0):
     path_bits = (paths - 1).bit_length()
     if kind == LEAF_RATE1:
-        return paths - 1 if log2size >= path_bits else 1 << log2size
-    if kind == LEAF_SPC:
-        return paths - 1 if log2size >= path_bits else (1 << log2size) - 1
-    if kind in (LEAF_REP, LEAF_INFO):
+        steps = paths - 1 if log2size >= path_bits else 1 << log2size
+    elif kind == LEAF_SPC:
+        steps = paths - 1 if log2size >= path_bits else (1 << log2size) - 1
+    elif kind in (LEAF_REP, LEAF_INFO):
         return 1
-    return 0
+    else:
+        return 0
+    return min(steps, cap) if cap else steps
 
 
 def leaf_phases(leaf, paths, timing=RTL):
     """Categories of the cycles between a leaf's issue and its update, update excluded."""
     if leaf.tail:
         reads = max(1, leaf.size // TAIL_READ)
-        return [TAIL_WAIT] * (timing.tail_latency - 1 + reads - 1)
-    forks = [FORK] * (SORT_STEP * fork_steps(leaf.kind, leaf.log2size, paths))
+        latency = 1 if leaf.kind in timing.tail_quick else timing.tail_latency
+        return [TAIL_WAIT] * (latency - 1 + reads - 1)
+    forks = [FORK] * (SORT_STEP * fork_steps(leaf.kind, leaf.log2size, paths, leaf.fork_cap))
     if leaf.kind == LEAF_RATE1:
         return [SEARCH] * ORDER_LAT + forks
     if leaf.kind == LEAF_SPC:
