@@ -102,7 +102,8 @@ def frame_errors(params, construction, payloads, u, live, metric):
 
 
 def run_chunk(job):
-    (code, decoder, es_n0_db, count, seed, step, tail_t, tail_s, tail_rule, fast, paths) = job
+    (code, decoder, es_n0_db, count, seed, step, tail_t, tail_s, tail_rule, fast, paths) = job[:11]
+    schedule = job[11] if len(job) > 11 else None
     params = code_params(*code)
     construction = construct(params)
     payloads, llr = frames(params, construction, count, es_n0_db, seed)
@@ -112,20 +113,23 @@ def run_chunk(job):
         raw = np.clip(np.round(llr * step), -128, 127)
         channel = recover(scale_llrs(raw), params.n, params.mode, params.link)
         fixed = FixedDecoder(construction, paths, fast=fast, tail_t=tail_t, tail_s=tail_s,
-                             tail_rule=tail_rule, check=False)
+                             tail_rule=tail_rule, check=False, schedule=schedule)
         result = fixed.decode(channel)
     return frame_errors(params, construction, payloads, result["u"], result["live"],
                         result["metric"])
 
 
 def measure(pool, code, decoder, es_n0_db, frames_total, seed, step=LLR_STEP, tail_t=0,
-            tail_s=(), fast=True, paths=8, chunk=250, tail_rule=TAIL_RULE):
-    """Frame-error flags; the frame set depends on seed, frames_total and chunk only."""
+            tail_s=(), fast=True, paths=8, chunk=250, tail_rule=TAIL_RULE, schedule=None):
+    """Frame-error flags; the frame set depends on seed, frames_total and chunk only.
+
+    A schedule, when given, replaces the one built from the tail arguments.
+    """
     jobs = []
     for index, start in enumerate(range(0, frames_total, chunk)):
         count = min(chunk, frames_total - start)
         jobs.append((tuple(code), decoder, es_n0_db, count, seed * 100003 + index, step,
-                     tail_t, tuple(tail_s), tail_rule, fast, paths))
+                     tail_t, tuple(tail_s), tail_rule, fast, paths, schedule))
     return np.concatenate(list(pool.map(run_chunk, jobs)))
 
 

@@ -5,6 +5,8 @@ for variable in ("OMP_NUM_THREADS", "OPENBLAS_NUM_THREADS", "MKL_NUM_THREADS"):
     os.environ.setdefault(variable, "1")
 
 import argparse
+import json
+import math
 import sys
 import time
 from concurrent.futures import ProcessPoolExecutor
@@ -13,21 +15,71 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from budget import CODE_SET, code_budget
-from cfec_model.code import FROZEN, code_params, construct
-from cfec_model.schedule import LEAF_RATE0, TAIL_RULES, TAIL_SPLIT, build_schedule
-from fer import WORKERS, code_name, measure, operating_point
+from budget import CODE_SET, decode_cycles
+from cfec_model.code import FROZEN, LINK_DL, code_params, construct
+from cfec_model.schedule import (LEAF_RATE0, MAX_FAST_LOG2, TAIL_RULES, TAIL_SPLIT, TAIL_WHOLE,
+                                 Leaf, build_schedule, node_kind)
+from fer import WORKERS, code_name, measure, operating_point, parse_code
 
-S_MAX = 4
+TAIL_SPLIT_S = "split-s"
+SEARCH_RULES = TAIL_RULES + (TAIL_SPLIT_S,)
+S_MAX = 8
+S_REGISTERS = 4             # S entries that one tail-table entry holds
 MARGIN_DB = 0.1
+Z_95 = 1.6448536            # one-sided 95% normal quantile
+PATHS = 8
+
+
+# SPLIT-FOR-S RULE
+
+def split_s_schedule(kinds, tail_t, tail_s):
+    """Leaf schedule of the split-for-S rule.
+
+    A leaf that starts at N - T or later and holds an index of S is split down to that index,
+    which is decided alone in list mode, and the rest of it is cut into the largest aligned
+    fast leaves that hold no S index, in tail mode. A leaf that crosses N - T stays whole in
+    list mode. Without S the schedule is the one of the whole-leaf rule.
+    """
+    kinds = np.asarray(kinds)
+    n = len(kinds)
+    boundary = max(n - tail_t, 0)
+    special = set(int(x) for x in tail_s if boundary <= x < n)
+    leaves = []
+
+    def walk(log2size, first):
+        size = 1 << log2size
+        kind = node_kind(kinds[first:first + size]) if log2size <= MAX_FAST_LOG2 else None
+        listed = any(first <= x < first + size for x in special)
+        if kind is not None and size > 1 and listed and first >= boundary:
+            kind = None
+        if kind is not None:
+            leaves.append(Leaf(kind, log2size, first, first >= boundary and not listed))
+            return
+        walk(log2size - 1, first)
+        walk(log2size - 1, first + size // 2)
+
+    walk(n.bit_length() - 1, 0)
+    return leaves
+
+
+def tail_schedule(kinds, tail_t, tail_s, rule):
+    if rule == TAIL_SPLIT_S:
+        return split_s_schedule(kinds, tail_t, tail_s)
+    return build_schedule(kinds, fast=True, tail_t=tail_t, tail_s=tail_s, tail_rule=rule)
+
+
+def schedule_cycles(kinds, tail_t, tail_s, rule):
+    log2n = len(kinds).bit_length() - 1
+    return decode_cycles(tail_schedule(kinds, tail_t, tail_s, rule), log2n, PATHS)["cycles"]
 
 
 def tail_steps(kinds, rule):
     """Boundaries that T steps through, last first, each with the S entry that keeps it listed.
 
-    Under the split rule T grows one decided index at a time. Under the whole-leaf rule it
-    grows one leaf of the tail-off schedule at a time, and a leaf is kept in list mode by its
-    first decided index. Frozen indices and Rate-0 leaves join the tail with the next step.
+    Under the split rule T grows one decided index at a time. Under the whole-leaf and
+    split-for-S rules it grows one leaf of the tail-off schedule at a time, and the S entry of
+    a leaf is its first decided index. Frozen indices and Rate-0 leaves join the tail with the
+    next step.
     """
     if rule == TAIL_SPLIT:
         return [(index, index) for index in range(len(kinds) - 1, -1, -1)
@@ -41,53 +93,107 @@ def tail_steps(kinds, rule):
     return steps
 
 
-class Trials:
-    """Frame errors of tail trials on one fixed frame set, one run per distinct schedule."""
+# PAIRED FRAME ERRORS
 
-    def __init__(self, pool, code, es_n0, frames, seed, chunk):
+def paired_counts(off, on):
+    """Frames lost by tail mode only, and frames lost by tail off only."""
+    off = np.asarray(off, dtype=bool)
+    on = np.asarray(on, dtype=bool)
+    return int(np.sum(on & ~off)), int(np.sum(off & ~on))
+
+
+def excess_bound(tail_only, off_only, frames, z=Z_95):
+    """Upper one-sided bound of the FER excess of tail mode over tail off.
+
+    Normal approximation of the paired difference, whose variance per frame is
+    (b + c) / n - ((b - c) / n)^2 for b frames lost by tail mode only and c by tail off only.
+    """
+    difference = tail_only - off_only
+    variance = max(tail_only + off_only - difference * difference / frames, 0.0)
+    return (difference + z * math.sqrt(variance)) / frames
+
+
+def allowed_excess(errors_low, errors_at, frames):
+    """FER increase that a 0.1 dB loss causes, from tail-off errors on one frame set."""
+    return (int(np.sum(errors_low)) - int(np.sum(errors_at))) / frames
+
+
+class PairedTrials:
+    """Tail trials on one frame set, each judged against tail off on the same frames."""
+
+    def __init__(self, pool, code, es_n0, frames, seed, chunk, log=None):
         self.pool, self.code, self.es_n0 = pool, code, es_n0
         self.frames, self.seed, self.chunk = frames, seed, chunk
+        self.log = log
         self.kinds = construct(code_params(*code)).kinds
-        self.known = {}
         self.runs = 0
+        self.off = self._run(es_n0)
+        self.low = self._run(es_n0 - MARGIN_DB)
+        self.allowed = allowed_excess(self.low, self.off, frames)
+        self.plain = tuple(build_schedule(self.kinds, fast=True))
+        self.known = {}
 
-    def errors(self, t, s, rule):
-        key = tuple(build_schedule(self.kinds, fast=True, tail_t=t, tail_s=s, tail_rule=rule))
+    def _run(self, es_n0, schedule=None):
+        self.runs += 1
+        return measure(self.pool, self.code, "fixed", es_n0, self.frames, self.seed,
+                       chunk=self.chunk, schedule=schedule)
+
+    def outcome(self, t, s, rule):
+        schedule = tail_schedule(self.kinds, t, s, rule)
+        key = tuple(schedule)
         if key not in self.known:
-            self.known[key] = int(measure(self.pool, self.code, "fixed", self.es_n0, self.frames,
-                                          self.seed, tail_t=t, tail_s=tuple(s),
-                                          chunk=self.chunk, tail_rule=rule).sum())
-            self.runs += 1
+            started = time.time()
+            on = self.off if key == self.plain else self._run(self.es_n0, schedule)
+            tail_only, off_only = paired_counts(self.off, on)
+            self.known[key] = {"tail_only": tail_only, "off_only": off_only,
+                               "bound": excess_bound(tail_only, off_only, self.frames),
+                               "errors": int(on.sum())}
+            if self.log:
+                self.log("    %-7s T=%d S=%s: %d/%d, bound %.5f, %s (%.0f s)" % (
+                    rule, t, s_text(s), tail_only, off_only, self.known[key]["bound"],
+                    "pass" if self.known[key]["bound"] <= self.allowed else "fail",
+                    time.time() - started))
         return self.known[key]
 
+    def accepts(self, t, s, rule):
+        return self.outcome(t, s, rule)["bound"] <= self.allowed
 
-def search(trials, rule, allowed):
+
+# GREEDY SEARCH
+
+def search(trials, rule, s_max=S_MAX):
     """Greedy T and S of the tailored CA-SCL paper, Algorithm 2.
 
-    A trial passes when its frame errors are at most allowed. A failing step is retried with
-    its index in S, and the search ends when that retry fails too or S is full.
+    A failing step is retried with its S entry, and the search ends when that retry fails
+    too or S is full. Of the states it accepted, the one of fewest decode cycles is returned,
+    the later one on a tie.
     """
     n = len(trials.kinds)
-    t, chosen, trail = 0, [], []
-    for boundary, entry in tail_steps(trials.kinds, rule):
-        trial = n - boundary
-        errors = trials.errors(trial, chosen, rule)
-        trail.append((trial, tuple(chosen), errors))
-        if errors <= allowed:
-            t = trial
-            continue
-        if len(chosen) == S_MAX:
-            break
-        retry = trials.errors(trial, chosen + [entry], rule)
-        trail.append((trial, tuple(chosen + [entry]), retry))
-        if retry > allowed:
-            break
-        chosen.append(entry)
-        t = trial
-
-    # an S entry on the first tail step only moves N - T
     steps = [(n - boundary, entry) for boundary, entry in tail_steps(trials.kinds, rule)]
-    while chosen:
+    t, chosen, trail = 0, [], []
+    accepted = [(0, ())]
+    for trial, entry in steps:
+        passed = trials.accepts(trial, chosen, rule)
+        trail.append((trial, tuple(chosen), passed))
+        if not passed:
+            if len(chosen) == s_max:
+                break
+            passed = trials.accepts(trial, chosen + [entry], rule)
+            trail.append((trial, tuple(chosen + [entry]), passed))
+            if not passed:
+                break
+            chosen.append(entry)
+        t = trial
+        accepted.append((t, tuple(chosen)))
+
+    # ties go to the later state
+    cycles = [schedule_cycles(trials.kinds, t, s, rule) for t, s in accepted]
+    best = min(range(len(accepted)), key=lambda index: (cycles[index], -index))
+    t, chosen = accepted[best][0], list(accepted[best][1])
+
+    # An S entry on the first tail step only moves N - T, except under split-for-S, where it
+    # lists one index and leaves the rest of its leaf in tail mode.
+    while chosen and rule != TAIL_SPLIT_S:
         position = [trial for trial, _ in steps].index(t) if t else -1
         if position < 0 or steps[position][1] not in chosen:
             break
@@ -96,68 +202,168 @@ def search(trials, rule, allowed):
     return t, tuple(sorted(chosen)), trail
 
 
+# OUTPUT
+
+class Log:
+    def __init__(self, path):
+        os.makedirs(os.path.dirname(path) or ".", exist_ok=True)
+        self.file = open(path, "w")
+
+    def __call__(self, text=""):
+        print(text)
+        sys.stdout.flush()
+        self.file.write(text + "\n")
+        self.file.flush()
+
+
+def entry_text(code, t, s):
+    link, a, e = code
+    return "%s:%d:%d:%d:%s" % ("dl" if link == LINK_DL else "ul", a, e, t,
+                               ",".join(map(str, s)))
+
+
+def s_text(s):
+    return ",".join(map(str, s)) or "-"
+
+
+def judged(trials, t, s, rule):
+    outcome = trials.outcome(t, s, rule)
+    plain = schedule_cycles(trials.kinds, 0, (), rule)
+    tailed = schedule_cycles(trials.kinds, t, s, rule)
+    return dict(outcome, t=t, s=list(s), cycles_off=plain, cycles_on=tailed,
+                saving=1 - tailed / plain, passed=outcome["bound"] <= trials.allowed)
+
+
+def outcome_text(row, frames):
+    return ("T=%d S=%s, tail only %d, off only %d, bound %.5f, cycles %d to %d (%.1f%%)"
+            % (row["t"], s_text(row["s"]), row["tail_only"], row["off_only"], row["bound"],
+               row["cycles_off"], row["cycles_on"], 100 * row["saving"]))
+
+
+def summary(log, rows, frames, title):
+    log()
+    log(title)
+    log("%-12s %8s %7s %5s %-24s %5s %5s %8s %8s %8s %7s %s" % (
+        "code", "Es/N0", "FER", "T", "S", "b", "c", "allowed", "bound", "cycles", "saving",
+        "result"))
+    for row in rows:
+        log("%-12s %8.2f %7.4f %5d %-24s %5d %5d %8.5f %8.5f %8s %6.1f%% %s" % (
+            row["code_name"], row["es_n0"], row["fer_off"], row["t"], s_text(row["s"]),
+            row["tail_only"], row["off_only"], row["allowed"], row["bound"],
+            "%d/%d" % (row["cycles_on"], row["cycles_off"]), 100 * row["saving"],
+            "pass" if row["passed"] else "FAIL"))
+    if rows:
+        log("average saving %.1f%%, %d frames per trial"
+            % (100 * np.mean([row["saving"] for row in rows]), frames))
+
+
+def start_code(pool, code, options, log):
+    started = time.time()
+    es_n0 = operating_point(pool, code, options.seed, frames_total=options.point_frames,
+                            chunk=options.chunk)
+    trials = PairedTrials(pool, code, es_n0, options.frames, options.seed, options.chunk, log)
+    base = {"code": list(code), "code_name": code_name(code), "es_n0": es_n0,
+            "fer_off": float(trials.off.mean()), "fer_low": float(trials.low.mean()),
+            "allowed": trials.allowed, "frames": options.frames, "seed": options.seed}
+    log("%s: Es/N0 %.2f dB, %d frames, seed %d, tail off FER %.4f, %.4f at %.2f dB, "
+        "allowed excess %.5f (%.0f s)" % (code_name(code), es_n0, options.frames,
+                                          options.seed, base["fer_off"], base["fer_low"],
+                                          es_n0 - MARGIN_DB, trials.allowed,
+                                          time.time() - started))
+    return trials, base
+
+
+# RUNS
+
+def run_search(pool, options, log):
+    codes = [CODE_SET[i] for i in options.codes] if options.codes else CODE_SET
+    results = {rule: {"full": [], "registers": []} for rule in options.rules}
+    path = os.path.join(options.out, "search_seed%d.json" % options.seed)
+    for code in codes:
+        started = time.time()
+        trials, base = start_code(pool, code, options, log)
+        for rule in options.rules:
+            ruled = time.time()
+            t, s, trail = search(trials, rule, options.s_max)
+            full = dict(base, **judged(trials, t, s, rule), trials=len(trail),
+                        seconds=time.time() - ruled)
+            results[rule]["full"].append(full)
+            log("  %-7s %s, %d trials, %.0f s" % (rule, outcome_text(full, options.frames),
+                                                  len(trail), full["seconds"]))
+            if options.s_max > S_REGISTERS:
+                t, s, trail = search(trials, rule, S_REGISTERS)
+                registers = dict(base, **judged(trials, t, s, rule), trials=len(trail))
+                results[rule]["registers"].append(registers)
+                log("  %-7s S up to %d: %s" % (rule, S_REGISTERS,
+                                               outcome_text(registers, options.frames)))
+        log("  %d runs, %.0f s" % (trials.runs, time.time() - started))
+        with open(path, "w") as handle:
+            json.dump(results, handle, indent=1)
+
+    for rule in options.rules:
+        summary(log, results[rule]["full"], options.frames,
+                "rule %s, S up to %d, seed %d" % (rule, options.s_max, options.seed))
+        if results[rule]["registers"]:
+            summary(log, results[rule]["registers"], options.frames,
+                    "rule %s, S up to %d, seed %d" % (rule, S_REGISTERS, options.seed))
+        log("entries: " + " ".join(entry_text(tuple(row["code"]), row["t"], row["s"])
+                                   for row in results[rule]["full"]))
+    return 0
+
+
+def run_check(pool, options, log):
+    if not options.tail:
+        log("no tail entries to check")
+        return 1
+    rows = []
+    for entry in options.tail:
+        link, a, e, t, s = (entry.split(":") + [""])[:5]
+        code = parse_code(":".join((link, a, e)))
+        s = tuple(int(x) for x in s.split(",") if x)
+        started = time.time()
+        trials, base = start_code(pool, code, options, log)
+        row = dict(base, **judged(trials, int(t), s, options.rule))
+        rows.append(row)
+        log("  %-7s %s, %s (%.0f s)" % (options.rule, outcome_text(row, options.frames),
+                                        "pass" if row["passed"] else "FAIL",
+                                        time.time() - started))
+    summary(log, rows, options.frames, "paired check, rule %s, seed %d" % (options.rule,
+                                                                          options.seed))
+    with open(os.path.join(options.out, "check_%s_seed%d.json" % (options.rule,
+                                                                  options.seed)), "w") as handle:
+        json.dump(rows, handle, indent=1)
+    return 0 if all(row["passed"] for row in rows) else 1
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--frames", type=int, default=4000)
+    parser.add_argument("--frames", type=int, default=20000)
     parser.add_argument("--seed", type=int, default=7)
-    parser.add_argument("--rules", nargs="*", choices=TAIL_RULES, default=list(TAIL_RULES))
+    parser.add_argument("--point-frames", type=int, default=4000,
+                        help="frames per point of the operating-point finder")
+    parser.add_argument("--rules", nargs="*", choices=SEARCH_RULES,
+                        default=[TAIL_WHOLE, TAIL_SPLIT_S])
     parser.add_argument("--codes", type=int, nargs="*", help="indices into the code set")
+    parser.add_argument("--s-max", type=int, default=S_MAX)
     parser.add_argument("--chunk", type=int, default=1000)
     parser.add_argument("--workers", type=int, default=WORKERS)
+    parser.add_argument("--out", default="build/tailsearch")
+    parser.add_argument("--check", action="store_true",
+                        help="judge the --tail entries on one frame set instead of searching")
+    parser.add_argument("--rule", choices=SEARCH_RULES, default=TAIL_WHOLE,
+                        help="tail rule of --check")
+    parser.add_argument("--tail", action="append", default=[], help="link:A:E:T:S1,S2 entry")
     options = parser.parse_args()
-    codes = [CODE_SET[i] for i in options.codes] if options.codes else CODE_SET
 
-    results = {rule: [] for rule in options.rules}
+    name = ("check_%s" % options.rule) if options.check else "search"
+    log = Log(os.path.join(options.out, "%s_seed%d.txt" % (name, options.seed)))
+    started = time.time()
     with ProcessPoolExecutor(options.workers) as pool:
-        for code in codes:
-            started = time.time()
-            es_n0 = operating_point(pool, code, options.seed)
-            trials = Trials(pool, code, es_n0, options.frames, options.seed, options.chunk)
-            baseline = trials.errors(0, (), TAIL_SPLIT)
-            allowed = int(measure(pool, code, "fixed", es_n0 - MARGIN_DB, options.frames,
-                                  options.seed, chunk=options.chunk).sum())
-            print("%s: Es/N0 %.2f dB, %d frames, seed %d, tail off %d errors, "
-                  "%d errors at %.2f dB" % (code_name(code), es_n0, options.frames,
-                                            options.seed, baseline, allowed,
-                                            es_n0 - MARGIN_DB))
-            for rule in options.rules:
-                t, s, trail = search(trials, rule, allowed)
-                _, plain = code_budget(*code)
-                _, tailed = code_budget(*code, tail=(t, s), rule=rule)
-                saving = 1 - tailed["cycles"] / plain["cycles"]
-                errors = trials.errors(t, s, rule)
-                results[rule].append((code, t, s, plain["cycles"], tailed["cycles"], saving,
-                                      errors))
-                print("  %-5s T=%d S=%s, %d errors, decode cycles %d to %d (%.1f%% saved), "
-                      "%d trials" % (rule, t, ",".join(map(str, s)) or "-", errors,
-                                     plain["cycles"], tailed["cycles"], 100 * saving,
-                                     len(trail)))
-                print("        last trials (T, S, errors): " + "; ".join(
-                    "%d %s %d" % (trial, list(entries), errors)
-                    for trial, entries, errors in trail[-3:]))
-            print("  %d runs, %.0f s" % (trials.runs, time.time() - started))
-            sys.stdout.flush()
-
-    for rule in options.rules:
-        print()
-        print("rule %s" % rule)
-        print("%-12s %5s %-20s %8s %8s %7s" % ("code", "T", "S", "off", "on", "saving"))
-        for code, t, s, plain, tailed, saving, _ in results[rule]:
-            print("%-12s %5d %-20s %8d %8d %6.1f%%" % (code_name(code), t,
-                                                      ",".join(map(str, s)) or "-", plain,
-                                                      tailed, 100 * saving))
-        print("average saving: %.1f%%" % (100 * np.mean([row[5] for row in results[rule]])))
-    print()
-    print("TAIL_TABLES = {")
-    for rule in options.rules:
-        print("    %r: {" % rule)
-        for (link, a, e), t, s, *_ in results[rule]:
-            print("        (%s, %d, %d): (%d, (%s))," % (
-                "LINK_DL" if link == 0 else "LINK_UL", a, e, t,
-                ", ".join(map(str, s)) + ("," if len(s) == 1 else "")))
-        print("    },")
-    print("}")
+        status = run_check(pool, options, log) if options.check else run_search(pool, options,
+                                                                               log)
+    log("total %.0f s on %d workers" % (time.time() - started, options.workers))
+    return status
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())

@@ -1,3 +1,5 @@
+from statistics import NormalDist
+
 import numpy as np
 import pytest
 
@@ -7,9 +9,11 @@ from cfec_model.decoder import FixedDecoder
 from cfec_model.encoder import encode
 from cfec_model.ratematch import recover, scale_llrs
 from cfec_model.schedule import (LEAF_INFO, LEAF_PC, LEAF_RATE0, LEAF_RATE1, LEAF_REP, LEAF_SPC,
-                                 TAIL_RULES, TAIL_SPLIT, TAIL_WHOLE, Leaf, build_schedule)
+                                 TAIL_RULES, TAIL_SPLIT, TAIL_WHOLE, Leaf, build_schedule,
+                                 node_kind)
 from fer import RNTI, batch_encode, run_chunk
-from tailsearch import search, tail_steps
+from tailsearch import (TAIL_SPLIT_S, Z_95, allowed_excess, excess_bound, paired_counts, search,
+                        split_s_schedule, tail_steps)
 
 
 def holds(leaf, entries):
@@ -59,6 +63,7 @@ def test_tail_steps():
     assert [entry for _, entry in split] == [i for i in range(511, -1, -1) if kinds[i] != FROZEN]
     whole = tail_steps(kinds, TAIL_WHOLE)
     assert whole[:3] == [(496, 496), (488, 489), (484, 485)]
+    assert tail_steps(kinds, TAIL_SPLIT_S) == whole
 
 
 class BadLeaves:
@@ -71,14 +76,98 @@ class BadLeaves:
         leaves = build_schedule(self.kinds, fast=True, tail_t=t, tail_s=s, tail_rule=rule)
         return sum(1 for leaf in leaves if leaf.tail and self.bad(leaf.first))
 
+    def accepts(self, t, s, rule):
+        return self.errors(t, s, rule) == 0
 
-def test_greedy_search():
+
+@pytest.mark.parametrize("s_max", [4, 8])
+def test_greedy_search(s_max):
     kinds = construct(code_params(LINK_DL, 40, 432)).kinds
     trials = BadLeaves(kinds, lambda first: first == 488 or first < 470)
-    t, s, trail = search(trials, TAIL_WHOLE, 0)
+    t, s, trail = search(trials, TAIL_WHOLE, s_max)
     assert (t, s) == (40, (489,))
-    assert [len(entries) for _, entries, _ in trail][-2:] == [4, 4]
+    # S fills up at four, and a retry with a fifth entry fails on a Rate-0 leaf below 470
+    assert max(len(entries) for _, entries, _ in trail) == {4: 4, 8: 5}[s_max]
+    assert not trail[-1][2]
     assert trials.errors(t, s, TAIL_WHOLE) == 0
+
+
+# PAIRED FRAMES
+
+def test_paired_counts():
+    off = np.array([0, 1, 1, 0, 0, 1, 0], dtype=bool)
+    on = np.array([1, 1, 0, 0, 1, 1, 0], dtype=bool)
+    assert paired_counts(off, on) == (2, 1)
+    assert paired_counts(on, on) == (0, 0)
+
+
+def test_excess_bound():
+    assert Z_95 == pytest.approx(NormalDist().inv_cdf(0.95), abs=1e-6)
+    assert excess_bound(0, 0, 1000) == 0.0
+    assert excess_bound(40, 10, 10000) == pytest.approx(0.0041620, abs=1e-7)
+    assert excess_bound(10, 40, 10000) < 0 < excess_bound(40, 10, 10000)
+    assert excess_bound(41, 10, 10000) > excess_bound(40, 10, 10000)
+
+    # mean and variance of the per-frame differences
+    rng = np.random.default_rng(6)
+    off = rng.random(5000) < 0.02
+    on = np.where(rng.random(5000) < 0.05, ~off, off)
+    difference = on.astype(float) - off.astype(float)
+    expected = difference.mean() + Z_95 * np.sqrt(difference.var() / difference.size)
+    assert excess_bound(*paired_counts(off, on), 5000) == pytest.approx(expected, rel=1e-9)
+
+
+def test_allowed_excess():
+    at = np.zeros(1000, dtype=bool)
+    at[:10] = True
+    low = at.copy()
+    low[500:504] = True
+    assert allowed_excess(low, at, 1000) == pytest.approx(0.004)
+
+
+# SPLIT-FOR-S RULE
+
+def could_grow(kinds, leaf, s, boundary):
+    size = 2 * leaf.size
+    first = leaf.first - leaf.first % size
+    if size > 64 or first < boundary or any(first <= x < first + size for x in s):
+        return False
+    return node_kind(kinds[first:first + size]) is not None
+
+
+@pytest.mark.parametrize("code", CODE_SET)
+def test_split_s_rule(code):
+    kinds = construct(code_params(*code)).kinds
+    n = len(kinds)
+    plain = build_schedule(kinds, fast=True)
+    for t in (0, n // 8, n // 2):
+        assert split_s_schedule(kinds, t, ()) == build_schedule(kinds, fast=True, tail_t=t,
+                                                                tail_rule=TAIL_WHOLE)
+    decided = [i for i in range(n) if kinds[i] != FROZEN]
+    for t, s in ((n // 4, tuple(decided[-3:])), (n // 8, (n - n // 8, n - 1)),
+                 (n // 2, (n // 2 + 1, n // 2 + 2, n - n // 16 + 3))):
+        boundary = n - t
+        leaves = split_s_schedule(kinds, t, s)
+        assert sum(leaf.size for leaf in leaves) == n
+        assert [leaf for leaf in leaves if leaf.first + leaf.size <= boundary] == \
+            [leaf for leaf in plain if leaf.first + leaf.size <= boundary]
+        for leaf in leaves:
+            if leaf.first < boundary:
+                assert not leaf.tail
+                assert leaf in plain or leaf.first + leaf.size <= boundary
+            elif holds(leaf, s):
+                assert leaf.size == 1 and not leaf.tail
+            else:
+                assert leaf.tail and not could_grow(kinds, leaf, s, boundary)
+        assert {leaf.first for leaf in leaves if not leaf.tail and leaf.first >= boundary} \
+            == {x for x in s if x >= boundary}
+
+
+def test_split_s_keeps_crossing_leaf():
+    kinds = construct(code_params(LINK_DL, 40, 432)).kinds
+    leaves = split_s_schedule(kinds, 10, (503,))
+    assert Leaf(LEAF_RATE1, 4, 496, False) in leaves
+    assert not any(leaf.tail for leaf in leaves)
 
 
 # BUDGET
@@ -215,3 +304,17 @@ def test_table_decodes_clean_frames(rule):
     for code, (t, s) in TAIL_TABLES[rule].items():
         errors = run_chunk((code, "fixed", 6.0, 40, 3, 4.0, t, s, rule, True, 8))
         assert not errors.any()
+
+
+def test_split_s_decodes():
+    construction = construct(code_params(LINK_UL, 64, 256))
+    channel = noisy_channel(construction, 40, 11)
+    single = FixedDecoder(construction, 1, fast=True).decode(channel)
+    schedule = split_s_schedule(construction.kinds, 256, ())
+    tailed = FixedDecoder(construction, 8, schedule=schedule).decode(channel)
+    assert np.array_equal(tailed["u"][:, 0], single["u"][:, 0])
+
+    schedule = split_s_schedule(construction.kinds, 40, (216, 226, 228, 232))
+    errors = run_chunk(((LINK_UL, 64, 256), "fixed", 6.0, 40, 3, 4.0, 0, (), TAIL_WHOLE, True,
+                        8, schedule))
+    assert not errors.any()
