@@ -15,10 +15,10 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from budget import CODE_SET, decode_cycles
+from budget import CODE_SET, TAIL_TABLE, decode_cycles
 from cfec_model.code import FROZEN, LINK_DL, code_params, construct
-from cfec_model.schedule import (LEAF_RATE0, MAX_FAST_LOG2, TAIL_RULES, TAIL_SPLIT, TAIL_WHOLE,
-                                 Leaf, build_schedule, node_kind)
+from cfec_model.schedule import (LEAF_RATE0, MAX_FAST_LOG2, TAIL_RULE, TAIL_RULES, TAIL_SPLIT,
+                                 TAIL_WHOLE, Leaf, build_schedule, node_kind)
 from fer import WORKERS, code_name, measure, operating_point, parse_code
 
 TAIL_SPLIT_S = "split-s"
@@ -216,10 +216,10 @@ class Log:
         self.file.flush()
 
 
-def entry_text(code, t, s):
+def entry_text(rule, code, t, s):
     link, a, e = code
-    return "%s:%d:%d:%d:%s" % ("dl" if link == LINK_DL else "ul", a, e, t,
-                               ",".join(map(str, s)))
+    return "%s:%s:%d:%d:%d:%s" % (rule, "dl" if link == LINK_DL else "ul", a, e, t,
+                                  ",".join(map(str, s)))
 
 
 def s_text(s):
@@ -306,33 +306,54 @@ def run_search(pool, options, log):
         if results[rule]["registers"]:
             summary(log, results[rule]["registers"], options.frames,
                     "rule %s, S up to %d, seed %d" % (rule, S_REGISTERS, options.seed))
-        log("entries: " + " ".join(entry_text(tuple(row["code"]), row["t"], row["s"])
+        log("entries: " + " ".join(entry_text(rule, tuple(row["code"]), row["t"], row["s"])
                                    for row in results[rule]["full"]))
     return 0
 
 
+def parse_entry(text):
+    """RULE:link:A:E:T:S1,S2, with the S list empty when S is."""
+    rule, link, a, e, t, s = (text.split(":") + [""])[:6]
+    if rule not in SEARCH_RULES:
+        raise ValueError("unknown tail rule in %s" % text)
+    return rule, parse_code(":".join((link, a, e))), int(t), tuple(int(x) for x in s.split(",")
+                                                                   if x)
+
+
 def run_check(pool, options, log):
-    if not options.tail:
+    tables = {}
+    for text in options.tail:
+        rule, code, t, s = parse_entry(text)
+        tables.setdefault(rule, {})[code] = (t, s)
+    if options.built:
+        tables.setdefault("built", {}).update(TAIL_TABLE)
+    if not tables:
         log("no tail entries to check")
         return 1
-    rows = []
-    for entry in options.tail:
-        link, a, e, t, s = (entry.split(":") + [""])[:5]
-        code = parse_code(":".join((link, a, e)))
-        s = tuple(int(x) for x in s.split(",") if x)
+
+    rows = {name: [] for name in tables}
+    codes = [code for code in CODE_SET if any(code in table for table in tables.values())]
+    codes += [code for table in tables.values() for code in table if code not in codes]
+    for code in codes:
         started = time.time()
         trials, base = start_code(pool, code, options, log)
-        row = dict(base, **judged(trials, int(t), s, options.rule))
-        rows.append(row)
-        log("  %-7s %s, %s (%.0f s)" % (options.rule, outcome_text(row, options.frames),
-                                        "pass" if row["passed"] else "FAIL",
-                                        time.time() - started))
-    summary(log, rows, options.frames, "paired check, rule %s, seed %d" % (options.rule,
-                                                                          options.seed))
-    with open(os.path.join(options.out, "check_%s_seed%d.json" % (options.rule,
-                                                                  options.seed)), "w") as handle:
+        for name, table in tables.items():
+            if code not in table:
+                continue
+            rule = TAIL_RULE if name == "built" else name
+            row = dict(base, **judged(trials, *table[code], rule))
+            rows[name].append(row)
+            log("  %-7s %s, %s" % (name, outcome_text(row, options.frames),
+                                   "pass" if row["passed"] else "FAIL"))
+        log("  %d runs, %.0f s" % (trials.runs, time.time() - started))
+
+    for name in tables:
+        summary(log, rows[name], options.frames, "paired check, %s%s, seed %d" % (
+            "rule " if name != "built" else "", name if name != "built" else
+            "built table (rule %s)" % TAIL_RULE, options.seed))
+    with open(os.path.join(options.out, "check_seed%d.json" % options.seed), "w") as handle:
         json.dump(rows, handle, indent=1)
-    return 0 if all(row["passed"] for row in rows) else 1
+    return 0 if all(row["passed"] for name in rows for row in rows[name]) else 1
 
 
 def main():
@@ -349,13 +370,14 @@ def main():
     parser.add_argument("--workers", type=int, default=WORKERS)
     parser.add_argument("--out", default="build/tailsearch")
     parser.add_argument("--check", action="store_true",
-                        help="judge the --tail entries on one frame set instead of searching")
-    parser.add_argument("--rule", choices=SEARCH_RULES, default=TAIL_WHOLE,
-                        help="tail rule of --check")
-    parser.add_argument("--tail", action="append", default=[], help="link:A:E:T:S1,S2 entry")
+                        help="judge tail entries on one frame set instead of searching")
+    parser.add_argument("--tail", action="append", default=[],
+                        help="RULE:link:A:E:T:S1,S2 entry of --check")
+    parser.add_argument("--built", action="store_true",
+                        help="add the tail table of budget.py to --check")
     options = parser.parse_args()
 
-    name = ("check_%s" % options.rule) if options.check else "search"
+    name = "check" if options.check else "search"
     log = Log(os.path.join(options.out, "%s_seed%d.txt" % (name, options.seed)))
     started = time.time()
     with ProcessPoolExecutor(options.workers) as pool:
