@@ -249,7 +249,7 @@ module cfec_jobq_fetch
 
   // The entry is copied from word 0 of the first beat at the edge that moves CONS past the
   // descriptor. CONS then tells software which descriptors a rewrite can still reach, and the
-  // three registers of the entry are taken in one cycle.
+  // five registers of the entry are taken in one cycle.
   if (TAIL) begin : g_tail_copy
     /* verilator lint_off UNUSEDSIGNAL */
     desc_w0_t    first_w0;  // only TAIL_EN and TAIL_IDX are used here

@@ -108,7 +108,8 @@ package cfec_pkg;
   localparam int unsigned CAND_COUNT_W = CAND_IDX_W + 1;
   localparam int unsigned RNTI_ENTRIES = 8;
   localparam int unsigned TAIL_ENTRIES = 16;
-  localparam int unsigned TAIL_S_MAX = 4;
+  localparam int unsigned TAIL_S_MAX = 8;
+  localparam int unsigned TAIL_FORKS_W = 4;
   localparam int unsigned PREFETCH_DEPTH = 2;
 
   // Index mask of a ring of 2^log2_size entries, SIZE above the largest ring
@@ -224,6 +225,7 @@ package cfec_pkg;
   typedef struct packed {
     logic [TAIL_S_MAX-1:0]            s_valid;
     logic [TAIL_S_MAX-1:0][IDX_W-1:0] s;
+    logic [TAIL_FORKS_W-1:0]          forks;    // fork-step cap of S leaves in the tail, 0 off
     logic [IDX_W:0]                   t;
   } tail_entry_t;
 

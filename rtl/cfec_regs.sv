@@ -51,13 +51,16 @@ module cfec_regs
   localparam logic [31:0] FIELDS_BASE_LO = 32'hFFFF_FFF0;
   localparam logic [31:0] FIELDS_INDEX = 32'h0000_0FFF;
   localparam logic [31:0] FIELDS_RNTI = 32'h0001_FFFF;
-  localparam logic [31:0] FIELDS_TAIL_T = 32'h0000_07FF;
+  localparam logic [31:0] FIELDS_TAIL_T = 32'h0000_F7FF;
   localparam logic [31:0] FIELDS_TAIL_S = 32'h83FF_83FF;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam int unsigned WORD_ADDR_W = AXIL_ADDR_W - 2;
   localparam int unsigned BASE_W = AXI_ADDR_W - 4;  // base address bits [39:4]
   localparam int unsigned T_W = IDX_W + 1;
+  localparam int unsigned TAIL_PAIRS = TAIL_S_MAX / 2;
+  localparam int unsigned PAIR_W = $clog2(TAIL_PAIRS);
+  localparam int unsigned S_SLOT_W = $clog2(TAIL_S_MAX);
   localparam logic [3:0] LOG2_LIMIT = 4'(RING_LOG2_MAX);
 
   // ---------------------------------------------------------------------------
@@ -89,13 +92,13 @@ module cfec_regs
     REG_CONS,
     REG_RNTI,
     REG_TAIL_T,
-    REG_TAIL_S01,
-    REG_TAIL_S23
+    REG_TAIL_S
   } reg_e;
 
   typedef struct packed {
-    reg_e       kind;
-    logic [3:0] index;  // ring, record word, RNTI or tail entry
+    reg_e              kind;
+    logic [3:0]        index;  // ring, record word, RNTI or tail entry
+    logic [PAIR_W-1:0] pair;   // S pair of a tail entry
   } target_t;
 
   function automatic target_t decode(input logic [WORD_ADDR_W-1:0] word);
@@ -104,6 +107,7 @@ module cfec_regs
     addr = {word, 2'b00};
     target.kind = REG_NONE;
     target.index = '0;
+    target.pair = '0;
 
     case (addr[11:8])
       4'h0: begin
@@ -150,12 +154,13 @@ module cfec_regs
           target.kind = REG_RNTI;
         end
       end
-      4'h3: begin
-        target.index = addr[7:4];
-        case (addr[3:2])
-          2'd0: target.kind = REG_TAIL_T;
-          2'd1: target.kind = REG_TAIL_S01;
-          2'd2: target.kind = REG_TAIL_S23;
+      // Tail entries of 32 bytes from 0x300, so entry 8 starts the 0x400 page
+      4'h3, 4'h4: begin
+        target.index = {!addr[8], addr[7:5]};
+        target.pair  = PAIR_W'(addr[4:2] - 3'd1);
+        case (addr[4:2])
+          3'd0: target.kind = REG_TAIL_T;
+          3'd1, 3'd2, 3'd3, 3'd4: target.kind = REG_TAIL_S;
           default: target.kind = REG_NONE;
         endcase
       end
@@ -263,6 +268,7 @@ module cfec_regs
   logic [            15:0] rnti_r           [RNTI_ENTRIES];
   logic [RNTI_ENTRIES-1:0] rnti_en_r;
   logic [         T_W-1:0] tail_t_r         [TAIL_ENTRIES];
+  logic [TAIL_FORKS_W-1:0] tail_forks_r     [TAIL_ENTRIES];
   logic [       IDX_W-1:0] tail_s_r         [TAIL_ENTRIES] [TAIL_S_MAX];
   logic [  TAIL_S_MAX-1:0] tail_s_valid_r   [TAIL_ENTRIES];
   logic [       RINGS-1:0] ring_clear_r;
@@ -280,17 +286,26 @@ module cfec_regs
        (write_target.kind == REG_SIZE));
   assign size_written = 4'(merge({28'h0, log2_r[ring]}, w_data_r, w_strb_r, FIELDS_NIBBLE));
 
-  // Tail S pair, two indices with their valid bits
-  logic [ 1:0] pair_low;
-  logic [ 1:0] pair_high;
-  logic [31:0] pair_old;
+  // Tail T and FORKS, and an S pair of two indices with their valid bits
+  logic [S_SLOT_W-1:0] pair_low;
+  logic [S_SLOT_W-1:0] pair_high;
+  logic [        31:0] pair_old;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Reserved bits of the pair are never stored.
-  logic [31:0] pair_written;
+  // Reserved bits of both words are never stored.
+  logic [        31:0] pair_written;
+  logic [        31:0] t_written;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign pair_low = {write_target.kind == REG_TAIL_S23, 1'b0};
-  assign pair_high = {write_target.kind == REG_TAIL_S23, 1'b1};
+  assign t_written = merge(
+      {
+        16'h0, tail_forks_r[write_target.index], 1'b0, tail_t_r[write_target.index]
+      },
+      w_data_r,
+      w_strb_r,
+      FIELDS_TAIL_T
+  );
+  assign pair_low = {write_target.pair, 1'b0};
+  assign pair_high = {write_target.pair, 1'b1};
   assign pair_old = {
     tail_s_valid_r[write_target.index][pair_high],
     5'h0,
@@ -324,6 +339,7 @@ module cfec_regs
       rnti_en_r <= '0;
       for (int entry = 0; entry < TAIL_ENTRIES; entry++) begin
         tail_t_r[entry] <= '0;
+        tail_forks_r[entry] <= '0;
         tail_s_valid_r[entry] <= '0;
         for (int slot = 0; slot < TAIL_S_MAX; slot++) begin
           tail_s_r[entry][slot] <= '0;
@@ -406,10 +422,10 @@ module cfec_regs
             ));
           end
           REG_TAIL_T: begin
-            tail_t_r[write_target.index] <= T_W
-                '(merge({21'h0, tail_t_r[write_target.index]}, w_data_r, w_strb_r, FIELDS_TAIL_T));
+            tail_t_r[write_target.index] <= t_written[T_W-1:0];
+            tail_forks_r[write_target.index] <= t_written[15:12];
           end
-          REG_TAIL_S01, REG_TAIL_S23: begin
+          REG_TAIL_S: begin
             tail_s_r[write_target.index][pair_low] <= pair_written[9:0];
             tail_s_valid_r[write_target.index][pair_low] <= pair_written[15];
             tail_s_r[write_target.index][pair_high] <= pair_written[25:16];
@@ -513,25 +529,15 @@ module cfec_regs
         end
       end
       REG_RNTI: read_value = {15'h0, rnti_en_r[read_entry[2:0]], rnti_r[read_entry[2:0]]};
-      REG_TAIL_T: read_value = 32'(tail_t_r[read_entry]);
-      REG_TAIL_S01: begin
+      REG_TAIL_T: read_value = {16'h0, tail_forks_r[read_entry], 1'b0, tail_t_r[read_entry]};
+      REG_TAIL_S: begin
         read_value = {
-          tail_s_valid_r[read_entry][1],
+          tail_s_valid_r[read_entry][{read_target.pair, 1'b1}],
           5'h0,
-          tail_s_r[read_entry][1],
-          tail_s_valid_r[read_entry][0],
+          tail_s_r[read_entry][{read_target.pair, 1'b1}],
+          tail_s_valid_r[read_entry][{read_target.pair, 1'b0}],
           5'h0,
-          tail_s_r[read_entry][0]
-        };
-      end
-      REG_TAIL_S23: begin
-        read_value = {
-          tail_s_valid_r[read_entry][3],
-          5'h0,
-          tail_s_r[read_entry][3],
-          tail_s_valid_r[read_entry][2],
-          5'h0,
-          tail_s_r[read_entry][2]
+          tail_s_r[read_entry][{read_target.pair, 1'b0}]
         };
       end
       default: read_value = '0;
@@ -578,6 +584,7 @@ module cfec_regs
 
   for (genvar entry = 0; entry < TAIL_ENTRIES; entry++) begin : g_tail_out
     assign tail_out[entry].t = tail_t_r[entry];
+    assign tail_out[entry].forks = tail_forks_r[entry];
     assign tail_out[entry].s_valid = tail_s_valid_r[entry];
     for (genvar slot = 0; slot < TAIL_S_MAX; slot++) begin : g_slot
       assign tail_out[entry].s[slot] = tail_s_r[entry][slot];

@@ -22,9 +22,12 @@
 #define CFEC_STAT_STREAM_DROP   0x068u
 #define CFEC_STAT_ERRORS        0x06Cu
 #define CFEC_RNTI(i)            (0x200u + 4u * (i))
-#define CFEC_TAIL_T(i)          (0x300u + 16u * (i))
-#define CFEC_TAIL_S01(i)        (0x304u + 16u * (i))
-#define CFEC_TAIL_S23(i)        (0x308u + 16u * (i))
+#define CFEC_TAIL_STRIDE        32u
+#define CFEC_TAIL_T(i)          (0x300u + CFEC_TAIL_STRIDE * (i))
+#define CFEC_TAIL_S01(i)        (0x304u + CFEC_TAIL_STRIDE * (i))
+#define CFEC_TAIL_S23(i)        (0x308u + CFEC_TAIL_STRIDE * (i))
+#define CFEC_TAIL_S45(i)        (0x30Cu + CFEC_TAIL_STRIDE * (i))
+#define CFEC_TAIL_S67(i)        (0x310u + CFEC_TAIL_STRIDE * (i))
 
 /* Ring registers: CFEC_RING_DEC, _BLIND, _ENC or _CPL with one of the fields below */
 #define CFEC_RING_DEC           0u
@@ -141,8 +144,11 @@
 
 /* Tail table */
 #define CFEC_TAIL_ENTRIES       16u
+#define CFEC_TAIL_S_ENTRIES     8u
 #define CFEC_TAIL_T_SHIFT       0
 #define CFEC_TAIL_T_MASK        0x000007FFu
+#define CFEC_TAIL_FORKS_SHIFT   12
+#define CFEC_TAIL_FORKS_MASK    0x0000F000u
 #define CFEC_TAIL_S0_SHIFT      0
 #define CFEC_TAIL_S0_MASK       0x000003FFu
 #define CFEC_TAIL_S0_VALID      (1u << 15)
@@ -155,6 +161,18 @@
 #define CFEC_TAIL_S3_SHIFT      CFEC_TAIL_S1_SHIFT
 #define CFEC_TAIL_S3_MASK       CFEC_TAIL_S1_MASK
 #define CFEC_TAIL_S3_VALID      CFEC_TAIL_S1_VALID
+#define CFEC_TAIL_S4_SHIFT      CFEC_TAIL_S0_SHIFT
+#define CFEC_TAIL_S4_MASK       CFEC_TAIL_S0_MASK
+#define CFEC_TAIL_S4_VALID      CFEC_TAIL_S0_VALID
+#define CFEC_TAIL_S5_SHIFT      CFEC_TAIL_S1_SHIFT
+#define CFEC_TAIL_S5_MASK       CFEC_TAIL_S1_MASK
+#define CFEC_TAIL_S5_VALID      CFEC_TAIL_S1_VALID
+#define CFEC_TAIL_S6_SHIFT      CFEC_TAIL_S0_SHIFT
+#define CFEC_TAIL_S6_MASK       CFEC_TAIL_S0_MASK
+#define CFEC_TAIL_S6_VALID      CFEC_TAIL_S0_VALID
+#define CFEC_TAIL_S7_SHIFT      CFEC_TAIL_S1_SHIFT
+#define CFEC_TAIL_S7_MASK       CFEC_TAIL_S1_MASK
+#define CFEC_TAIL_S7_VALID      CFEC_TAIL_S1_VALID
 #define CFEC_TAIL_S_MASK        (CFEC_TAIL_S0_MASK | CFEC_TAIL_S0_VALID | CFEC_TAIL_S1_MASK | CFEC_TAIL_S1_VALID)
 
 /* STATUS CODES */

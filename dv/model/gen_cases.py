@@ -194,17 +194,17 @@ def register_lines(registers):
         if not any(words):
             continue
         for offset, word in enumerate(words):
-            lines.append("reg %03x %08x" % (REG_TAIL + 16 * entry + 4 * offset, word))
+            lines.append("reg %03x %08x" % (REG_TAIL + 32 * entry + 4 * offset, word))
     return lines
 
 
 def tail_words(tail):
-    """TAIL_T, TAIL_S01 and TAIL_S23 of one entry."""
+    """TAIL_T with FORKS, and TAIL_S01 to TAIL_S67 of one entry."""
     if isinstance(tail, TailSlots):
         slots = tail.slots
     else:
-        slots = [(index, True) for index in tail.s[:4]]
-    words = [tail.t, 0, 0]
+        slots = [(index, True) for index in tail.s[:8]]
+    words = [tail.t | (getattr(tail, "forks", 0) << 12), 0, 0, 0, 0]
     for slot, (index, valid) in enumerate(slots):
         word, half = 1 + slot // 2, slot % 2
         words[word] |= (index | (int(valid) << 15)) << (16 * half)

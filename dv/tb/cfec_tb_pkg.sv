@@ -29,6 +29,8 @@ package cfec_tb_pkg;
   localparam int RING_CONS = 'h10;
   localparam int REG_RNTI0 = 'h200;
   localparam int REG_TAIL_T0 = 'h300;
+  localparam int REG_TAIL_STRIDE = 32;
+  localparam int TAIL_S_WORDS = 4;  // S01 to S67
 
   localparam int CTRL_DEC_EN = 32'h1;
   localparam int CTRL_BLIND_EN = 32'h2;

@@ -157,12 +157,16 @@ static void software_main(void) {
     check_rw(&reg);
   }
   for (i = 0; i < CFEC_TAIL_ENTRIES; i++) {
-    struct rw_register t = {"TAIL_T", CFEC_TAIL_T(i), CFEC_TAIL_T_MASK, 0};
+    struct rw_register t = {"TAIL_T", CFEC_TAIL_T(i), CFEC_TAIL_T_MASK | CFEC_TAIL_FORKS_MASK, 0};
     struct rw_register s01 = {"TAIL_S01", CFEC_TAIL_S01(i), CFEC_TAIL_S_MASK, 0};
     struct rw_register s23 = {"TAIL_S23", CFEC_TAIL_S23(i), CFEC_TAIL_S_MASK, 0};
+    struct rw_register s45 = {"TAIL_S45", CFEC_TAIL_S45(i), CFEC_TAIL_S_MASK, 0};
+    struct rw_register s67 = {"TAIL_S67", CFEC_TAIL_S67(i), CFEC_TAIL_S_MASK, 0};
     check_rw(&t);
     check_rw(&s01);
     check_rw(&s23);
+    check_rw(&s45);
+    check_rw(&s67);
   }
 
   /* Ring size saturates at 12 */
@@ -179,7 +183,8 @@ static void software_main(void) {
   expect("CTRL", CFEC_CTRL, 0xFFFFFFFFu, CFEC_CTRL_MASK);
   reg_write(CFEC_CTRL, 0);
   if (CFEC_FIELD(CFEC_DESC_E, 432) != (432u << 16) || CFEC_GET(CFEC_CPL_METRIC, 0x03FF0000u) != 1023u ||
-      CFEC_FIELD(CFEC_DESC_TAIL_IDX, 15) != 0xF0000000u) {
+      CFEC_FIELD(CFEC_DESC_TAIL_IDX, 15) != 0xF0000000u || CFEC_FIELD(CFEC_TAIL_FORKS, 15) != 0xF000u ||
+      CFEC_TAIL_S67(1) != 0x330u) {
     printf("software: field macros inconsistent\n");
     failures++;
   }
@@ -192,8 +197,9 @@ static void software_main(void) {
   expect_slverr(0x114);
   expect_slverr(0x174);
   expect_slverr(0x220);
-  expect_slverr(CFEC_TAIL_T(3) + 0xC);
-  expect_slverr(0x400);
+  expect_slverr(CFEC_TAIL_T(3) + 0x14);
+  expect_slverr(CFEC_TAIL_T(15) + 0x1C);
+  expect_slverr(0x500);
   expect_slverr(CFEC_REG_WINDOW - 4);
 
   bus(OP_DONE, 0, 0, NULL);

@@ -83,9 +83,10 @@ module tb
     end
     for (int i = 0; i < 8; i++) add_register(REG_RNTI0 + 4 * i, 32'h1_FFFF, 0, 32'hFFFF_FFFF, $sformatf("RNTI%0d", i));
     for (int i = 0; i < 16; i++) begin
-      add_register(REG_TAIL_T0 + 16 * i, 32'h7FF, 0, 32'hFFFF_FFFF, $sformatf("TAIL_T%0d", i));
-      add_register(REG_TAIL_T0 + 16 * i + 4, 32'h83FF_83FF, 0, 32'hFFFF_FFFF, $sformatf("TAIL_S01_%0d", i));
-      add_register(REG_TAIL_T0 + 16 * i + 8, 32'h83FF_83FF, 0, 32'hFFFF_FFFF, $sformatf("TAIL_S23_%0d", i));
+      add_register(REG_TAIL_T0 + REG_TAIL_STRIDE * i, 32'hF7FF, 0, 32'hFFFF_FFFF, $sformatf("TAIL_T%0d", i));
+      for (int word = 0; word < TAIL_S_WORDS; word++)
+        add_register(REG_TAIL_T0 + REG_TAIL_STRIDE * i + 4 * (word + 1), 32'h83FF_83FF, 0, 32'hFFFF_FFFF,
+                     $sformatf("TAIL_S%0d%0d_%0d", 2 * word, 2 * word + 1, i));
     end
   endfunction
 
@@ -728,7 +729,7 @@ module tb
       cfec_tb_job plain = harness.jobs[i];
       cfec_tb_job tailed = harness.jobs[i + 1];
       int unsigned t;
-      int unsigned s_words[2];
+      int unsigned s_words[TAIL_S_WORDS];
       string s_list = "";
       real saving;
       if (plain.tail_en || !tailed.tail_en || plain.ring != RING_DECODE || tailed.ring != RING_DECODE ||
@@ -741,17 +742,17 @@ module tb
         continue;
       end
 
-      harness.reg_read(REG_TAIL_T0 + 16 * tailed.tail_idx, t);
-      harness.reg_read(REG_TAIL_T0 + 16 * tailed.tail_idx + 4, s_words[0]);
-      harness.reg_read(REG_TAIL_T0 + 16 * tailed.tail_idx + 8, s_words[1]);
-      for (int slot = 0; slot < 4; slot++) begin
+      harness.reg_read(REG_TAIL_T0 + REG_TAIL_STRIDE * tailed.tail_idx, t);
+      for (int word = 0; word < TAIL_S_WORDS; word++)
+        harness.reg_read(REG_TAIL_T0 + REG_TAIL_STRIDE * tailed.tail_idx + 4 * (word + 1), s_words[word]);
+      for (int slot = 0; slot < 2 * TAIL_S_WORDS; slot++) begin
         int unsigned half = (s_words[slot / 2] >> (16 * (slot % 2))) & 'hFFFF;
         if (half[15]) s_list = {s_list, s_list.len() ? "," : "", $sformatf("%0d", half & 'h3FF)};
       end
       saving = 100.0 * (real'(plain.cycles) - real'(tailed.cycles)) / real'(plain.cycles);
-      $display("TAIL_SAVING %s A=%0d E=%0d T=%0d S=%s: %0d cycles without tail mode, %0d with, saving %.1f%%",
+      $display("TAIL_SAVING %s A=%0d E=%0d T=%0d S=%s FORKS=%0d: %0d cycles without tail mode, %0d with, saving %.1f%%",
                plain.link ? "UL" : "DL", plain.a, plain.e, t & 'h7FF, s_list.len() ? s_list : "none",
-               plain.cycles, tailed.cycles, saving);
+               (t >> 12) & 'hF, plain.cycles, tailed.cycles, saving);
       total += saving;
       codes++;
     end
@@ -800,7 +801,7 @@ module tb
       offset = alternate_offset[j];
       value = alternate_value[j];
     end
-    if (offset < REG_TAIL_T0 || offset >= REG_TAIL_T0 + 16 * 16) begin
+    if (offset < REG_TAIL_T0 || offset >= REG_TAIL_T0 + REG_TAIL_STRIDE * 16) begin
       fail($sformatf("tail_rewrite: the case files differ at %h, not in the tail table", offset));
       return;
     end

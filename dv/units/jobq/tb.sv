@@ -886,7 +886,7 @@ module tb
   task automatic rewrite_tail(int unsigned entry);
     logic [$bits(tail_entry_t)-1:0] value;
     value = tail_table[entry];
-    while (value == tail_table[entry]) value = $bits(tail_entry_t)'({$urandom, $urandom});
+    while (value == tail_table[entry]) value = $bits(tail_entry_t)'({$urandom, $urandom, $urandom, $urandom});
     tail_table[entry] <= value;
     tail_history[entry].push_back('{cycle + 1, value});
     tail_rewrites++;
@@ -2000,7 +2000,7 @@ module tb
     cfg_factor = 8'($urandom);
     cfg_shift  = 4'($urandom);
     for (int i = 0; i < TAIL_ENTRIES; i++) begin
-      tail_table[i] = {$urandom, $urandom, $urandom};
+      tail_table[i] = $bits(tail_entry_t)'({$urandom, $urandom, $urandom, $urandom});
       tail_history[i].push_back('{0, tail_table[i]});
     end
     total = DEC_JOBS + BLIND_JOBS + ENC_JOBS;

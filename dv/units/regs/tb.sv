@@ -176,7 +176,7 @@ module tb;
   logic [31:0] m_req_prod                                                 [ 3];
   logic [31:0] m_cpl_cons;
   logic [31:0] m_rnti                                                     [ 8];
-  logic [31:0] m_tail                                                     [16] [3];
+  logic [31:0] m_tail                                                     [16] [5];
   logic [31:0] m_stat                                                     [ 4];
   int          m_ring_clears                                              [ 4];
   int          m_err_acks;
@@ -196,7 +196,7 @@ module tb;
     endcase
     if (a >= 12'h100 && a < 12'h180) return (a[4:0] <= 5'h10);
     if (a >= 12'h200 && a < 12'h220) return 1'b1;
-    if (a >= 12'h300 && a < 12'h400) return (a[3:2] != 2'd3);
+    if (a >= 12'h300 && a < 12'h500) return (a[4:2] <= 3'd4);
     return 1'b0;
   endfunction
 
@@ -250,8 +250,13 @@ module tb;
       endcase
     end
     if (a >= 12'h200 && a < 12'h220) return m_rnti[a[4:2]];
-    if (a >= 12'h300 && a < 12'h400 && a[3:2] != 2'd3) return m_tail[a[7:4]][a[3:2]];
+    if (a >= 12'h300 && a < 12'h500 && a[4:2] <= 3'd4) return m_tail[tail_entry(a)][a[4:2]];
     return 32'h0;
+  endfunction
+
+  // Tail entry i at 0x300 + 32 i
+  function automatic int tail_entry(logic [11:0] a);
+    return (int'(a) - 'h300) / 32;
   endfunction
 
   // Effect of one accepted write, as the register map states it
@@ -297,11 +302,12 @@ module tb;
     end
     if (a >= 12'h200 && a < 12'h220)
       m_rnti[a[4:2]] = merged(m_rnti[a[4:2]], data, strb, 32'h0001_FFFF);
-    if (a >= 12'h300 && a < 12'h400) begin
-      case (a[3:2])
-        2'd0: m_tail[a[7:4]][0] = merged(m_tail[a[7:4]][0], data, strb, 32'h0000_07FF);
-        2'd1: m_tail[a[7:4]][1] = merged(m_tail[a[7:4]][1], data, strb, 32'h83FF_83FF);
-        2'd2: m_tail[a[7:4]][2] = merged(m_tail[a[7:4]][2], data, strb, 32'h83FF_83FF);
+    if (a >= 12'h300 && a < 12'h500) begin
+      case (a[4:2])
+        3'd0: m_tail[tail_entry(a)][0] = merged(m_tail[tail_entry(a)][0], data, strb, 32'h0000_F7FF);
+        3'd1, 3'd2, 3'd3, 3'd4:
+        m_tail[tail_entry(a)][a[4:2]] = merged(m_tail[tail_entry(a)][a[4:2]], data, strb,
+                                              32'h83FF_83FF);
         default: ;
       endcase
     end
@@ -323,7 +329,7 @@ module tb;
     m_cpl_cons = 0;
     for (int e = 0; e < 8; e++) m_rnti[e] = 0;
     for (int e = 0; e < 16; e++) begin
-      for (int w = 0; w < 3; w++) m_tail[e][w] = 0;
+      for (int w = 0; w < 5; w++) m_tail[e][w] = 0;
     end
     for (int s = 0; s < 4; s++) m_stat[s] = 0;
     m_irq_status = 0;
@@ -349,13 +355,13 @@ module tb;
     for (int e = 0; e < 16; e++) begin
       tail_entry_t entry;
       entry = cfg.tail[e];
-      expect_equal($sformatf("tail %0d T", e), 32'(entry.t), m_tail[e][0]);
-      expect_equal($sformatf("tail %0d S01", e), {
-                   entry.s_valid[1], 5'h0, entry.s[1], entry.s_valid[0], 5'h0, entry.s[0]},
-                   m_tail[e][1]);
-      expect_equal($sformatf("tail %0d S23", e), {
-                   entry.s_valid[3], 5'h0, entry.s[3], entry.s_valid[2], 5'h0, entry.s[2]},
-                   m_tail[e][2]);
+      expect_equal($sformatf("tail %0d T and FORKS", e), {16'h0, entry.forks, 1'b0, entry.t},
+                   m_tail[e][0]);
+      for (int pair = 0; pair < 4; pair++) begin
+        expect_equal($sformatf("tail %0d S pair %0d", e, pair), {
+                     entry.s_valid[2*pair+1], 5'h0, entry.s[2*pair+1], entry.s_valid[2*pair], 5'h0,
+                     entry.s[2*pair]}, m_tail[e][pair+1]);
+      end
     end
     expect_equal("interrupt enables", 32'(irq_en), m_irq_enable);
     expect_equal("coalescing count", 32'(coal_count), m_coal_count);
@@ -747,7 +753,7 @@ module tb;
       ) && !chance(
           5
       ));
-      if (addr == 12'h000 && chance(50)) addr = 12'h300 + 12'(4 * rand_range(0, 63));
+      if (addr == 12'h000 && chance(50)) addr = 12'h300 + 12'(4 * rand_range(0, 127));
       if (chance(20)) addr = 12'h100 + 12'(4 * rand_range(0, 31));
       if (chance(10)) addr = 12'h008;
       data = rand32();
@@ -848,7 +854,7 @@ module tb;
       case (n % 4)
         0: addr = 12'h014;
         1: addr = 12'h200 + 12'(4 * (n % 8));
-        2: addr = 12'h300 + 12'(16 * (n % 16));
+        2: addr = 12'h300 + 12'(32 * (n % 16) + 4 * (n % 5));
         default: addr = 12'h010;
       endcase
       data = rand32();
