@@ -3,8 +3,9 @@ module cfec_codecon
   import cfec_pkg::*;
   import cfec_codecon_pkg::*;
 #(
-    parameter bit ENCODER = 1'b1,
-    parameter bit TAIL    = 1'b1
+    parameter int unsigned L       = L_MAX,
+    parameter bit          ENCODER = 1'b1,
+    parameter bit          TAIL    = 1'b1
 ) (
     input  logic                                      i_clk,
     input  logic                                      i_rst_n,
@@ -362,42 +363,57 @@ module cfec_codecon
     end
   end
 
-  leaf_t leaf_pattern;
-  logic  leaf_tail;
+  leaf_t             leaf_pattern;
+  logic              leaf_tail;
+  logic              leaf_capped;
+  logic [SLOT_W-1:0] leaf_forks;
 
   assign leaf_pattern = decode_leaf(leaf_row,
                                     pc_row_bits(leaf_pc, i_leaf_addr[IDX_W-1:BIT_ADDR_W]),
                                     i_leaf_addr, leaf_log2n);
 
   always_ff @(posedge i_clk) begin
-    o_leaf      <= leaf_pattern;
-    o_leaf.tail <= leaf_tail;
+    o_leaf        <= leaf_pattern;
+    o_leaf.tail   <= leaf_tail;
+    o_leaf.capped <= leaf_capped;
+    o_leaf.forks  <= leaf_forks;
   end
 
   // ---------------------------------------------------------------------------
   // TAIL MARKING
   // ---------------------------------------------------------------------------
-  // A leaf is in tail mode when it starts at N - T or later and holds no index of S. The entry is
-  // kept from construction start, with N - T already formed, so a later table write has no effect.
+  // A leaf is in tail mode when it starts at N - T or later and holds no index of S, and a leaf
+  // there that holds one is capped when FORKS can cut its fork steps. The entry is kept from
+  // construction start, with N - T and the cap already formed, so a later table write has no
+  // effect.
   if (TAIL) begin : g_tail
     logic [DEC_CTX-1:0]                              tail_en_r;
     logic [DEC_CTX-1:0][IDX_W:0]                     boundary_r;
+    logic [DEC_CTX-1:0][SLOT_W-1:0]                  cap_r;  // FORKS, or 0 when it cuts nothing
     logic [DEC_CTX-1:0][TAIL_S_MAX-1:0]              s_valid_r;
     logic [DEC_CTX-1:0][TAIL_S_MAX-1:0][IDX_W-1:0]   s_r;
     logic [IDX_W:0]                                  code_length;
+    logic                                            cap_cuts;
     logic                                            read_en;
     logic [IDX_W:0]                                  read_boundary;
+    logic [SLOT_W-1:0]                               read_cap;
     logic [TAIL_S_MAX-1:0]                           read_s_valid;
     logic [TAIL_S_MAX-1:0][IDX_W-1:0]                read_s;
     logic [TAIL_S_MAX-1:0][MAX_FAST_LOG2:0]          s_same;  // S entry in the node of 2^level bits
     logic                                            holds_s;
+    logic                                            in_region;
 
     assign code_length = (IDX_W + 1)'(1) << start.code.log2n;
+
+    // No leaf takes more than L - 1 fork steps.
+    assign cap_cuts = start.tail_en && (start.tail.forks != '0) &&
+        (32'(start.tail.forks) < L - 1);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         tail_en_r  <= '0;
         boundary_r <= '0;
+        cap_r      <= '0;
         s_valid_r  <= '0;
         s_r        <= '0;
       end else begin
@@ -405,6 +421,7 @@ module cfec_codecon
           if (accept && (start.slot == CTX_W'(slot))) begin
             tail_en_r[slot]  <= start.tail_en;
             boundary_r[slot] <= (start.tail.t >= code_length) ? '0 : code_length - start.tail.t;
+            cap_r[slot]      <= cap_cuts ? SLOT_W'(start.tail.forks) : '0;
             s_valid_r[slot]  <= start.tail.s_valid;
             s_r[slot]        <= start.tail.s;
           end
@@ -415,12 +432,14 @@ module cfec_codecon
     always_comb begin
       read_en       = tail_en_r[0];
       read_boundary = boundary_r[0];
+      read_cap      = cap_r[0];
       read_s_valid  = s_valid_r[0];
       read_s        = s_r[0];
       for (int slot = 1; slot < DEC_CTX; slot++) begin
         if (i_leaf_slot == CTX_W'(slot)) begin
           read_en       = tail_en_r[slot];
           read_boundary = boundary_r[slot];
+          read_cap      = cap_r[slot];
           read_s_valid  = s_valid_r[slot];
           read_s        = s_r[slot];
         end
@@ -445,9 +464,14 @@ module cfec_codecon
       end
     end
 
-    assign leaf_tail = read_en && ({1'b0, i_leaf_addr} >= read_boundary) && !holds_s;
+    assign in_region   = read_en && ({1'b0, i_leaf_addr} >= read_boundary);
+    assign leaf_tail   = in_region && !holds_s;
+    assign leaf_capped = in_region && holds_s && (read_cap != '0);
+    assign leaf_forks  = leaf_capped ? read_cap : '0;
   end else begin : g_no_tail
-    assign leaf_tail = 1'b0;
+    assign leaf_tail   = 1'b0;
+    assign leaf_capped = 1'b0;
+    assign leaf_forks  = '0;
   end
 
   // Maps

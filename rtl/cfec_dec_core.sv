@@ -72,6 +72,8 @@ module cfec_dec_core
   logic                       exec_leaf_to_slot;
   logic                       exec_leaf_last;
   logic                       exec_leaf_tail;
+  logic                       exec_leaf_capped;
+  logic       [   SLOT_W-1:0] exec_leaf_forks;
 
   logic                       upd_valid;
   logic       [   PATH_W-1:0] upd_parent         [L];
@@ -124,6 +126,8 @@ module cfec_dec_core
       .o_exec_leaf_to_slot (exec_leaf_to_slot),
       .o_exec_leaf_last    (exec_leaf_last),
       .o_exec_leaf_tail    (exec_leaf_tail),
+      .o_exec_leaf_capped  (exec_leaf_capped),
+      .o_exec_leaf_forks   (exec_leaf_forks),
       .i_upd_valid         (upd_valid),
       .i_upd_last          (upd_last),
       .o_end_valid         (o_end_valid),
@@ -318,6 +322,8 @@ module cfec_dec_core
       .i_leaf_log2size  (exec_leaf_log2size),
       .i_leaf_to_slot   (exec_leaf_to_slot),
       .i_leaf_last      (exec_leaf_last),
+      .i_leaf_capped    (exec_leaf_capped),
+      .i_leaf_forks     (exec_leaf_forks),
       .i_llr            (leaf_llr),
       .i_pc_bit         (pc_bit),
       .o_sort_valid     (sort_valid),

@@ -15,6 +15,11 @@ module cfec_metric
     input logic       [LOG2_W-1:0] i_leaf_log2size,
     input logic                    i_leaf_to_slot,
     input logic                    i_leaf_last,
+    input logic                    i_leaf_capped,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // A cap is below L - 1, so the bits above the path width are 0.
+    input logic       [SLOT_W-1:0] i_leaf_forks,
+    /* verilator lint_on UNUSEDSIGNAL */
     input llr_t                    i_llr          [L][LEAF_MAX],
     input logic       [     L-1:0] i_pc_bit,
 
@@ -225,6 +230,7 @@ module cfec_metric
   logic                    norm_pending_r;
   logic                    fork_wait_r;
   path_t                   forks_r;  // fork steps not yet sent to the sorter
+  path_t                   full_forks;  // fork steps of the list rules
   path_t                   leaf_forks;
   logic                    sum_ready;
   logic                    order_ready;
@@ -235,13 +241,22 @@ module cfec_metric
 
   always_comb begin
     unique case (i_leaf_kind)
-      LEAF_RATE1: leaf_forks = (i_leaf_log2size >= LOG2_W'(PATH_W)) ? path_t'(L - 1) :
+      LEAF_RATE1: full_forks = (i_leaf_log2size >= LOG2_W'(PATH_W)) ? path_t'(L - 1) :
                                path_t'(1 << i_leaf_log2size);
-      LEAF_SPC:   leaf_forks = (i_leaf_log2size >= LOG2_W'(PATH_W)) ? path_t'(L - 1) :
+      LEAF_SPC:   full_forks = (i_leaf_log2size >= LOG2_W'(PATH_W)) ? path_t'(L - 1) :
                                path_t'((1 << i_leaf_log2size) - 1);
-      LEAF_REP, LEAF_INFO: leaf_forks = path_t'(1);
-      default:    leaf_forks = '0;
+      LEAF_REP, LEAF_INFO: full_forks = path_t'(1);
+      default:    full_forks = '0;
     endcase
+  end
+
+  // Capped Rate-1 and SPC leaves stop after their first forks steps. SPC keeps its parity step.
+  always_comb begin
+    leaf_forks = full_forks;
+    if (i_leaf_capped && ((i_leaf_kind == LEAF_RATE1) || (i_leaf_kind == LEAF_SPC)) &&
+        (path_t'(i_leaf_forks) < full_forks)) begin
+      leaf_forks = path_t'(i_leaf_forks);
+    end
   end
 
   assign sum_ready   = sum_wait_r;
@@ -680,6 +695,15 @@ module cfec_metric
   leaf_after_settle_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_leaf_valid |-> !leaf_open_r && !norm_pending_r && !fork_wait_r);
+
+  // a cap lies between 1 and L - 2
+  cap_range_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      leaf_start && i_leaf_capped |-> (i_leaf_forks != '0) && (32'(i_leaf_forks) < L - 1));
+
+  uncapped_forks_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      leaf_start && !i_leaf_capped |-> (leaf_forks == full_forks));
 
   sorter_latency_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)

@@ -410,6 +410,13 @@ package cfec_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // SORTER AND SURVIVOR MAP
+  // ---------------------------------------------------------------------------
+  localparam int unsigned L_MAX = 8;
+  localparam int unsigned SLOT_W = 3;
+  localparam int unsigned SORT_LAT = 2;  // sorter pipeline stages
+
+  // ---------------------------------------------------------------------------
   // LEAF SCHEDULE
   // ---------------------------------------------------------------------------
   typedef enum logic [2:0] {
@@ -426,14 +433,9 @@ package cfec_pkg;
     logic [LOG2_W-1:0] log2size;
     logic [IDX_W-1:0]  first;     // index of the first bit of the leaf
     logic              tail;      // decided in tail mode
+    logic              capped;    // list leaf in the tail, fork steps capped at forks
+    logic [SLOT_W-1:0] forks;     // 1 to L - 2 when capped
   } leaf_t;
-
-  // ---------------------------------------------------------------------------
-  // SORTER AND SURVIVOR MAP
-  // ---------------------------------------------------------------------------
-  localparam int unsigned L_MAX = 8;
-  localparam int unsigned SLOT_W = 3;
-  localparam int unsigned SORT_LAT = 2;  // sorter pipeline stages
 
   // ---------------------------------------------------------------------------
   // FAST LEAVES

@@ -54,6 +54,8 @@ module cfec_seq
     output logic                    o_exec_leaf_to_slot,
     output logic                    o_exec_leaf_last,
     output logic                    o_exec_leaf_tail,
+    output logic                    o_exec_leaf_capped,
+    output logic       [SLOT_W-1:0] o_exec_leaf_forks,
 
     // SURVIVOR UPDATE
     input logic i_upd_valid,
@@ -107,6 +109,8 @@ module cfec_seq
   logic                       cur_last_r;
   logic                       cur_to_slot_r;
   logic                       cur_tail_r;
+  logic                       cur_capped_r;
+  logic       [   SLOT_W-1:0] cur_forks_r;
 
   logic       [  STAGE_W-1:0] stage_r;
   logic       [  STAGE_W-1:0] stage_nxt;
@@ -409,6 +413,8 @@ module cfec_seq
       cur_last_r    <= 1'b0;
       cur_to_slot_r <= 1'b0;
       cur_tail_r    <= 1'b0;
+      cur_capped_r  <= 1'b0;
+      cur_forks_r   <= '0;
     end else begin
       if (accept) begin
         ctx_r     <= i_start.ctx;
@@ -424,6 +430,8 @@ module cfec_seq
         cur_last_r    <= buf_last_r;
         cur_to_slot_r <= buf_left_child && !buf_last_r;
         cur_tail_r    <= TAIL && buf_leaf_r.tail;
+        cur_capped_r  <= TAIL && buf_leaf_r.capped;
+        cur_forks_r   <= buf_leaf_r.forks;
       end
     end
   end
@@ -498,6 +506,8 @@ module cfec_seq
     o_exec_leaf_to_slot  <= cur_to_slot_r;
     o_exec_leaf_last     <= cur_last_r;
     o_exec_leaf_tail     <= cur_tail_r;
+    o_exec_leaf_capped   <= cur_capped_r;
+    o_exec_leaf_forks    <= cur_forks_r;
   end
 
   assign o_end_valid   = (state_r == ST_END);
@@ -525,7 +535,13 @@ module cfec_seq
       (state_r == ST_IDLE) |-> !buf_valid_r && !fetch_pending_r);
 
   tail_built_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) buf_valid_r && !TAIL |-> !buf_leaf_r.tail);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      buf_valid_r && !TAIL |-> !buf_leaf_r.tail && !buf_leaf_r.capped);
+
+  // a capped leaf is a list leaf with a cap that cuts
+  capped_list_leaf_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      buf_valid_r && buf_leaf_r.capped |-> !buf_leaf_r.tail && (buf_leaf_r.forks != '0));
 
   leaf_kind_size_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -515,6 +515,7 @@ module cfec_top
   logic [DM_ROW_W-1:0] pc_row;
 
   cfec_codecon #(
+      .L      (L),
       .ENCODER(ENCODER),
       .TAIL   (TAIL)
   ) u_codecon (
