@@ -349,9 +349,8 @@ module cfec_dec_core
   // ---------------------------------------------------------------------------
   // TAIL MODE
   // ---------------------------------------------------------------------------
-  // A tail leaf updates two cycles after its execute cycle and never reaches the metric unit, so
-  // the two update sources are never active together. The bundle select is the
-  // tail unit's update flop, which keeps it off the metric unit's update path.
+  // A tail leaf never reaches the metric unit, and the sequencer issues nothing between a leaf
+  // and its update, so the two update sources are never active together.
   assign tail_leaf = TAIL && exec_leaf && exec_leaf_tail;
   assign list_leaf = exec_leaf && !tail_leaf;
 
@@ -493,7 +492,8 @@ module cfec_dec_core
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(tail_upd_valid && list_upd_valid));
 
   tail_update_after_leaf_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_upd_valid == $past(tail_leaf, 2));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tail_upd_valid |-> tail_leaf || $past(tail_leaf, 2));
 
   end_best_zero_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_end_valid |-> (end_best != '0));
@@ -507,6 +507,83 @@ module cfec_dec_core
   leaf_from_channel_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       exec_load |=> exec_leaf && from_channel_r && !wr_valid);
+
+  // Partial sums of a tail leaf
+  // The decisions are formed again from the leaf vector by the tail-mode rules in the execute
+  // cycle, and the cycle after the update the slot that the update wrote must hold them.
+  function automatic leaf_bits_t tail_decision(input leaf_type_e kind,
+                                               input logic [LOG2_W-1:0] log2size,
+                                               input llr_t llr[LEAF_MAX], input logic pc);
+    leaf_bits_t bits;
+    int         sum;
+    int         least;
+    bits  = '0;
+    sum   = 0;
+    least = 0;
+    for (int lane = 0; lane < (1 << log2size); lane++) begin
+      bits[lane] = llr[lane] < 0;
+      sum += int'(llr[lane]);
+      if ((llr[lane] < 0 ? -int'(llr[lane]) : int'(llr[lane])) <
+          (llr[least] < 0 ? -int'(llr[least]) : int'(llr[least]))) begin
+        least = lane;
+      end
+    end
+    unique case (kind)
+      LEAF_RATE1, LEAF_INFO: return bits;
+      LEAF_REP: return (sum < 0) ? leaf_bits_t'((65'(1) << (1 << log2size)) - 1) : '0;
+      LEAF_SPC: return (^bits) ? bits ^ (leaf_bits_t'(1) << least) : bits;
+      LEAF_PC: return leaf_bits_t'(pc);
+      default: return '0;
+    endcase
+  endfunction
+
+  leaf_bits_t              tail_expect  [L];
+  leaf_bits_t              tail_expect_r[L];
+  logic                    tail_check_r;
+  logic                    tail_slot_r;
+  logic       [LOG2_W-1:0] tail_size_r;
+  logic       [     L-1:0] tail_live_r;
+
+  always_comb begin
+    for (int path = 0; path < L; path++) begin
+      tail_expect[path] = tail_decision(exec_leaf_kind, exec_leaf_log2size, leaf_llr[path],
+                                        pc_bit[path]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_check_r <= 1'b0;
+    end else begin
+      tail_check_r <= tail_upd_valid;
+    end
+    if (tail_leaf) begin
+      tail_expect_r <= tail_expect;
+    end
+    tail_slot_r <= upd_to_slot;
+    tail_size_r <= upd_log2size;
+    tail_live_r <= upd_live;
+  end
+
+  for (genvar path = 0; path < L; path++) begin : g_tail_check
+    tail_update_bits_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        tail_upd_valid && upd_live[path] |->
+        (upd_beta[path] == (tail_leaf ? tail_expect[path] : tail_expect_r[path])));
+
+    tail_right_psum_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        tail_check_r && !tail_slot_r && tail_live_r[path] |->
+        ((65'(u_psum.right_r[path][LEAF_MAX-1:0]) & ((65'(1) << (1 << tail_size_r)) - 1)) ==
+         65'(tail_expect_r[path])));
+
+    for (genvar stage = 0; stage <= MAX_FAST_LOG2; stage++) begin : g_stage
+      tail_slot_psum_a :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          tail_check_r && tail_slot_r && (tail_size_r == LOG2_W'(stage)) && tail_live_r[path] |->
+          (u_psum.g_slot[stage].slot_r[path] == tail_expect_r[path][(1<<stage)-1:0]));
+    end
+  end
 
   for (genvar path = 0; path < L; path++) begin : g_leaf_check
     leaf_llr_known_a :

@@ -48,6 +48,11 @@ module cfec_tail
   leaf_bits_t lane_used;
   leaf_bits_t hard       [L];
   magnitude_t magnitude  [L][LEAF_MAX];
+  logic       quick;  // decided from the signs alone, updated in the execute cycle
+  logic       reduce;  // repetition and SPC, updated two cycles later
+
+  assign quick  = i_leaf_valid && !((i_leaf_kind == LEAF_REP) || (i_leaf_kind == LEAF_SPC));
+  assign reduce = i_leaf_valid && !quick;
 
   always_comb begin
     for (int lane = 0; lane < LEAF_MAX; lane++) begin
@@ -68,7 +73,7 @@ module cfec_tail
   // ---------------------------------------------------------------------------
   // FIRST STAGE: GROUPS OF EIGHT LANES
   // ---------------------------------------------------------------------------
-  // The decision takes two cycles. The first reduces every group of eight lanes to its least
+  // A repetition or SPC decision takes two cycles. The first reduces every group of eight lanes to its least
   // reliable lane and its LLR sum, and the second finishes both over the groups. Node 0 of a tree
   // level covers exactly a leaf of that size, so the leaf size only picks a level at the end and
   // lanes beyond the leaf never need masking. The right child wins only when strictly smaller,
@@ -91,7 +96,6 @@ module cfec_tail
   logic       to_slot_r;
   logic       last_r;
   leaf_bits_t used_r;
-  logic [L-1:0] pc_bit_r;
   logic [L-1:0] live_r;
 
   always_comb begin
@@ -136,12 +140,12 @@ module cfec_tail
     if (!i_rst_n) begin
       stage_valid_r <= 1'b0;
     end else begin
-      stage_valid_r <= i_leaf_valid;
+      stage_valid_r <= reduce;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_leaf_valid) begin
+    if (reduce) begin
       group_least_r <= group_least_nxt;
       small_least_r <= small_least_nxt;
       group_sum_r   <= group_sum_nxt;
@@ -152,7 +156,6 @@ module cfec_tail
       to_slot_r     <= i_leaf_to_slot;
       last_r        <= i_leaf_last;
       used_r        <= lane_used;
-      pc_bit_r      <= i_pc_bit;
       live_r        <= i_live;
     end
   end
@@ -202,43 +205,87 @@ module cfec_tail
   // ---------------------------------------------------------------------------
   // DECISIONS
   // ---------------------------------------------------------------------------
-  leaf_bits_t beta[L];
+  leaf_bits_t quick_beta[L];
+  leaf_bits_t reduce_beta[L];
+
+  // The signs of the leaf vector go straight into the update bundle, and the partial sums, the
+  // decision row and the PC register take them at the end of the execute cycle.
+  always_comb begin
+    for (int path = 0; path < L; path++) begin
+      unique case (i_leaf_kind)
+        LEAF_RATE1, LEAF_INFO: quick_beta[path] = hard[path];
+        LEAF_PC:               quick_beta[path] = leaf_bits_t'(i_pc_bit[path]);
+        default:               quick_beta[path] = '0;
+      endcase
+    end
+  end
 
   always_comb begin
     for (int path = 0; path < L; path++) begin
-      unique case (kind_r)
-        LEAF_RATE1, LEAF_INFO: beta[path] = hard_r[path];
-        LEAF_REP:              beta[path] = sum_negative[path] ? used_r : '0;
-        LEAF_SPC:
-        beta[path] = hard_r[path] ^ ((^hard_r[path]) ? (leaf_bits_t'(1) << least[path].offset) : '0);
-        LEAF_PC:               beta[path] = leaf_bits_t'(pc_bit_r[path]);
-        default:               beta[path] = '0;
-      endcase
+      if (kind_r == LEAF_REP) begin
+        reduce_beta[path] = sum_negative[path] ? used_r : '0;
+      end else begin
+        reduce_beta[path] = hard_r[path] ^
+            ((^hard_r[path]) ? (leaf_bits_t'(1) << least[path].offset) : '0);
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
   // LEAF UPDATE
   // ---------------------------------------------------------------------------
+  logic                    reduce_valid_r;
+  leaf_bits_t              reduce_beta_r    [L];
+  logic       [     L-1:0] reduce_live_r;
+  logic       [ IDX_W-1:0] reduce_first_r;
+  logic       [LOG2_W-1:0] reduce_log2size_r;
+  logic                    reduce_to_slot_r;
+  logic                    reduce_last_r;
+  leaf_type_e              reduce_kind_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_upd_valid <= 1'b0;
+      reduce_valid_r <= 1'b0;
     end else begin
-      o_upd_valid <= stage_valid_r;
+      reduce_valid_r <= stage_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (stage_valid_r) begin
-      o_upd_live     <= live_r;
-      o_upd_first    <= first_r;
-      o_upd_log2size <= log2size_r;
-      o_upd_to_slot  <= to_slot_r;
-      o_upd_last     <= last_r;
-      o_upd_kind     <= kind_r;
+      reduce_live_r     <= live_r;
+      reduce_first_r    <= first_r;
+      reduce_log2size_r <= log2size_r;
+      reduce_to_slot_r  <= to_slot_r;
+      reduce_last_r     <= last_r;
+      reduce_kind_r     <= kind_r;
       for (int slot = 0; slot < L; slot++) begin
-        o_upd_beta[slot] <= live_r[slot] ? beta[slot] : '0;
+        reduce_beta_r[slot] <= live_r[slot] ? reduce_beta[slot] : '0;
       end
+    end
+  end
+
+  // A quick leaf is never issued before the update of a reduced one, so the two never meet.
+  always_comb begin
+    o_upd_valid = quick || reduce_valid_r;
+    if (quick) begin
+      o_upd_live     = i_live;
+      o_upd_first    = i_leaf_first;
+      o_upd_log2size = i_leaf_log2size;
+      o_upd_to_slot  = i_leaf_to_slot;
+      o_upd_last     = i_leaf_last;
+      o_upd_kind     = i_leaf_kind;
+      for (int slot = 0; slot < L; slot++) begin
+        o_upd_beta[slot] = i_live[slot] ? quick_beta[slot] : '0;
+      end
+    end else begin
+      o_upd_live     = reduce_live_r;
+      o_upd_first    = reduce_first_r;
+      o_upd_log2size = reduce_log2size_r;
+      o_upd_to_slot  = reduce_to_slot_r;
+      o_upd_last     = reduce_last_r;
+      o_upd_kind     = reduce_kind_r;
+      o_upd_beta     = reduce_beta_r;
     end
   end
 
@@ -261,6 +308,14 @@ module cfec_tail
   tail_live_path_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_leaf_valid |-> (i_live != '0));
 
+  // quick kinds update in their execute cycle, repetition and SPC two cycles later
+  tail_update_timing_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_upd_valid == (quick || $past(reduce, 2)));
+
+  tail_one_update_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(quick && reduce_valid_r));
+
   for (genvar path = 0; path < L; path++) begin : g_path_check
     tail_llr_known_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -275,6 +330,10 @@ module cfec_tail
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         stage_valid_r && (kind_r == LEAF_SPC) |->
         (32'(least[path].offset) < (1 << log2size_r)));
+
+    tail_beta_inside_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_upd_valid |-> ((o_upd_beta[path] >> (1 << o_upd_log2size)) == '0));
 
     tail_spc_even_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -32,17 +32,17 @@ BUBBLES = (STAGE_GAP, MACRO_PORT, UPDATE_HOLD, FETCH_WAIT, LEAF_PIPE, TAIL_WAIT,
 
 @dataclass(frozen=True)
 class Timing:
-    """Leaf and sequencer costs. The defaults are those of the RTL."""
+    """Leaf and sequencer costs. RTL below holds those of the RTL."""
 
     tail_latency: int = TAIL_LAT
     tail_hold: bool = True          # a macro read after a tail update waits one more cycle
     tail_quick: tuple = ()          # tail leaf kinds updated the cycle after their issue
 
 
-RTL = Timing()
-
 # tail leaves whose decision needs no reduction over the leaf
 NO_REDUCTION = (LEAF_RATE0, LEAF_INFO, LEAF_RATE1, LEAF_PC)
+
+RTL = Timing(tail_quick=NO_REDUCTION)
 
 (IDLE, FETCH, COMBINE_ST, STEP, LOAD, LEAF, DRAIN) = range(7)
 

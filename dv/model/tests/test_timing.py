@@ -3,7 +3,7 @@ import pytest
 
 from budget import CODE_SET, PRICING_ARCH, code_budget
 from cfec_model.code import FROZEN, INFO
-from cfec_model.schedule import (LEAF_INFO, LEAF_RATE0, LEAF_RATE1, LEAF_REP, LEAF_SPC, TAIL_SPLIT_S,
+from cfec_model.schedule import (LEAF_INFO, LEAF_PC, LEAF_RATE0, LEAF_RATE1, LEAF_REP, LEAF_SPC, TAIL_SPLIT_S,
                                  TAIL_WHOLE, Leaf, build_schedule)
 from cfec_model.timing import CATEGORIES, RTL, Timing, decode_timing, leaf_phases
 
@@ -64,6 +64,10 @@ def test_leaf_latencies():
     assert latency(LEAF_RATE1, 1) == 6 + 3 * 2
     assert latency(LEAF_SPC, 2) == 7 + 3 * 3
     assert latency(LEAF_SPC, 6, True) == 3
+    assert latency(LEAF_REP, 2, True) == 3
+    for kind, log2size in ((LEAF_RATE0, 0), (LEAF_RATE0, 5), (LEAF_INFO, 0), (LEAF_RATE1, 6),
+                           (LEAF_PC, 0)):
+        assert latency(kind, log2size, True) == 1
     assert latency(LEAF_SPC, 8, True) == 6
     assert latency(LEAF_RATE0, 0, True, Timing(tail_latency=1)) == 1
 
@@ -79,7 +83,8 @@ def test_two_leaf_code():
 
 def test_whole_code_leaf():
     assert decode_timing([Leaf(LEAF_RATE1, 5, 0, False)], 5)[0] == 1 + 1 + 27
-    assert decode_timing([Leaf(LEAF_RATE1, 5, 0, True)], 5)[0] == 1 + 1 + 3
+    assert decode_timing([Leaf(LEAF_RATE1, 5, 0, True)], 5)[0] == 1 + 1 + 1
+    assert decode_timing([Leaf(LEAF_SPC, 5, 0, True)], 5)[0] == 1 + 1 + 3
 
 
 @pytest.mark.parametrize("code", CODE_SET)
