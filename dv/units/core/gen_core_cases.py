@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
 import argparse
-import dataclasses
 import os
 import sys
 
@@ -13,7 +12,9 @@ from cfec_model.crc import dci_attach, uci_attach  # noqa: E402
 from cfec_model.decision import check_paths, select_path  # noqa: E402
 from cfec_model.decoder import FixedDecoder  # noqa: E402
 from cfec_model.encoder import encode_block  # noqa: E402
-from cfec_model.schedule import LEAF_NAMES, build_schedule  # noqa: E402
+from cfec_model.schedule import (LEAF_INFO, LEAF_NAMES, LEAF_RATE1, LEAF_REP, LEAF_SPC,  # noqa: E402
+                                 build_schedule)
+from cfec_model.timing import NO_REDUCTION, decode_timing  # noqa: E402
 
 CH_MAX = 31
 TARGETS = [(LINK_DL, 40, 432), (LINK_UL, 200, 1024)]
@@ -21,10 +22,23 @@ TARGETS = [(LINK_DL, 40, 432), (LINK_UL, 200, 1024)]
 WHOLE_CODE = [(LINK_UL, 20, 32), (LINK_UL, 21, 32), (LINK_UL, 52, 64), (LINK_UL, 53, 64)]
 RNTI = 0x4A3C
 T_MAX = 2047
-S_MAX = 4
+S_MAX = 8
+FORKS = (0, 1, 2, 3, 7, 15)
 
-# T and S of the target codes from the tail-table search
-TAIL_TARGETS = [((LINK_DL, 40, 432), 32, (483, 496)), ((LINK_UL, 200, 1024), 64, (962, 964, 968))]
+# T and S of the target codes in the configured code set
+TAIL_TARGETS = [((LINK_DL, 40, 432), 24, (496,)), ((LINK_UL, 200, 1024), 56, ())]
+# configured code set of the interface specification with its T and S, decoded with FORKS 0 and 1
+CODE_SET = [
+    ((LINK_DL, 40, 108), 32, ()),
+    ((LINK_DL, 40, 216), 32, (232, 240)),
+    ((LINK_DL, 40, 432), 24, (496,)),
+    ((LINK_DL, 60, 864), 44, (472, 482, 484, 488)),
+    ((LINK_UL, 16, 216), 8, ()),
+    ((LINK_UL, 64, 256), 16, ()),
+    ((LINK_UL, 100, 576), 32, ()),
+    ((LINK_UL, 200, 1024), 56, ()),
+]
+CODE_SET_FORKS = (0, 1)
 # every parity-check bit of this CRC6 code (215, 219, 248) lies in the tail
 TAIL_PC = ((LINK_UL, 16, 216), 48, (236,))
 # a 64-bit SPC code that is one tail leaf
@@ -77,44 +91,57 @@ def channel_for(construction, rng, style):
     return np.clip(np.rint(llr), -CH_MAX, CH_MAX).astype(np.int64)
 
 
-def whole_leaf_schedule(kinds, t, s):
-    """List-mode leaves, marked tail when they start at N - T or later and hold no index of S."""
-    boundary = len(kinds) - t
-    leaves = []
-    for leaf in build_schedule(kinds, fast=True):
-        special = any(leaf.first <= index < leaf.first + leaf.size for index in s)
-        leaves.append(dataclasses.replace(leaf, tail=leaf.first >= boundary and not special))
-    return leaves
+def holds(leaf, s):
+    return any(leaf.first <= index < leaf.first + leaf.size for index in s)
 
 
-def random_tail(rng, n):
-    """T anywhere from 0 to past N, and S with one index inside the tail when there is one."""
+def capped_mark(leaf, tail, paths):
+    """Cap mark and cap of the code context's read port: a list leaf that starts at N - T or
+    later, with a FORKS that cuts below the L - 1 fork steps of the largest leaf."""
+    n, t, s, forks = tail
+    if leaf.tail or leaf.first < n - t or not holds(leaf, s) or not 0 < forks < paths - 1:
+        return 0, 0
+    return 1, forks
+
+
+def random_tail(rng, n, count, forks):
+    """T anywhere from 0 to past N, and count distinct S indices of up to 10 bits, one of them
+    inside the tail when there is one."""
     t = int(rng.choice([rng.integers(0, n + 1), rng.integers(0, n // 4 + 1), n, T_MAX]))
-    s = [int(x) for x in rng.integers(0, n, int(rng.integers(0, S_MAX)))]
-    if t > 0:
-        s.append(int(rng.integers(max(0, n - t), n)))
-    return t, tuple(sorted(set(s)))
+    s = set()
+    if t > 0 and count > 0:
+        s.add(int(rng.integers(max(0, n - t), n)))
+    while len(s) < count:
+        s.add(int(rng.integers(0, 1024)) if rng.random() < 0.1 else int(rng.integers(0, n)))
+    return t, tuple(sorted(s)), forks
 
 
-def write_case(out, params, rng, style, paths, tail=None):
+def write_case(out, params, rng, style, paths, tail=None, note="", full=False):
     construction = construct(params)
+    n = 1 << params.log2n
     if tail is None:
         leaves = build_schedule(construction.kinds, fast=True)
+        marks = [(0, 0)] * len(leaves)
     else:
-        leaves = whole_leaf_schedule(construction.kinds, *tail)
+        t, s, forks = tail
+        leaves = build_schedule(construction.kinds, fast=True, tail_t=t, tail_s=s, fork_cap=forks)
+        marks = [capped_mark(leaf, (n, t, s, forks), paths) for leaf in leaves]
+    cycles, _ = decode_timing(leaves, params.log2n, paths)
     channel = channel_for(construction, rng, style)
     decoder = FixedDecoder(construction, paths, fast=True, schedule=leaves)
     result = decoder.decode(channel[None, :])
     passed, _, _, _ = check_paths(construction, result["u"][0], [(RNTI, True)])
     choice = int(select_path(passed, result["live"][0], result["metric"][0]))
-    n = 1 << params.log2n
     title = f"link {params.link} A {params.a} E {params.e} K {params.k} style {style}"
     if tail is not None:
-        title += f" T {tail[0]} S {','.join(map(str, tail[1])) or '-'}"
+        title += f" T {tail[0]} S {','.join(map(str, tail[1])) or '-'} FORKS {tail[2]}"
+    if note:
+        title += f" {note}"
     out.write(f"# {title}\n")
-    out.write(f"case {params.log2n} {len(leaves)}\n")
-    for leaf in leaves:
-        out.write(f"leaf {leaf.kind} {leaf.log2size} {leaf.first} {int(leaf.tail)}\n")
+    out.write(f"case {params.log2n} {len(leaves)} {int(full)}\n")
+    for leaf, (capped, forks) in zip(leaves, marks):
+        out.write(f"leaf {leaf.kind} {leaf.log2size} {leaf.first} {int(leaf.tail)} {capped} {forks}\n")
+    out.write(f"cycles {cycles}\n")
     out.write("ch " + "".join(f"{int(v) & 0xFF:02x}" for v in channel) + "\n")
     for path in range(paths):
         bits = result["u"][0, path]
@@ -125,23 +152,76 @@ def write_case(out, params, rng, style, paths, tail=None):
     out.write(f"pass {sum(int(p) << i for i, p in enumerate(passed)):x}\n")
     out.write(f"select {choice}\n")
     out.write("end\n")
-    return leaves, tail
+    return leaves, tail, marks
 
 
-def tail_coverage(written):
-    """Fails the run when the tail cases miss a leaf kind or never resume list decoding."""
-    kinds = set()
-    resumed = False
-    for leaves, (t, s) in written:
-        boundary = leaves[-1].first + leaves[-1].size - t
-        for leaf in leaves:
-            if leaf.tail:
-                kinds.add(leaf.kind)
-            elif leaf.first >= boundary and any(leaf.first <= i < leaf.first + leaf.size for i in s):
-                resumed = True
-    missing = sorted(LEAF_NAMES[kind] for kind in set(LEAF_NAMES) - kinds)
-    if missing or not resumed:
-        sys.exit(f"tail cases miss leaf kinds {missing} or a list leaf inside the tail")
+def leaf_class(leaf):
+    if not leaf.tail:
+        return "list"
+    return "quick" if leaf.kind in NO_REDUCTION else "reduced"
+
+
+def tail_labels(leaves, tail, marks):
+    """What one tail case reaches."""
+    t, s, forks = tail
+    boundary = leaves[-1].first + leaves[-1].size - t
+    labels = {f"S table of {len(s)}", f"FORKS {forks}"}
+    for leaf, (capped, _) in zip(leaves, marks):
+        if leaf.tail:
+            labels.add(f"tail {LEAF_NAMES[leaf.kind]}")
+        elif leaf.first >= boundary and holds(leaf, s):
+            labels.add("list leaf inside the tail")
+        if capped and leaf.kind in (LEAF_RATE1, LEAF_SPC):
+            labels.add(f"capped {LEAF_NAMES[leaf.kind]} {leaf.size}")
+    for before, after in zip(leaves, leaves[1:]):
+        if before.tail and before.kind in (LEAF_INFO, LEAF_RATE1):
+            # a left child is followed by the G step of its parent, a right child by a combine
+            step = "combine" if (before.first >> before.log2size) & 1 else "G step"
+            labels.add(f"tail {LEAF_NAMES[before.kind]} before a {step}")
+        first, second = leaf_class(before), leaf_class(after)
+        if first == "quick" and second != "quick":
+            labels.add(f"quick tail leaf before a {second} leaf")
+        if second == "quick" and first != "quick":
+            labels.add(f"quick tail leaf after a {first} leaf")
+    return labels
+
+
+def wanted_labels(paths):
+    wanted = {f"S table of {count}" for count in range(S_MAX + 1)}
+    wanted |= {f"FORKS {forks}" for forks in FORKS}
+    wanted |= {f"tail {name}" for name in LEAF_NAMES.values()}
+    wanted.add("list leaf inside the tail")
+    wanted |= {f"tail {kind} before a {step}" for kind in ("info", "rate1")
+               for step in ("G step", "combine")}
+    wanted |= {f"quick tail leaf {where} a {other} leaf" for where in ("before", "after")
+               for other in ("list", "reduced")}
+    if paths > 2:
+        wanted |= {f"capped rate1 {size}" for size in (2, 4, 8, 16, 64)}
+        wanted |= {f"capped spc {size}" for size in (4, 8, 16, 64)}
+    return wanted
+
+
+def capped_targets(rng, paths):
+    """Codes with T and S that put one S index in a Rate-1 or SPC leaf of each size, with a
+    FORKS below the leaf's fork steps."""
+    found = {}
+    wanted = {(kind, log2size) for kind in (LEAF_RATE1, LEAF_SPC) for log2size in range(1, 7)}
+    for _ in range(400):
+        params = random_code(rng) if rng.random() < 0.8 else small_code(rng)
+        kinds = construct(params).kinds
+        n = 1 << params.log2n
+        for leaf in build_schedule(kinds, fast=True):
+            key = (leaf.kind, leaf.log2size)
+            if key in wanted and key not in found:
+                t = n - leaf.first + int(rng.integers(0, 2)) * int(rng.integers(0, leaf.first + 1))
+                s = {leaf.first + int(rng.integers(0, leaf.size))}
+                while len(s) < int(rng.integers(1, S_MAX + 1)):
+                    s.add(int(rng.integers(0, n)))
+                forks = int(rng.integers(1, max(2, min(paths - 1, leaf.size))))
+                found[key] = (params, (t, tuple(sorted(s)), forks))
+        if len(found) == len(wanted):
+            break
+    return [found[key] for key in sorted(found)]
 
 
 def main():
@@ -165,15 +245,29 @@ def main():
         for index in range(args.count):
             write_case(out, random_code(rng), rng, styles[index % 3], args.L)
         if args.tail:
-            written = []
-            for (link, a, e), t, s in TAIL_TARGETS + [TAIL_PC, TAIL_WHOLE_CODE]:
-                written.append(write_case(out, code_params(link, a, e), rng, "crc", args.L, (t, s)))
+            labels = set()
+            fixed = TAIL_TARGETS + [TAIL_PC, TAIL_WHOLE_CODE]
+            for index, ((link, a, e), t, s) in enumerate(fixed):
+                tail = (t, s, FORKS[(index + 1) % len(FORKS)])
+                labels |= tail_labels(*write_case(out, code_params(link, a, e), rng, "crc", args.L,
+                                                  tail))
             tail_styles = ["crc", "noisy", "random", "saturated"]
+            for index, (params, tail) in enumerate(capped_targets(rng, args.L)):
+                labels |= tail_labels(*write_case(out, params, rng, tail_styles[index % 4], args.L,
+                                                  tail))
             for index in range(args.tail):
                 params = small_code(rng) if index % 4 == 3 else random_code(rng)
-                tail = random_tail(rng, 1 << params.log2n)
-                written.append(write_case(out, params, rng, tail_styles[index % 4], args.L, tail))
-            tail_coverage(written)
+                tail = random_tail(rng, 1 << params.log2n, index % (S_MAX + 1),
+                                   FORKS[index % len(FORKS)])
+                labels |= tail_labels(*write_case(out, params, rng, tail_styles[index % 4], args.L,
+                                                  tail))
+            for (link, a, e), t, s in CODE_SET:
+                for forks in CODE_SET_FORKS:
+                    labels |= tail_labels(*write_case(out, code_params(link, a, e), rng, "crc",
+                                                      args.L, (t, s, forks), "code set", True))
+            missing = sorted(wanted_labels(args.L) - labels)
+            if missing:
+                sys.exit("tail cases miss: " + ", ".join(missing))
 
 
 if __name__ == "__main__":

@@ -8,7 +8,7 @@ module tb
 
   localparam int unsigned LEAVES_MAX = N_MAX;
   localparam int unsigned LANES = PE_PER_PATH;
-  localparam int unsigned CASES_MAX = 64;
+  localparam int unsigned CASES_MAX = 128;
   localparam int unsigned CYCLE_LIMIT = 2_000_000;
 
   // ---------------------------------------------------------------------------
@@ -94,6 +94,7 @@ module tb
   int                  case_count;
   int                  case_log2n [CASES_MAX];
   int                  case_leaves[CASES_MAX];
+  bit                  case_full  [CASES_MAX];  // schedule complete at the start
   leaf_t               case_leaf  [CASES_MAX] [LEAVES_MAX];
   ch_llr_t             case_ch    [CASES_MAX] [     N_MAX];
   logic                exp_live   [CASES_MAX] [         L];
@@ -101,6 +102,7 @@ module tb
   logic    [N_MAX-1:0] exp_u      [CASES_MAX] [         L];
   logic    [    L-1:0] exp_pass   [CASES_MAX];  // model CRC and PC check of each path
   int                  exp_select [CASES_MAX];
+  int                  exp_cycles [CASES_MAX];  // the model's replay of the sequencer
   string               case_title [CASES_MAX];
 
   task automatic load_cases(input string file_name);
@@ -124,22 +126,33 @@ module tb
         void'($sscanf(line, "param L %d", value));
         if (value != L) $fatal(1, "cases were written for L = %0d", value);
       end else if (word == "case") begin
-        void'($sscanf(line, "case %d %d", case_log2n[case_count], case_leaves[case_count]));
+        int full;
+        if ($sscanf(line, "case %d %d %d", case_log2n[case_count], case_leaves[case_count], full) != 3)
+        begin
+          $fatal(1, "case %0d: case line %s", case_count, line);
+        end
+        case_full[case_count] = full[0];
         exp_select[case_count] = -2;
+        exp_cycles[case_count] = -1;
         index = 0;
       end else if (word == "leaf") begin
         int kind;
         int log2size;
         int first;
         int tail;
-        if ($sscanf(line, "leaf %d %d %d %d", kind, log2size, first, tail) != 4) begin
+        int capped;
+        int forks;
+        if ($sscanf(line, "leaf %d %d %d %d %d %d", kind, log2size, first, tail, capped, forks) != 6)
+        begin
           $fatal(1, "case %0d: leaf line %s", case_count, line);
         end
         case_leaf[case_count][index] = '{
             kind: leaf_type_e'(kind),
             log2size: LOG2_W'(log2size),
             first: IDX_W'(first),
-            tail: tail[0]
+            tail: tail[0],
+            capped: capped[0],
+            forks: SLOT_W'(forks)
         };
         index++;
       end else if (word == "ch") begin
@@ -159,6 +172,8 @@ module tb
         exp_live[case_count][path]   = live[0];
         exp_metric[case_count][path] = metric;
         exp_u[case_count][path]      = bits;
+      end else if (word == "cycles") begin
+        void'($sscanf(line, "cycles %d", exp_cycles[case_count]));
       end else if (word == "pass") begin
         void'($sscanf(line, "pass %h", exp_pass[case_count]));
       end else if (word == "select") begin
@@ -166,6 +181,7 @@ module tb
       end else if (word == "end") begin
         if (index != case_leaves[case_count]) $fatal(1, "case %0d: leaf count", case_count);
         if (exp_select[case_count] < -1) $fatal(1, "case %0d: no selection line", case_count);
+        if (exp_cycles[case_count] < 0) $fatal(1, "case %0d: no cycles line", case_count);
         case_count++;
       end
     end
@@ -181,7 +197,9 @@ module tb
       kind: leaf_type_e'(3'd7),
       log2size: '0,
       first: '0,
-      tail: 1'b0
+      tail: 1'b0,
+      capped: 1'b0,
+      forks: '0
   };
 
   leaf_t   ctx_leaf  [  DEC_CTX] [N_MAX];
@@ -232,7 +250,24 @@ module tb
   end
 
   int cycles_seen[CASES_MAX];
+  bit cycles_waited[CASES_MAX];
   int pending_case[$];
+  int cycle_checks;
+  int cycle_skips;
+
+  // A decode that waits for a row of its schedule runs longer than the replay, which assumes a
+  // finished construction, so its cycles are not compared.
+  bit schedule_wait;
+
+  always @(posedge clk) begin
+    // sequencer states from FETCH to LEAF are 1 to 5
+    if (rst_n && u_dut.u_seq.counting_r && (int'(u_dut.u_seq.state_r) inside {[1 : 5]}) &&
+        !u_dut.u_seq.buf_valid_r &&
+        !u_dut.u_seq.fetch_pending_r && !u_dut.u_seq.fetch_done_r &&
+        (u_dut.u_seq.leaf_count <= u_dut.u_seq.fetch_addr_r)) begin
+      schedule_wait <= 1'b1;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && end_valid) begin
@@ -240,6 +275,19 @@ module tb
       index = pending_case.pop_front();
       end_case[end_dm_slot] = index;
       cycles_seen[index] = end_cycles;
+      cycles_waited[index] = schedule_wait;
+      if (schedule_wait) begin
+        cycle_skips++;
+      end else begin
+        cycle_checks++;
+        checks++;
+        if (int'(end_cycles) != exp_cycles[index]) begin
+          $error("case %0d: %0d decode cycles, model replay %0d", index, end_cycles,
+                 exp_cycles[index]);
+          errors++;
+        end
+      end
+      schedule_wait = 1'b0;
       for (int path = 0; path < L; path++) begin
         checks++;
         if (end_live[path] !== exp_live[index][path]) begin
@@ -333,7 +381,8 @@ module tb
       ctx_leaf[ctx][case_leaf[index][entry].first] = case_leaf[index][entry];
     end
     ctx_length[ctx] = 1 << case_log2n[index];
-    leaf_count[ctx] = ($urandom_range(1, 0) == 0) ? (IDX_W + 1)'(ctx_length[ctx]) : '0;
+    leaf_count[ctx] = (case_full[index] || ($urandom_range(1, 0) == 0)) ?
+        (IDX_W + 1)'(ctx_length[ctx]) : '0;
     pending_case.push_back(index);
 
     @(negedge clk);
@@ -358,6 +407,9 @@ module tb
     dm_rd_row   = '0;
     errors      = 0;
     checks      = 0;
+    cycle_checks = 0;
+    cycle_skips = 0;
+    schedule_wait = 1'b0;
     end_seen    = 0;
     done_seen   = 0;
     foreach (rows_pending[slot]) rows_pending[slot] = 1'b0;
@@ -387,11 +439,18 @@ module tb
         automatic int slot = index % DM_JOBS;
         check_rows(slot);
       join_none
-      $display("case %0d (%s): %0d decode cycles", index, case_title[index], cycles_seen[index]);
+      $display("case %0d (%s): %0d decode cycles%s", index, case_title[index], cycles_seen[index],
+               cycles_waited[index] ? ", waited for the schedule" : "");
     end
     wait fork;
 
     repeat (10) @(posedge clk);
+    $display("decode cycles compared with the model on %0d cases, %0d waited for the schedule",
+             cycle_checks, cycle_skips);
+    if (cycle_checks < case_count / 4) begin
+      $error("only %0d of %0d cases had their decode cycles compared", cycle_checks, case_count);
+      errors++;
+    end
     if (errors != 0 || checks == 0) begin
       $fatal(1, "TEST FAILED: %0d of %0d checks failed", errors, checks);
     end

@@ -12,6 +12,7 @@ from cfec_model.code import INFO  # noqa: E402
 from cfec_model.decoder import FixedDecoder  # noqa: E402
 from cfec_model.schedule import (LEAF_INFO, LEAF_PC, LEAF_RATE0, LEAF_RATE1, LEAF_REP,  # noqa: E402
                                  LEAF_SPC, Leaf)
+from cfec_model.timing import leaf_phases  # noqa: E402
 
 LEAF_MAX = 64
 LLR_MAX = 127
@@ -39,13 +40,13 @@ class LeafRunner:
     def reset(self):
         self.decoder._start(np.zeros((1, N), dtype=np.int16))
 
-    def run(self, kind, log2size, llr, pc_bits):
+    def run(self, kind, log2size, llr, pc_bits, cap=0):
         size = 1 << log2size
         decoder = self.decoder
         if kind == LEAF_PC:
             # the PC leaf takes its bit from the register after one rotation
             decoder.register[0, :, 1] = pc_bits
-        leaf = Leaf(kind, log2size, 0, False)
+        leaf = Leaf(kind, log2size, 0, False, cap)
         beta = decoder._leaf(leaf, llr[None, :, :size].astype(np.int16))
         origin = decoder.history[-1][2][0]
         bits = [int(sum(int(b) << i for i, b in enumerate(beta[0, slot]))) for slot in range(self.paths)]
@@ -94,7 +95,9 @@ class Writer:
         self.runner.reset()
         self.pending_init = 1
 
-    def leaf(self, kind, log2size, llr, pc_bits=None):
+    def leaf(self, kind, log2size, llr, pc_bits=None, cap=0):
+        """One leaf. A cap from 1 to L - 2 marks a list leaf in the tail whose fork steps are cut,
+        and the model applies it to Rate-1 and SPC leaves only."""
         rng = self.rng
         if pc_bits is None:
             pc_bits = rng.integers(0, 2, self.paths)
@@ -102,13 +105,15 @@ class Writer:
         size = 1 << log2size
         noisy = llr.copy()
         noisy[:, size:] = rng.integers(-LLR_MAX, LLR_MAX + 1, (self.paths, LEAF_MAX - size))
-        expect = self.runner.run(kind, log2size, llr, pc_bits)
+        expect = self.runner.run(kind, log2size, llr, pc_bits, cap)
+        latency = len(leaf_phases(Leaf(kind, log2size, 0, False, cap), self.paths))
         first = int(rng.integers(0, N // size)) * size
         to_slot = int(rng.integers(0, 2))
         last = int(rng.integers(0, 2))
         pc_mask = sum(int(b) << p for p, b in enumerate(pc_bits))
         live_mask = sum(int(v) << p for p, v in enumerate(expect["live"]))
-        self.lines.append(f"leaf {self.pending_init} {kind} {first} {log2size} {to_slot} {last} {pc_mask}")
+        self.lines.append(f"leaf {self.pending_init} {kind} {first} {log2size} {to_slot} {last} {pc_mask} "
+                          f"{cap} {latency}")
         self.lines.append("llr " + " ".join(str(int(v)) for v in noisy.reshape(-1)))
         self.lines.append("expect {} {} {} {}".format(
             live_mask,
@@ -120,7 +125,7 @@ class Writer:
         self.counts[(kind, log2size)] = self.counts.get((kind, log2size), 0) + 1
         return expect
 
-    def random_leaf(self, kind=None, log2size=None, style=None):
+    def random_leaf(self, kind=None, log2size=None, style=None, cap=0):
         rng = self.rng
         if kind is None:
             kind = KINDS[int(rng.integers(0, len(KINDS)))]
@@ -129,7 +134,12 @@ class Writer:
             log2size = sizes[int(rng.integers(0, len(sizes)))]
         if style is None:
             style = STYLES[int(rng.integers(0, len(STYLES)))]
-        return self.leaf(kind, log2size, random_llr(rng, self.paths, style))
+        return self.leaf(kind, log2size, random_llr(rng, self.paths, style), cap=cap)
+
+    def random_cap(self):
+        if self.paths <= 2 or self.rng.random() < 0.75:
+            return 0
+        return int(self.rng.integers(1, self.paths - 1))
 
     def warm_up(self, count):
         for _ in range(count):
@@ -212,11 +222,20 @@ def leaf_cases(paths, rng, sequences):
     if wins == 0:
         raise SystemExit("no SPC case where a double flip survives")
 
+    # Rate-1 and SPC leaves of a list leaf in the tail, with every cap that cuts
+    for kind in (LEAF_RATE1, LEAF_SPC):
+        for log2size in SIZES[kind]:
+            for cap in range(1, paths - 1):
+                writer.sequence()
+                writer.warm_up(int(rng.integers(0, 4)))
+                writer.random_leaf(kind, log2size, cap=cap)
+                writer.random_leaf(kind, log2size)
+
     # random sequences
     for _ in range(sequences):
         writer.sequence()
         for _ in range(int(rng.integers(1, 12))):
-            writer.random_leaf()
+            writer.random_leaf(cap=writer.random_cap())
 
     writer.lines.append("end")
     return writer

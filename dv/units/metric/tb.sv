@@ -34,6 +34,8 @@ module tb;
   logic       [LOG2_W-1:0] leaf_log2size;
   logic                    leaf_to_slot;
   logic                    leaf_last;
+  logic                    leaf_capped;
+  logic       [SLOT_W-1:0] leaf_forks;
   llr_t                    llr            [L][LEAF_MAX];
   logic       [     L-1:0] pc_bit;
 
@@ -69,6 +71,8 @@ module tb;
       .i_leaf_log2size  (leaf_log2size),
       .i_leaf_to_slot   (leaf_to_slot),
       .i_leaf_last      (leaf_last),
+      .i_leaf_capped    (leaf_capped),
+      .i_leaf_forks     (leaf_forks),
       .i_llr            (llr),
       .i_pc_bit         (pc_bit),
       .o_sort_valid     (sort_valid),
@@ -192,6 +196,8 @@ module tb;
       int         to_slot;
       int         last;
       int         pc_mask;
+      int         cap;
+      int         latency;
       int         live_mask;
       int         cycles;
       int         exp_parent[L];
@@ -211,6 +217,8 @@ module tb;
       to_slot    = read_int(fd);
       last       = read_int(fd);
       pc_mask    = read_int(fd);
+      cap        = read_int(fd);
+      latency    = read_int(fd);
 
       // init, then a random gap
       if (start_init != 0) begin
@@ -246,6 +254,8 @@ module tb;
       leaf_log2size = LOG2_W'(log2size);
       leaf_to_slot  = to_slot[0];
       leaf_last     = last[0];
+      leaf_capped   = (cap != 0);
+      leaf_forks    = SLOT_W'(cap);
       pc_bit        = L'(pc_mask);
       #1;
 
@@ -253,7 +263,9 @@ module tb;
       cycles = 0;
       while (!upd_valid) begin
         @(negedge clk);
-        leaf_valid = 1'b0;
+        leaf_valid  = 1'b0;
+        leaf_capped = 1'b0;
+        leaf_forks  = '0;
         scramble_llr();
         pc_bit = L'($urandom);
         #1;
@@ -266,9 +278,15 @@ module tb;
         end
       end
 
-      if (cycles > cycles_max[kind][log2size]) cycles_max[kind][log2size] = cycles;
-      if ((cycles_min[kind][log2size] < 0) || (cycles < cycles_min[kind][log2size])) begin
-        cycles_min[kind][log2size] = cycles;
+      if (cycles != latency) begin
+        fail($sformatf("leaf %0d (kind %0d, log2size %0d, cap %0d): update after %0d cycles, model %0d",
+                       leaf_count, kind, log2size, cap, cycles, latency));
+      end
+      if (cap == 0) begin
+        if (cycles > cycles_max[kind][log2size]) cycles_max[kind][log2size] = cycles;
+        if ((cycles_min[kind][log2size] < 0) || (cycles < cycles_min[kind][log2size])) begin
+          cycles_min[kind][log2size] = cycles;
+        end
       end
 
       // update bundle
@@ -408,6 +426,8 @@ module tb;
     leaf_log2size  = '0;
     leaf_to_slot   = 1'b0;
     leaf_last      = 1'b0;
+    leaf_capped    = 1'b0;
+    leaf_forks     = '0;
     pc_bit         = '0;
     order_in_valid = 1'b0;
     scramble_llr();
