@@ -12,10 +12,14 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 from cfec_model.code import (LINK_DL, LINK_UL, MODE_REPEAT, code_params, construct,  # noqa: E402
                              input_interleaver)
-from cfec_model.schedule import build_schedule  # noqa: E402
+from cfec_model.schedule import LEAF_RATE1, LEAF_SPC, build_schedule  # noqa: E402
 
 E_MAX = 8192
 K_MAX_DL = 164
+PATHS = 8  # list size of the code context in the bench
+T_MAX = 2047
+S_SLOTS = 8
+FORKS = (0, 1, 2, 3, 6, 7, 15)
 
 FIXED = [
     (LINK_DL, 40, 432),    # DCI target
@@ -58,6 +62,40 @@ def random_code(rng):
             return link, a, e
 
 
+def random_tail(rng, n, leaves):
+    """A tail entry for a code of n bits: T, FORKS and eight (index, valid) S slots. One valid
+    index often lies in a Rate-1 or SPC leaf inside the tail, so that the leaf is capped."""
+    t = rng.choice([0, rng.randint(1, n), rng.randint(1, max(1, n // 4)), n, T_MAX])
+    forks = rng.choice(FORKS)
+    valid = rng.randint(0, S_SLOTS)
+    slots = []
+    wide = [leaf for leaf in leaves if leaf.first >= n - t and leaf.kind in (LEAF_RATE1, LEAF_SPC)]
+    if valid and wide and rng.random() < 0.7:
+        leaf = rng.choice(wide)
+        slots.append((leaf.first + rng.randrange(leaf.size), 1))
+    while len(slots) < valid:
+        slots.append((rng.randrange(n) if rng.random() < 0.9 else rng.randrange(1024), 1))
+    # invalid slots, some of them inside the tail
+    while len(slots) < S_SLOTS:
+        slots.append((rng.randrange(max(0, n - t), n) if t else rng.randrange(1024), 0))
+    rng.shuffle(slots)
+    return t, forks, slots
+
+
+def tail_marks(kinds, leaves, t, forks, slots):
+    """Tail mark of each leaf from the model, and the cap mark of the read port: a list leaf that
+    starts at N - T or later, with a FORKS that cuts below L - 1 fork steps."""
+    s = [index for index, valid in slots if valid]
+    marked = build_schedule(kinds, fast=True, tail_t=t, tail_s=s, fork_cap=forks)
+    assert [(leaf.first, leaf.log2size, leaf.kind) for leaf in marked] == \
+        [(leaf.first, leaf.log2size, leaf.kind) for leaf in leaves]
+    marks = []
+    for leaf in marked:
+        capped = (not leaf.tail and leaf.first >= len(kinds) - t and 0 < forks < PATHS - 1)
+        marks += [int(leaf.tail), int(capped), forks if capped else 0]
+    return marks
+
+
 def write_list(handle, name, values):
     if values is None:
         handle.write(f"{name} -1\n")
@@ -89,7 +127,7 @@ def main():
     # so its set is written only for E >= N.
     codes = FIXED + [random_code(rng) for _ in range(args.cases)]
     with open(os.path.join(args.out, "cases.txt"), "w", encoding="ascii") as handle:
-        for link, a, e in codes:
+        for number, (link, a, e) in enumerate(codes):
             params = code_params(link, a, e)
             built = construct(params)
             handle.write(f"case {link} {a} {e} {params.log2n} {params.k} {params.n_pc} "
@@ -103,6 +141,14 @@ def main():
             leaves = build_schedule(built.kinds, fast=True)
             write_list(handle, "leaves", [value for leaf in leaves
                                           for value in (leaf.first, leaf.log2size, leaf.kind)])
+            # every other code is built in tail mode
+            if number % 2 == 0:
+                t, forks, slots = random_tail(rng, params.n, leaves)
+                write_list(handle, "tail", [t, forks] + [v for slot in slots for v in slot])
+                write_list(handle, "marks", tail_marks(built.kinds, leaves, t, forks, slots))
+            else:
+                write_list(handle, "tail", None)
+                write_list(handle, "marks", None)
         handle.write("end\n")
 
     # Input-interleaver pattern of the model for every downlink K

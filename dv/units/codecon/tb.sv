@@ -315,7 +315,7 @@ module tb #(
     leaf_type_e kind;
     if ((level <= MAX_FAST_LOG2) && node_leaf(slot, first, level, kind)) begin
       walk_list.push_back('{kind: kind, log2size: LOG2_W'(level), first: IDX_W'(first),
-                          tail: 1'b0});
+                          tail: 1'b0, capped: 1'b0, forks: '0});
       return;
     end
     walk(slot, level - 1, first);
@@ -357,6 +357,10 @@ module tb #(
   int count_file_set = 0;
   int count_overlap_reads = 0;
   int count_model_schedule = 0;
+  int count_tail_builds = 0;
+  int count_tail_leaves = 0;
+  int count_capped_leaves = 0;
+  int count_tail_slots[TAIL_S_MAX+1];
   int count_kind[6] = '{default: 0};
   int count_size[MAX_FAST_LOG2+1] = '{default: 0};
   int count_whole_leaf = 0;
@@ -372,10 +376,21 @@ module tb #(
 
   // One build into one slot, checking leaves as they appear and the other
   // ready slots through the map port meanwhile.
+  // The leaf without its tail-mode marks
+  function automatic leaf_t unmarked(input leaf_t value);
+    leaf_t result;
+    result = value;
+    result.tail = 1'b0;
+    result.capped = 1'b0;
+    result.forks = '0;
+    return result;
+  endfunction
+
   task automatic run_build(input int slot, input code_t code, input string name,
                            input bit has_model, input bit model_info[N_MAX],
                            input bit model_pc[N_MAX], input bit has_set, input bit file_set[N_MAX],
-                           input bit has_schedule, input leaf_t model_schedule[$]);
+                           input bit has_schedule, input leaf_t model_schedule[$],
+                           input bit tail_en = 1'b0, input tail_entry_t tail = '0);
     bit info[N_MAX];
     bit pc[N_MAX];
     int length;
@@ -387,6 +402,7 @@ module tb #(
     int next_leaf;
     bit pending_leaf;
     leaf_t pending_expect;
+    bit pending_marked;  // marks are checked on schedule reads only
     int pending_index;
     leaf_t schedule[$];
     int other;
@@ -430,7 +446,7 @@ module tb #(
             "%s: %0d leaves, model %0d", name, walk_list.size(), model_schedule.size()));
       foreach (model_schedule[entry]) begin
         if (entry < walk_list.size()) begin
-          check(model_schedule[entry] == walk_list[entry], $sformatf(
+          check(unmarked(model_schedule[entry]) == walk_list[entry], $sformatf(
                 "%s: leaf %0d is %p, model %p", name, entry, walk_list[entry], model_schedule[entry]
                 ));
         end
@@ -439,7 +455,7 @@ module tb #(
       count_model_schedule++;
     end
     foreach (schedule[entry]) begin
-      check(schedule[entry] == leaf_at(slot, int'(schedule[entry].first)), $sformatf(
+      check(unmarked(schedule[entry]) == leaf_at(slot, int'(schedule[entry].first)), $sformatf(
             "%s: leaf %0d is not the largest leaf at its index", name, entry));
       count_kind[schedule[entry].kind]++;
       count_size[schedule[entry].log2size]++;
@@ -455,6 +471,8 @@ module tb #(
     build = '0;
     build.slot = CTX_W'(slot);
     build.code = code;
+    build.tail_en = tail_en;
+    build.tail = tail;
     do begin
       @(posedge clk);
       ready_seen = build_ready;
@@ -476,7 +494,7 @@ module tb #(
     while ((done_cycle < 0) || (next_leaf < schedule.size()) || pending_leaf) begin
       // Results of the previous cycle's reads
       if (pending_leaf) begin
-        check(leaf == pending_expect, $sformatf(
+        check((pending_marked ? leaf : unmarked(leaf)) == pending_expect, $sformatf(
               "%s: leaf at %0d read %p, expected %p", name, pending_index, leaf, pending_expect));
       end
       if (pending_map_slot >= 0) begin
@@ -516,6 +534,7 @@ module tb #(
         leaf_slot = CTX_W'(slot);
         leaf_addr = LEAF_ADDR_W'(pending_index);
         pending_expect = leaf_at(slot, pending_index);
+        pending_marked = 1'b0;
         pending_leaf = 1'b1;
       end else if ((next_leaf < schedule.size()) &&
                    (int'(leaf_count[slot]) > int'(schedule[next_leaf].first))) begin
@@ -523,7 +542,10 @@ module tb #(
         leaf_slot = CTX_W'(slot);
         leaf_addr = LEAF_ADDR_W'(pending_index);
         pending_expect = schedule[next_leaf];
+        pending_marked = 1'b1;
         pending_leaf = 1'b1;
+        if (schedule[next_leaf].tail) count_tail_leaves++;
+        if (schedule[next_leaf].capped) count_capped_leaves++;
         next_leaf++;
       end else begin
         leaf_slot = CTX_W'($urandom_range(0, 3));
@@ -662,6 +684,8 @@ module tb #(
     bit file_set[N_MAX];
     bit has_set;
     leaf_t model_schedule[$];
+    bit tail_en;
+    tail_entry_t tail;
 
     file = $fopen({expected_dir, "/cases.txt"}, "r");
     if (file == 0) begin
@@ -708,12 +732,40 @@ module tb #(
       for (int entry = 0; entry + 2 < count; entry += 3) begin
         model_schedule.push_back('{kind: leaf_type_e'(values[entry+2]),
                                  log2size: LOG2_W'(values[entry+1]), first: IDX_W'(values[entry]),
-                                 tail: 1'b0});
+                                 tail: 1'b0, capped: 1'b0, forks: '0});
+      end
+
+      // Tail entry and the marks it gives each leaf
+      read_list(file, "tail", count, values);
+      tail_en = (count >= 0);
+      tail = '0;
+      if (tail_en) begin
+        int valid_slots;
+        valid_slots = 0;
+        tail.t = (IDX_W + 1)'(values[0]);
+        tail.forks = TAIL_FORKS_W'(values[1]);
+        for (int slot = 0; slot < TAIL_S_MAX; slot++) begin
+          tail.s[slot] = IDX_W'(values[2+2*slot]);
+          tail.s_valid[slot] = values[3+2*slot][0];
+          valid_slots += values[3+2*slot];
+        end
+        count_tail_slots[valid_slots]++;
+        count_tail_builds++;
+      end
+      read_list(file, "marks", count, values);
+      check(tail_en == (count >= 0), $sformatf("case %0d: marks without a tail entry", number));
+      if (tail_en) begin
+        check(count == 3 * model_schedule.size(), $sformatf("case %0d: marks per leaf", number));
+        foreach (model_schedule[entry]) begin
+          model_schedule[entry].tail = values[3*entry][0];
+          model_schedule[entry].capped = values[3*entry+1][0];
+          model_schedule[entry].forks = SLOT_W'(values[3*entry+2]);
+        end
       end
 
       if (code.valid) begin
         run_build($urandom_range(0, DEC_CTX - 1), code, $sformatf("file %0d", number), 1'b1,
-                  model_info, model_pc, has_set, file_set, 1'b1, model_schedule);
+                  model_info, model_pc, has_set, file_set, 1'b1, model_schedule, tail_en, tail);
       end
       number++;
     end
@@ -1069,6 +1121,8 @@ module tb #(
       foreach (values[entry]) model_pc[values[entry]] = 1'b1;
       read_list(file, "sel", count, values);
       read_list(file, "leaves", count, values);
+      read_list(file, "tail", count, values);
+      read_list(file, "marks", count, values);
       code = code_params(link_e'(link), A_W'(a), E_W'(e));
       if (code.valid && (number < limit)) begin
         enc_case(code, 1'b1, model_info, model_pc, $sformatf("%s %0d", (number < 2) ?
@@ -1190,6 +1244,13 @@ module tb #(
     check(count_model > 0 && count_file_set > 0, "model and py3gpp comparisons");
     check(count_overlap_reads > 0, "reads of other slots during builds");
     check(count_model_schedule > 0, "model leaf schedules");
+    check(count_tail_builds > 0 && count_tail_leaves > 0 && count_capped_leaves > 0,
+          "tail-mode builds with tail and capped leaves");
+    foreach (count_tail_slots[slots]) begin
+      check(count_tail_slots[slots] > 0, $sformatf("no tail entry with %0d valid S slots", slots));
+    end
+    $display("tail mode: %0d builds, %0d tail leaves and %0d capped leaves read", count_tail_builds,
+             count_tail_leaves, count_capped_leaves);
     foreach (count_kind[kind]) begin
       check(count_kind[kind] > 0, $sformatf("no leaf of kind %0d", kind));
     end
