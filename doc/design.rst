@@ -227,25 +227,41 @@ Tail mode
 We build the whole-leaf rule. Tail mode leaves the leaf schedule as it is and
 only changes how a leaf is decided. A leaf is in tail mode when its first
 index is at least N - T and it holds no index of S, so a leaf that crosses
-N - T or holds an index of S is decoded in list mode, whole.
+N - T or holds an index of S is decoded in list mode, whole. A list leaf that
+starts at N - T or later therefore holds an index of S, and FORKS caps its
+fork steps.
 
-``cfec_jobq_fetch`` copies the tail entry into ``job_t`` at the edge that
-moves CONS past the descriptor. It takes TAIL_IDX from the first beat, which
-is already registered, so the copy costs no cycle and software can tell from
-CONS which descriptors a rewrite still reaches. The copy stays with the job,
-with every candidate of a blind descriptor and with both code blocks of a
-segmented job, and ``cfec_dec_ctl`` puts it in the build command. The code
-context keeps it from the start of construction, with N - T already formed.
-The read port marks the leaf it decodes. Each S index is compared with the
-leaf's first index at every node size beside the pattern tree, and the leaf
-size picks one compare at the end, which keeps the mark off the slow path of
-the port.
+``cfec_jobq_fetch`` copies the tail entry (T, FORKS and eight S slots, five
+registers) into ``job_t`` at the edge that moves CONS past the descriptor. It
+takes TAIL_IDX from the first beat, which is already registered, so the copy
+costs no cycle and software can tell from CONS which descriptors a rewrite
+still reaches. A write that commits at that edge is not in the copy, because
+the copy samples the registers as they were before the edge. The copy stays
+with the job, with every candidate of a blind descriptor and with both code
+blocks of a segmented job, and ``cfec_dec_ctl`` puts it in the build command.
 
-``cfec_seq`` carries the mark to the execute cycle. A tail leaf bypasses
-``cfec_metric`` and goes to ``cfec_tail``, which decides it from the leaf's
-stage vector in two pipeline stages and registers the usual update bundle,
-with every slot its own parent, the live flags unchanged and no metric
-change. Each live path decides alone:
+The code context keeps the entry from the start of construction, with N - T
+already formed and FORKS reduced to a cap. No leaf takes more than L - 1 fork
+steps, so FORKS is kept as the cap only from 1 to L - 2, and any other value is
+stored as 0. The read port marks the leaf it decodes. Each S index is compared
+with the leaf's first index at every node size beside the pattern tree, and
+the leaf size picks one compare at the end, which keeps the marks off the slow
+path of the port. A leaf that starts at N - T or later is marked tail when it
+holds no S index, and capped, with the cap, when it holds one and the cap is
+not 0.
+
+``cfec_seq`` carries both marks to the execute cycle. A capped leaf goes to
+``cfec_metric`` like any list leaf. The metric unit loads its fork counter
+with the smaller of the cap and f for a Rate-1 or SPC leaf, and with f for
+every other leaf and for an unmarked one, where f is the fork count of the
+list rules. The reliability order, the decided bits and the origin slots
+follow the survivors as before, so a capped leaf ends after its first
+min(FORKS, f) fork steps with the usual update. An SPC leaf keeps its parity
+step.
+
+A tail leaf bypasses ``cfec_metric`` and goes to ``cfec_tail``, which
+registers no metric change, keeps the live flags and makes every slot its own
+parent. Each live path decides alone:
 
 ================ ================================================================================
 Leaf             Decided codeword bits
@@ -258,24 +274,42 @@ SPC              the hard decisions, with the least reliable bit flipped when th
 parity-check bit ``y[0]`` of the path's PC register
 ================ ================================================================================
 
-The least reliable bit comes from a six-level minimum tree over the 64
-magnitudes of the path, with ties to the lower offset, and the repetition sum
-is an exact 14-bit adder tree. The first stage reduces every group of eight
-lanes, and the second finishes both trees over the groups. Node 0 of level k
-covers exactly a leaf of 2^k bits, so the leaf size only selects a level and
-lanes beyond the leaf need no mask. ``cfec_decmem`` advances the PC register
-over a tail leaf as over any other leaf.
+Rate-0, information, Rate-1 and parity-check tail leaves need no reduction
+over the leaf. ``cfec_tail`` forms their bits in the execute cycle from the
+sign bits of the leaf vector, the PC bit or zeros, and drives the update
+bundle in that cycle, as ``cfec_metric`` does for a one-bit Rate-0 leaf. The
+partial sums, the open decision row and the PC register of ``cfec_decmem``
+and the pointers of the LLR memory take the bundle at the end of that cycle.
+The step that the sequencer issues in the update cycle therefore reads the
+new partial sums in its own execute cycle, and the next leaf reads the
+advanced PC register. These leaves update one cycle after their issue. Their
+path runs from the array's result flops through the leaf vector select, the
+sign mask and the kind select into the update logic that the list leaves
+already use.
 
-A tail leaf of any kind is updated two cycles after its stage vector arrives,
-against the 3 cycles of its budget row (an assertion of ``cfec_dec_core``
-checks this in ``unit_core_tail_l8``). The two stages are there because the
-leaf vector's select, the minimum tree and the polar transform of
-``cfec_decmem`` do not fit one cycle at L = 8. The sequencer spends one
-issue cycle on it, as on a frozen bit. With ``TAIL`` = 0 the generate blocks
-leave out ``cfec_tail``, the tail storage of the code contexts and the entry
-copy of the fetch, whose field in ``job_t`` then reads 0. ``CAP.TAIL`` reads
-0, and a decode or blind-search descriptor with TAIL_EN completes as
-``UNSUPPORTED``.
+Repetition and SPC tail leaves keep two pipeline stages. The least reliable
+bit comes from a six-level minimum tree over the 64 magnitudes of the path,
+with ties to the lower offset, and the repetition sum is an exact 14-bit
+adder tree. The first stage reduces every group of eight lanes, and the
+second finishes both trees over the groups. Node 0 of level k covers exactly
+a leaf of 2^k bits, so the leaf size only selects a level and lanes beyond
+the leaf need no mask. These leaves update two cycles after the execute
+cycle, three after their issue, because the vector select, the minimum tree
+and the polar transform of ``cfec_decmem`` do not fit one cycle at L = 8.
+``cfec_decmem`` advances the PC register over a tail leaf as over any other
+leaf.
+
+Assertions check the tail path in ``unit_core_tail_l2``, ``unit_core_tail_l8``
+and ``unit_core_tail_random_state``. ``cfec_tail`` checks that each kind
+updates at its own latency and that the two kinds never update together.
+``cfec_dec_core`` forms the decisions again from the leaf vector by the table
+above, and checks them against the update bundle and, a cycle later, against
+the slot of ``cfec_psum`` that the update wrote. The sequencer spends one
+issue cycle on a tail leaf, as on a frozen bit. With ``TAIL`` = 0 the
+generate blocks leave out ``cfec_tail``, the tail storage of the code
+contexts and the entry copy of the fetch, whose field in ``job_t`` then reads
+0. ``CAP.TAIL`` reads 0, and a decode or blind-search descriptor with TAIL_EN
+completes as ``UNSUPPORTED``.
 
 Decision
 ~~~~~~~~
@@ -411,23 +445,41 @@ and 93 cycles (N = 1,024) after its build command (``unit_codecon``). It
 starts at dispatch, while the job's LLRs load, so for both target codes it
 ends before the last LLR arrives.
 
-Leaf costs at L = 8, from the leaf's issue to its update, are 2 cycles for a
-Rate-0 leaf, 3 for an information bit, 4 for a repetition leaf, and for a
-64-bit leaf 26 (Rate-1, seven fork steps) and 27 (SPC, one one-candidate step
-and seven fork steps) (``unit_metric_l8``). Against the budget table, a fork
-step takes 3 cycles instead of 5 and the least-reliable search takes 5
-instead of 3, because the merge network needs five register stages at
-3,125 ps.
+Leaf costs of list leaves at L = 8, from the leaf's execute cycle (the cycle
+after its issue) to its update, are 0 cycles for a one-bit Rate-0 or
+parity-check leaf, 2 for a larger Rate-0 leaf, 3 for an information bit, 4
+for a repetition leaf, and for a 64-bit leaf 26 (Rate-1, seven fork steps)
+and 27 (SPC, one one-candidate step and seven fork steps). A capped Rate-1 or
+SPC leaf is 3 cycles shorter for every fork step that the cap removes
+(``unit_metric_l8``, which checks every leaf against the model's leaf
+latency). Against the budget table, a fork step takes 3 cycles instead of 5
+and the least-reliable search takes 5 instead of 3, because the merge network
+needs five register stages at 3,125 ps. A tail leaf updates in its execute
+cycle when it is a Rate-0, information, Rate-1 or parity-check leaf, and two
+cycles after it when it is a repetition or SPC leaf (``unit_core_tail_l8``).
 
-With tail mode on, the decode cycles of the target codes at L = 8 are as
-follows, with the T and S of the tail-table search and the whole-leaf rule.
+With tail mode on, the decode cycles of the configured code set at L = 8 are
+as follows, with the T and S that the interface specification lists for each
+code, the whole-leaf rule, and FORKS of 0 and of 1. The tail-off and FORKS 0
+figures are measured by ``make test`` in ``top_tail_saving`` and
+``unit_core_tail_l8``, and the FORKS 1 figures in ``unit_core_tail_l8``. The
+model's replay (``make budget``, with ``CAP=1`` for FORKS 1) gives the same
+cycles. FORKS of 1 is a test value here, and its frame-error loss has not
+been measured.
 
-================ == ============= ======== ======= ====== ====================================
-Code             T  S             Tail off Tail on Saving Measured by
-================ == ============= ======== ======= ====== ====================================
-DCI (40, 432)    32 483, 496      445      407     8.5%   ``make test``, ``unit_core_tail_l8``
-UCI (200, 1,024) 64 962, 964, 968 1,170    1,122   4.1%   ``make test``, ``unit_core_tail_l8``
-================ == ============= ======== ======= ====== ====================================
+================ ======== ======= ====== ======= ======
+Code             Tail off FORKS 0 Saving FORKS 1 Saving
+================ ======== ======= ====== ======= ======
+DCI (40, 108)    287      242     15.7%  242     15.7%
+DCI (40, 216)    349      334     4.3%   298     14.6%
+DCI (40, 432)    445      420     5.6%   402     9.7%
+DCI (60, 864)    551      510     7.4%   462     16.2%
+UCI (16, 216)    258      228     11.6%  228     11.6%
+UCI (64, 256)    438      412     5.9%   412     5.9%
+UCI (100, 576)   571      546     4.4%   546     4.4%
+UCI (200, 1,024) 1,170    1,092   6.7%   1,092   6.7%
+Mean                              7.7%           10.6%
+================ ======== ======= ====== ======= ======
 
 Budget with fast nodes
 ----------------------
@@ -451,8 +503,8 @@ The same table predicted the tail-mode saving with the T and S values of the
 model's greedy search (``make tailsearch``), which the interface
 specification lists with the configured code set. It averages 7.2% over the
 set with the whole-leaf rule (``budget.py --pricing architecture``), against
-a target of 10%. On the RTL the saving is 6.9% (``top_tail_saving``), from
-4.3% to 13.9% per code. The architecture table is kept as an option, and
+a target of 10%. On the RTL the saving is 7.7% with FORKS of 0
+(``top_tail_saving``), from 4.3% to 15.7% per code. The architecture table is kept as an option, and
 ``make budget`` now prices schedules as the RTL runs them (below).
 
 Tail-mode cycle breakdown
@@ -460,10 +512,11 @@ Tail-mode cycle breakdown
 
 ``make budget`` prices a leaf schedule by replaying the ``cfec_seq`` state
 machine cycle by cycle, with the leaf latencies of ``cfec_metric`` and
-``cfec_tail``. Its decode cycles equal the RTL's cycle counter on all 16
-runs of ``top_tail_saving`` (8 codes, tail off and on) and on all 48 cases of
-``unit_core_l8`` and ``unit_core_tail_l8``. The replay uses these costs at
-L = 8:
+``cfec_tail``. The core bench compares the decode cycles of every case with
+this replay (``unit_core`` and the other ``unit_core_*`` tests), except a
+case that waited for a row of its schedule, and the 16 runs of
+``top_tail_saving`` (8 codes, tail off and on) give the replay's cycles too.
+The replay uses these costs at L = 8:
 
 * An F or G step takes one cycle per row of 32 results per path, so a stage s
   above 6 takes 2^(s-6) cycles.
@@ -480,46 +533,47 @@ L = 8:
   (one fork step), a repetition leaf 5 (sum and one fork step), a Rate-1 leaf
   6 + 3f and an SPC leaf 7 + 3f, where f is 7 from 8 bits up, else the leaf
   size for Rate-1 and one less for SPC. The least-reliable search takes 5 of
-  these cycles and every fork step 3.
-* A tail leaf of any kind and size takes 3 cycles from issue to update.
+  these cycles and every fork step 3. A capped leaf takes min(FORKS, f) fork
+  steps.
+* A Rate-0, information, Rate-1 or parity-check tail leaf takes 1 cycle from
+  issue to update, and a repetition or SPC tail leaf 3.
 * The next leaf is fetched 3 cycles after the previous one is loaded, which
   only shows after one-bit leaves.
 
 The table splits the decode cycles of the configured code set, with the T and
-S of the interface specification and the whole-leaf rule. Bubbles are the
-idle cycles after steps, the macro-port and update waits, leaf fetch, the sum
-cycle of a repetition leaf, the two wait cycles of a tail leaf, and the last
-update.
+S of the interface specification, FORKS of 0 and the whole-leaf rule. Bubbles
+are the idle cycles after steps, the macro-port and update waits, leaf fetch,
+the sum cycle of a repetition leaf, the two wait cycles of a repetition or SPC
+tail leaf, and the last update.
 
 ================ ==== ====== === === ======= ===== ====== ===== ============= =======
 Code             Tail Cycles F   G   Combine Issue Search Fork  One-candidate Bubbles
 ================ ==== ====== === === ======= ===== ====== ===== ============= =======
 DCI (40, 108)    off  287    17  17  13      17    45     144   14            20
-DCI (40, 108)    on   247    17  17  13      17    35     111   9             28
+DCI (40, 108)    on   242    17  17  13      17    35     111   9             23
 DCI (40, 216)    off  349    26  26  17      22    50     162   14            32
 DCI (40, 216)    on   334    26  26  17      22    45     150   13            35
 DCI (40, 432)    off  445    46  46  24      30    50     165   28            56
 DCI (40, 432)    on   420    46  46  24      30    45     144   27            58
 DCI (60, 864)    off  551    53  53  31      37    65     219   26            67
-DCI (60, 864)    on   514    53  53  31      37    55     189   23            73
+DCI (60, 864)    on   510    53  53  31      37    55     189   23            69
 UCI (16, 216)    off  258    30  30  19      26    30     66    23            34
-UCI (16, 216)    on   235    30  30  19      26    20     45    23            42
+UCI (16, 216)    on   228    30  30  19      26    20     45    23            35
 UCI (64, 256)    off  438    33  33  24      29    65     192   24            38
-UCI (64, 256)    on   414    33  33  24      29    60     171   24            40
+UCI (64, 256)    on   412    33  33  24      29    60     171   24            38
 UCI (100, 576)   off  571    52  52  31      36    75     234   26            65
 UCI (100, 576)   on   546    52  52  31      36    70     213   25            67
 UCI (200, 1,024) off  1,170  119 119 65      71    140    447   60            149
-UCI (200, 1,024) on   1,098  119 119 65      71    125    384   60            155
+UCI (200, 1,024) on   1,092  119 119 65      71    125    384   60            149
 ================ ==== ====== === === ======= ===== ====== ===== ============= =======
 
 Fork steps are 19% to 50% of a decode, and tail mode only removes the search
 and fork steps of the leaves it takes. The S leaves keep many of them, because
 every S index of the table sits in a Rate-1 leaf of 2 to 16 bits, which is
-decoded whole in list mode with up to 7 fork steps. Stage idle cycles are the largest bubble (83 of 149 on the
-uplink target), and a tail leaf adds 2 wait cycles to every leaf it takes. A
-one-bit Rate-0 or parity-check leaf is 2 cycles slower in tail mode than in
-list mode, which is why the saving of UCI (16, 216) falls from 9.7% at T = 7
-to 8.9% at T = 8.
+decoded whole in list mode with up to 7 fork steps unless FORKS caps it. Stage
+idle cycles are the largest bubble (83 of 149 on the uplink target). A
+repetition or SPC tail leaf adds 2 wait cycles, and every other tail leaf
+costs what a one-bit Rate-0 leaf costs in list mode.
 
 We priced each candidate change of the tail path with the same replay:
 
@@ -533,13 +587,15 @@ We priced each candidate change of the tail path with the same replay:
 * c, tail nodes of any size. A fast node above 64 bits that lies in the tail
   is decided from its own stage vector, read at 64 LLRs per cycle after the
   macro write, instead of descending to 64-bit leaves.
-* d, a tail leaf that decides in one cycle, so the next step goes out in the
-  cycle after its issue.
+* d, repetition and SPC tail leaves that also decide in one cycle. The built
+  RTL does this for the other kinds only.
 * e1, Rate-0 and parity-check leaves stay in list mode inside the tail.
 * e2, no extra wait for a macro read after a tail update, since a tail update
   moves no reference count.
 * e3, every S leaf priced as a tail leaf. No rule reaches this, so it bounds
   what any cheaper S leaf can gain.
+* f1 to f3, FORKS of 1 to 3 (``make budget CAP=1``). The RTL builds the cap,
+  and the rows price the values.
 
 The first table gives the saving at the T and S of the interface
 specification. The second gives, per code, the smallest T (at a leaf
@@ -551,17 +607,18 @@ cycles as they are.
 Change     DCI    DCI    DCI    DCI    UCI    UCI    UCI     UCI      Mean
            40/108 40/216 40/432 60/864 16/216 64/256 100/576 200/1024
 ========== ====== ====== ====== ====== ====== ====== ======= ======== =====
-built      13.9%  4.3%   5.6%   6.7%   8.9%   5.5%   4.4%    6.2%     6.9%
-b          13.9%  3.7%   4.7%   7.6%   8.9%   5.5%   4.4%    6.2%     6.9%
-c          13.9%  4.3%   5.6%   6.7%   8.9%   5.5%   4.4%    6.2%     6.9%
+built      15.7%  4.3%   5.6%   7.4%   11.6%  5.9%   4.4%    6.7%     7.7%
+b          15.7%  7.7%   6.5%   11.6%  11.6%  5.9%   4.4%    6.7%     8.8%
+c          15.7%  4.3%   5.6%   7.4%   11.6%  5.9%   4.4%    6.7%     7.7%
 d          16.4%  5.2%   6.1%   7.8%   11.6%  5.9%   4.7%    6.7%     8.0%
-e1         13.9%  4.3%   5.6%   6.7%   9.7%   5.5%   4.4%    6.2%     7.0%
-e2         13.9%  4.3%   5.6%   6.7%   8.9%   5.5%   4.4%    6.2%     6.9%
+e1         14.6%  4.3%   5.6%   7.1%   11.6%  5.9%   4.4%    6.7%     7.5%
+e2         15.7%  4.3%   5.6%   7.4%   11.6%  5.9%   4.4%    6.7%     7.7%
 b, d       16.4%  8.6%   7.0%   12.0%  11.6%  5.9%   4.7%    6.7%     9.1%
-b, c, d    16.4%  8.6%   7.0%   12.0%  11.6%  5.9%   4.7%    6.7%     9.1%
-d, e1      15.3%  5.2%   6.1%   7.4%   11.6%  5.9%   4.7%    6.7%     7.9%
-e3         13.9%  18.1%  11.0%  19.8%  8.9%   5.5%   4.4%    6.2%     11.0%
+e3         15.7%  19.2%  11.5%  21.8%  11.6%  5.9%   4.4%    6.7%     12.1%
 d, e3      16.4%  20.1%  11.9%  22.1%  11.6%  5.9%   4.7%    6.7%     12.4%
+f1         15.7%  14.6%  9.7%   16.2%  11.6%  5.9%   4.4%    6.7%     10.6%
+f2         15.7%  12.9%  9.0%   14.0%  11.6%  5.9%   4.4%    6.7%     10.0%
+f3         15.7%  11.2%  8.3%   12.3%  11.6%  5.9%   4.4%    6.7%     9.5%
 ========== ====== ====== ====== ====== ====== ====== ======= ======== =====
 
 ========== ====== ====== ====== ====== ====== ====== ======= ========
@@ -569,25 +626,25 @@ T for 10%  DCI    DCI    DCI    DCI    UCI    UCI    UCI     UCI
            40/108 40/216 40/432 60/864 16/216 64/256 100/576 200/1024
 ========== ====== ====== ====== ====== ====== ====== ======= ========
 table T    32     32     24     44     8      16     32      56
-built      32     40     40     64     12     24     52      80
-b          32     40     40     52     12     24     52      80
+built      32     40     40     52     6      24     52      80
+b          32     40     40     44     6      24     52      80
 d          32     40     32     52     6      24     52      80
 b, d       32     40     28     44     6      24     52      80
-e3         32     24     24     28     12     24     52      80
-d, e3      32     24     24     28     6      24     52      80
+e3         32     24     24     28     6      24     52      80
+f1         32     24     28     30     6      24     52      80
 ========== ====== ====== ====== ====== ====== ====== ======= ========
 
-No change of the tail path alone reaches 10% at the T of the table. Change c
-gains nothing there, because no node above 64 bits lies in a tail of at most
-64 bits, and it first acts at T = 128. Change e2 gains nothing, because with T at
-most 64 no tail leaf is the left half of a node of 128 bits or more, so no
-macro read follows a tail update. Rule b loses on the two
-codes whose S leaf is split into several small tail leaves, each with its own
-steps and 3-cycle update, and gains once d makes those leaves cheap. The S
-leaves are the largest single loss (e3), so b with d is the cheapest rule
-change that recovers part of it. The three uplink codes without S need a
-larger T on every rule, from 24 to 80, and their frame-error loss at that T
-must come from ``make tailsearch``.
+At the T and S of the table, only the fork cap reaches a mean of 10%, with
+FORKS of 1 (10.6%) or 2 (10.0%). Its frame-error loss must come from ``make
+tailsearch`` before software may use it. Change c gains nothing there,
+because no node above 64 bits lies in a tail of at most 64 bits, and it first
+acts at T = 128. Change e2 gains nothing, because with T at most 64 no tail
+leaf is the left half of a node of 128 bits or more, so no macro read follows
+a tail update. Rule b gains on the codes with S, because the Rate-1 leaves it
+splits off now update in one cycle. The S leaves are the largest single loss
+(e3), and the cap recovers most of it without changing the leaf schedule. The
+three uplink codes without S need a larger T on every rule, from 24 to 80, and
+their frame-error loss at that T must come from ``make tailsearch``.
 
 Synthesis
 ---------

@@ -69,19 +69,28 @@ Bench          What it checks
                block split of segmented jobs inside a beat
 ``codecon``    information and PC maps, the interleaver and every leaf read
                against the model's fast-leaf schedule for random codes of
-               every N, mode and link, tail marks, the encoder's context port
+               every N, mode and link, the tail and cap marks of random tail
+               entries (0 to 8 valid S slots, unused slots, every FORKS
+               class), the encoder's context port
 ``array``      f/g and lazy copy against an eager-copy model with random
                forks and kills
 ``metric``     every leaf kind and size from 1 to 64 at L = 2, 4 and 8
                against the model's own leaf code: survivor parents, codeword
                bits, live flags and metrics; the least-reliable search alone;
-               repetition ties, SPC parity flips and saturated Rate-0 leaves
+               repetition ties, SPC parity flips and saturated Rate-0 leaves;
+               capped Rate-1 and SPC leaves with every cap from 1 to L - 2;
+               the latency of every leaf against the model's
 ``decmem``     the polar transform of multi-bit leaves into u rows, the PC
                register over whole leaves, and the G operand of the partial
                sums, against the model's functions
 ``core``       decided bits, metrics and live flags of every path at decode
                end against the model's fast-node decoder at L = 2, 4 and 8,
-               in list and tail mode with random tail entries
+               in list and tail mode with random tail entries (S tables of 0
+               to 8, FORKS of 0, 1, 2, 3, 7 and 15), capped Rate-1 and SPC
+               leaves of 2 to 64 bits, one-cycle tail leaves before G steps,
+               combines, list leaves and repetition or SPC tail leaves, and
+               the decode cycles of every case against the model's replay of
+               the sequencer
 ``encoder``    every output bit against the model for random K, E, links and
                segmentation, CRC, interleaving, transform, sub-block
                interleaving and repetition against py3gpp, read and write
@@ -365,10 +374,11 @@ built.
    * - Item
      - Reason
    * - Tail-mode saving of 10% (``top_tail_saving``)
-     - Missed. The RTL saves 6.9% on average over the configured code set
-       at L = 8 (``make test``, ``top_tail_saving``, listed in
-       ``dv/tests/known_failures.txt``). The model's budget predicts 7.2%
-       (``make budget``). The whole-leaf rule saves more than splitting fast
+     - Missed. The RTL saves 7.7% on average over the configured code set
+       at L = 8 with FORKS of 0 (``make test``, ``top_tail_saving``, listed in
+       ``dv/tests/known_failures.txt``), as the model's replay predicts
+       (``make budget``). FORKS of 1 gives 10.6% in decode cycles
+       (``unit_core_tail_l8``), but its frame-error loss is not measured. The whole-leaf rule saves more than splitting fast
        nodes (7.4% against 6.7% in the model search, ``make tailsearch``), and
        neither reaches 10% on this code set.
    * - Tail-mode frame-error loss of 0.1 dB
