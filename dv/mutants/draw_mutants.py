@@ -43,13 +43,18 @@ def mutate(text):
 
 
 def candidates(files, assertion_free):
+    """Mutable lines of each file. A file given as PATH@FIRST-LAST is drawn from those lines only."""
     rows = []
-    for path in files:
+    for spec in files:
+        path, _, span = spec.partition("@")
+        first, last = (int(value) for value in span.split("-")) if span else (1, None)
         lines = Path(path).read_text().splitlines()
         in_checks = False
         for number, line in enumerate(lines, start=1):
             if assertion_free.search(line):
                 in_checks = True
+            if number < first or (last is not None and number > last):
+                continue
             if in_checks or SKIP.match(line) or "<=" not in line and "=" not in line and "if" not in line:
                 continue
             new = mutate(line)
@@ -73,7 +78,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--unit", action="append", required=True,
-                        help="UNIT=TEST:FILE[,FILE...]")
+                        help="UNIT=TEST:FILE[,FILE...], a FILE as PATH@FIRST-LAST for a line range")
     parser.add_argument("--count", type=int, required=True, help="rows per unit")
     parser.add_argument("--seed", default="cfec")
     args = parser.parse_args()
