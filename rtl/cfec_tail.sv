@@ -73,11 +73,11 @@ module cfec_tail
   // ---------------------------------------------------------------------------
   // FIRST STAGE: GROUPS OF EIGHT LANES
   // ---------------------------------------------------------------------------
-  // A repetition or SPC decision takes two cycles. The first reduces every group of eight lanes to its least
-  // reliable lane and its LLR sum, and the second finishes both over the groups. Node 0 of a tree
-  // level covers exactly a leaf of that size, so the leaf size only picks a level at the end and
-  // lanes beyond the leaf never need masking. The right child wins only when strictly smaller,
-  // which gives ties to the lower offset.
+  // A repetition or SPC decision takes two cycles. The first reduces every group of eight lanes
+  // to its least reliable lane and its LLR sum, and the second finishes both over the groups. Node
+  // 0 of a tree level covers exactly a leaf of that size, so the leaf size only picks a level at
+  // the end and lanes beyond the leaf never need masking. The right child wins only when strictly
+  // smaller, which gives ties to the lower offset.
   localparam int unsigned GROUP_LOG2 = 3;
   localparam int unsigned GROUP = 1 << GROUP_LOG2;
   localparam int unsigned GROUPS = LEAF_MAX / GROUP;
