@@ -283,16 +283,20 @@ Mutants
 line's fault from a fixed operator list. These are deliberate test bugs. The
 first draw gave 30 rows, and later draws added rows for the metric unit, the
 partial sums and decision memory, the encoder, the blind-search table reader
-and the tail unit. Rows leave the table only when their line is gone, and
-six have (M11, M18, M28, M29, M41 and M42). Each mutant is
+and the tail unit. The last draw (M45 to M47) took its lines from the tail and
+cap marks of the code context, the fork cap of the metric unit and the tail
+unit only, through the line ranges that the script accepts. Rows leave the
+table only when their line is gone, and six have (M11, M18, M28, M29, M41 and
+M42). Each mutant is
 applied to a copy of ``rtl/`` and run against the test named in its row, and
 it counts as killed only when a check fails (a test check, an assertion or
 the cycle watchdog). Two rows are waived in ``dv/mutants/waivers.txt`` with
-their reasons. Two more survive because they only add a loop turn that
-writes past the end of an array, and ``dv/mutants/equivalent.txt`` lists
-them: ``dv/mutants/prove_equivalent.sh`` proves each mutated module equal to
-the original with a sequential equivalence check, at L = 2, every time the
-mutants run.
+their reasons. Three more survive and are listed in
+``dv/mutants/equivalent.txt``. Two only add a loop turn that writes past the
+end of an array, and M45 changes ``>=`` to ``>`` in the N - T compare of the
+code context, where both branches give 0 when T equals N.
+``dv/mutants/prove_equivalent.sh`` proves each mutated module equal to the
+original with a sequential equivalence check every time the mutants run.
 
 Coverage
 --------
