@@ -285,7 +285,10 @@ new partial sums in its own execute cycle, and the next leaf reads the
 advanced PC register. These leaves update one cycle after their issue. Their
 path runs from the array's result flops through the leaf vector select, the
 sign mask and the kind select into the update logic that the list leaves
-already use.
+already use. In the synthesis of ``cfec_dec_core`` at L = 8 (``make
+synth-units``, +77 ps) the 200 worst endpoints, down to +196 ps, all start
+at the sorter's survivor flags or at the start port, so this path has more
+slack than that.
 
 Repetition and SPC tail leaves keep two pipeline stages. The least reliable
 bit comes from a six-level minimum tree over the 64 magnitudes of the path,
@@ -663,7 +666,7 @@ Run                            Cells    Registers Slack      Measured by
 whole top, default, L = 8      697,787  102,014   +178 ps    ``make synth``
 whole top, decoder-only, L = 8 613,274  89,857    +11 ps     ``make synth``
 whole top, no tail mode, L = 8 667,983  98,504    +68 ps     ``make synth``
-``cfec_dec_core``, L = 8       386,992  43,393    +36 ps     ``make synth-units``
+``cfec_dec_core``, L = 8       387,344  43,397    +77 ps     ``make synth-units``
 ``cfec_metric``, L = 8         175,196  14,448    +77 ps     ``make synth-units``
 ``cfec_decision``, L = 8       39,373   7,792     +400 ps    ``make synth-units``
 ``cfec_ingress``               97,693   18,073    +250 ps    ``make synth-units``
@@ -676,6 +679,9 @@ whole top, no tail mode, L = 8 667,983  98,504    +68 ps     ``make synth``
 
 The decoder-only and no-tail figures come from the run before the last
 change to the ingress walk, which shortened a path of the default build. The
+whole-top and unit rows other than ``cfec_dec_core`` come from before the
+eight-entry tail table, the fork cap and the one-cycle tail leaf, and have
+not been run again since. The
 default build holds 18 ``fakeram7_64x256`` (16 for
 the path LLRs, 2 for the DMA's LLR read buffer) and 8 ``fakeregfile_128x64``.
 Whole-top synthesis takes about 8 minutes and 2.4 GB per build on 4 threads.
