@@ -13,7 +13,7 @@ CASE_L      := 8
 CASE_JOBS   ?= 4
 PYTHON      ?= python3
 
-.PHONY: all lint test elab model cases mutants coverage formal budget fer fer-rtl tailsearch synth synth-units clean
+.PHONY: all lint test elab model cases mutants coverage formal budget fer fer-rtl tailsearch tailcap synth synth-units clean
 
 all: lint test elab
 
@@ -49,6 +49,12 @@ fer:
 tailsearch:
 	$(PYTHON) dv/model/tailsearch.py --frames 4000 --seed 7
 	$(PYTHON) dv/model/tailsearch.py --rules whole --frames 16000 --seed 7 --chunk 2000
+
+tailcap:
+	$(PYTHON) dv/model/tailsearch.py --check --built --caps 0 1 2 --frames 40000 --seed 3 \
+	  --workers 4 --out build/tailcap
+	$(PYTHON) dv/model/tailsearch.py --rules whole --caps 1 2 --tail-timing d-lite --frames 30000 \
+	  --seed 7 --workers 4 --out build/tailcap
 
 # RTL FRAME-ERROR RATE, outside CI
 FER_DIR     := build/fer

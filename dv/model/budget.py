@@ -256,8 +256,10 @@ def print_predictions(table, paths):
 
     print()
     print("predicted saving at the table's T and S, and T for 10% on every code")
-    print("%-10s " % "change" + " ".join("%11s" % code_name(code) for code in CODE_SET) + "    mean")
-    rows = [("now", {}, RTL)] + [(", ".join(names),) + change_setup(names) for names in COMBINATIONS]
+    print("%-10s " % "change" + " ".join("%11s" % code_name(code) for code in CODE_SET) +
+          "    mean")
+    rows = [("now", {}, RTL)]
+    rows += [(", ".join(names),) + change_setup(names) for names in COMBINATIONS]
     for label, options, timing in rows:
         savings = [saving(code, paths, *table[code][:2], options, timing, plain[code])
                    for code in CODE_SET]

@@ -15,10 +15,12 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from budget import CODE_SET, TAIL_TABLE, decode_cycles
+from budget import (CODE_SET, PRICING_ARCH, PRICING_RTL, PRICINGS, TAIL_TABLE, TAIL_TIMINGS,
+                    decode_cycles)
 from cfec_model.code import FROZEN, LINK_DL, code_params, construct
 from cfec_model.schedule import (LEAF_RATE0, MAX_FAST_LOG2, TAIL_RULE, TAIL_RULES, TAIL_SPLIT,
                                  TAIL_WHOLE, Leaf, build_schedule, node_kind)
+from cfec_model.timing import RTL, decode_timing
 from fer import WORKERS, code_name, measure, operating_point, parse_code
 
 TAIL_SPLIT_S = "split-s"
@@ -62,15 +64,23 @@ def split_s_schedule(kinds, tail_t, tail_s):
     return leaves
 
 
-def tail_schedule(kinds, tail_t, tail_s, rule):
+def tail_schedule(kinds, tail_t, tail_s, rule, cap=0):
     if rule == TAIL_SPLIT_S:
         return split_s_schedule(kinds, tail_t, tail_s)
-    return build_schedule(kinds, fast=True, tail_t=tail_t, tail_s=tail_s, tail_rule=rule)
+    return build_schedule(kinds, fast=True, tail_t=tail_t, tail_s=tail_s, tail_rule=rule,
+                          fork_cap=cap)
 
 
-def schedule_cycles(kinds, tail_t, tail_s, rule):
+def schedule_cycles(kinds, tail_t, tail_s, rule, cap=0, pricing=PRICING_RTL, timing=RTL):
     log2n = len(kinds).bit_length() - 1
-    return decode_cycles(tail_schedule(kinds, tail_t, tail_s, rule), log2n, PATHS)["cycles"]
+    schedule = tail_schedule(kinds, tail_t, tail_s, rule, cap)
+    if pricing == PRICING_ARCH:
+        return decode_cycles(schedule, log2n, PATHS)["cycles"]
+    return decode_timing(schedule, log2n, PATHS, timing)[0]
+
+
+def variant_name(rule, cap):
+    return "%s-c%d" % (rule, cap) if cap else rule
 
 
 def tail_steps(kinds, rule):
@@ -138,8 +148,8 @@ class PairedTrials:
         return measure(self.pool, self.code, "fixed", es_n0, self.frames, self.seed,
                        chunk=self.chunk, schedule=schedule)
 
-    def outcome(self, t, s, rule):
-        schedule = tail_schedule(self.kinds, t, s, rule)
+    def outcome(self, t, s, rule, cap=0):
+        schedule = tail_schedule(self.kinds, t, s, rule, cap)
         key = tuple(schedule)
         if key not in self.known:
             started = time.time()
@@ -149,36 +159,37 @@ class PairedTrials:
                                "bound": excess_bound(tail_only, off_only, self.frames),
                                "errors": int(on.sum())}
             if self.log:
-                self.log("    %-7s T=%d S=%s: %d/%d, bound %.5f, %s (%.0f s)" % (
-                    rule, t, s_text(s), tail_only, off_only, self.known[key]["bound"],
-                    "pass" if self.known[key]["bound"] <= self.allowed else "fail",
-                    time.time() - started))
+                bound = self.known[key]["bound"]
+                self.log("    %-10s T=%d S=%s: %d/%d, bound %.5f, %s (%.0f s)" % (
+                    variant_name(rule, cap), t, s_text(s), tail_only, off_only, bound,
+                    "pass" if bound <= self.allowed else "fail", time.time() - started))
         return self.known[key]
 
-    def accepts(self, t, s, rule):
-        return self.outcome(t, s, rule)["bound"] <= self.allowed
+    def accepts(self, t, s, rule, cap=0):
+        return self.outcome(t, s, rule, cap)["bound"] <= self.allowed
 
 
 # GREEDY SEARCH
 
-def search(trials, rule, s_max=S_MAX):
+def search(trials, rule, s_max=S_MAX, cap=0, price=schedule_cycles):
     """Greedy T and S of the tailored CA-SCL paper, Algorithm 2.
 
     A failing step is retried with its S entry, and the search ends when that retry fails
-    too or S is full. Of the states it accepted, the one of fewest decode cycles is returned,
-    the later one on a tie.
+    too or S is full. With a cap, the retried leaf is a list leaf of at most cap fork steps.
+    Of the states it accepted, the one of fewest decode cycles is returned, the later one on
+    a tie.
     """
     n = len(trials.kinds)
     steps = [(n - boundary, entry) for boundary, entry in tail_steps(trials.kinds, rule)]
     t, chosen, trail = 0, [], []
     accepted = [(0, ())]
     for trial, entry in steps:
-        passed = trials.accepts(trial, chosen, rule)
+        passed = trials.accepts(trial, chosen, rule, cap)
         trail.append((trial, tuple(chosen), passed))
         if not passed:
             if len(chosen) == s_max:
                 break
-            passed = trials.accepts(trial, chosen + [entry], rule)
+            passed = trials.accepts(trial, chosen + [entry], rule, cap)
             trail.append((trial, tuple(chosen + [entry]), passed))
             if not passed:
                 break
@@ -187,15 +198,19 @@ def search(trials, rule, s_max=S_MAX):
         accepted.append((t, tuple(chosen)))
 
     # ties go to the later state
-    cycles = [schedule_cycles(trials.kinds, t, s, rule) for t, s in accepted]
+    cycles = [price(trials.kinds, t, s, rule, cap) for t, s in accepted]
     best = min(range(len(accepted)), key=lambda index: (cycles[index], -index))
     t, chosen = accepted[best][0], list(accepted[best][1])
 
     # An S entry on the first tail step only moves N - T, except under split-for-S, where it
-    # lists one index and leaves the rest of its leaf in tail mode.
+    # lists one index and leaves the rest of its leaf in tail mode, and on a capped leaf.
     while chosen and rule != TAIL_SPLIT_S:
         position = [trial for trial, _ in steps].index(t) if t else -1
         if position < 0 or steps[position][1] not in chosen:
+            break
+        first = n - t
+        if any(leaf.first == first and leaf.fork_cap
+               for leaf in tail_schedule(trials.kinds, t, chosen, rule, cap)):
             break
         chosen.remove(steps[position][1])
         t = steps[position - 1][0] if position else 0
@@ -216,45 +231,60 @@ class Log:
         self.file.flush()
 
 
-def entry_text(rule, code, t, s):
+def entry_text(rule, code, t, s, cap=0):
     link, a, e = code
-    return "%s:%s:%d:%d:%d:%s" % (rule, "dl" if link == LINK_DL else "ul", a, e, t,
+    text = "%s:%s:%d:%d:%d:%s" % (rule, "dl" if link == LINK_DL else "ul", a, e, t,
                                   ",".join(map(str, s)))
+    return text + (":%d" % cap if cap else "")
 
 
 def s_text(s):
     return ",".join(map(str, s)) or "-"
 
 
-def judged(trials, t, s, rule):
-    outcome = trials.outcome(t, s, rule)
-    plain = schedule_cycles(trials.kinds, 0, (), rule)
-    tailed = schedule_cycles(trials.kinds, t, s, rule)
-    return dict(outcome, t=t, s=list(s), cycles_off=plain, cycles_on=tailed,
-                saving=1 - tailed / plain, passed=outcome["bound"] <= trials.allowed)
+def judged(trials, t, s, rule, cap, options):
+    outcome = trials.outcome(t, s, rule, cap)
+    row = dict(outcome, t=t, s=list(s), cap=cap, passed=outcome["bound"] <= trials.allowed)
+    for name, timing in pricings(options):
+        plain = schedule_cycles(trials.kinds, 0, (), rule, 0, options.pricing, timing)
+        tailed = schedule_cycles(trials.kinds, t, s, rule, cap, options.pricing, timing)
+        row["cycles_" + name] = [plain, tailed]
+        row["saving_" + name] = 1 - tailed / plain
+    row["cycles_off"], row["cycles_on"] = row["cycles_" + options.tail_timing]
+    row["saving"] = row["saving_" + options.tail_timing]
+    return row
+
+
+def pricings(options):
+    if options.pricing == PRICING_ARCH:
+        return [(options.tail_timing, None)]
+    return list(TAIL_TIMINGS.items())
 
 
 def outcome_text(row, frames):
-    return ("T=%d S=%s, tail only %d, off only %d, bound %.5f, cycles %d to %d (%.1f%%)"
-            % (row["t"], s_text(row["s"]), row["tail_only"], row["off_only"], row["bound"],
-               row["cycles_off"], row["cycles_on"], 100 * row["saving"]))
+    return ("T=%d S=%s C=%d, tail only %d, off only %d, bound %.5f, cycles %d to %d (%.1f%%)"
+            % (row["t"], s_text(row["s"]), row["cap"], row["tail_only"], row["off_only"],
+               row["bound"], row["cycles_off"], row["cycles_on"], 100 * row["saving"]))
 
 
-def summary(log, rows, frames, title):
+def summary(log, rows, frames, title, options):
+    names = [name for name, _ in pricings(options)]
     log()
     log(title)
-    log("%-12s %8s %7s %5s %-24s %5s %5s %8s %8s %8s %7s %s" % (
-        "code", "Es/N0", "FER", "T", "S", "b", "c", "allowed", "bound", "cycles", "saving",
-        "result"))
+    log("%-12s %8s %7s %5s %-24s %2s %5s %5s %8s %8s %10s " % (
+        "code", "Es/N0", "FER", "T", "S", "C", "b", "c", "allowed", "bound", "cycles") +
+        " ".join("%7s" % name for name in names) + " result")
     for row in rows:
-        log("%-12s %8.2f %7.4f %5d %-24s %5d %5d %8.5f %8.5f %8s %6.1f%% %s" % (
+        log("%-12s %8.2f %7.4f %5d %-24s %2d %5d %5d %8.5f %8.5f %10s " % (
             row["code_name"], row["es_n0"], row["fer_off"], row["t"], s_text(row["s"]),
-            row["tail_only"], row["off_only"], row["allowed"], row["bound"],
-            "%d/%d" % (row["cycles_on"], row["cycles_off"]), 100 * row["saving"],
-            "pass" if row["passed"] else "FAIL"))
+            row["cap"], row["tail_only"], row["off_only"], row["allowed"], row["bound"],
+            "%d/%d" % (row["cycles_on"], row["cycles_off"])) +
+            " ".join("%6.1f%%" % (100 * row["saving_" + name]) for name in names) +
+            " " + ("pass" if row["passed"] else "FAIL"))
     if rows:
-        log("average saving %.1f%%, %d frames per trial"
-            % (100 * np.mean([row["saving"] for row in rows]), frames))
+        log("average saving " + ", ".join(
+            "%s %.1f%%" % (name, 100 * np.mean([row["saving_" + name] for row in rows]))
+            for name in names) + ", %d frames per trial" % frames)
 
 
 def start_code(pool, code, options, log):
@@ -275,82 +305,99 @@ def start_code(pool, code, options, log):
 
 # RUNS
 
+def search_variants(options):
+    variants = []
+    for rule in options.rules:
+        for cap in (options.caps if rule == TAIL_WHOLE else [0]):
+            variants.append((rule, cap))
+    return variants
+
+
 def run_search(pool, options, log):
     codes = [CODE_SET[i] for i in options.codes] if options.codes else CODE_SET
-    results = {rule: {"full": [], "registers": []} for rule in options.rules}
+    variants = search_variants(options)
+    results = {variant_name(*variant): {"full": [], "registers": []} for variant in variants}
     path = os.path.join(options.out, "search_seed%d.json" % options.seed)
+
+    def price(kinds, t, s, rule, cap):
+        return schedule_cycles(kinds, t, s, rule, cap, options.pricing,
+                               TAIL_TIMINGS[options.tail_timing])
+
     for code in codes:
         started = time.time()
         trials, base = start_code(pool, code, options, log)
-        for rule in options.rules:
+        for rule, cap in variants:
+            name = variant_name(rule, cap)
             ruled = time.time()
-            t, s, trail = search(trials, rule, options.s_max)
-            full = dict(base, **judged(trials, t, s, rule), trials=len(trail),
+            t, s, trail = search(trials, rule, options.s_max, cap, price)
+            full = dict(base, **judged(trials, t, s, rule, cap, options), trials=len(trail),
                         seconds=time.time() - ruled)
-            results[rule]["full"].append(full)
-            log("  %-7s %s, %d trials, %.0f s" % (rule, outcome_text(full, options.frames),
-                                                  len(trail), full["seconds"]))
+            results[name]["full"].append(full)
+            log("  %-10s %s, %d trials, %.0f s" % (name, outcome_text(full, options.frames),
+                                                   len(trail), full["seconds"]))
             if options.s_max > S_REGISTERS:
-                t, s, trail = search(trials, rule, S_REGISTERS)
-                registers = dict(base, **judged(trials, t, s, rule), trials=len(trail))
-                results[rule]["registers"].append(registers)
-                log("  %-7s S up to %d: %s" % (rule, S_REGISTERS,
-                                               outcome_text(registers, options.frames)))
+                t, s, trail = search(trials, rule, S_REGISTERS, cap, price)
+                registers = dict(base, **judged(trials, t, s, rule, cap, options),
+                                 trials=len(trail))
+                results[name]["registers"].append(registers)
+                log("  %-10s S up to %d: %s" % (name, S_REGISTERS,
+                                                outcome_text(registers, options.frames)))
         log("  %d runs, %.0f s" % (trials.runs, time.time() - started))
         with open(path, "w") as handle:
             json.dump(results, handle, indent=1)
 
-    for rule in options.rules:
-        summary(log, results[rule]["full"], options.frames,
-                "rule %s, S up to %d, seed %d" % (rule, options.s_max, options.seed))
-        if results[rule]["registers"]:
-            summary(log, results[rule]["registers"], options.frames,
-                    "rule %s, S up to %d, seed %d" % (rule, S_REGISTERS, options.seed))
-        log("entries: " + " ".join(entry_text(rule, tuple(row["code"]), row["t"], row["s"])
-                                   for row in results[rule]["full"]))
+    for rule, cap in variants:
+        name = variant_name(rule, cap)
+        summary(log, results[name]["full"], options.frames,
+                "rule %s, S up to %d, seed %d" % (name, options.s_max, options.seed), options)
+        if results[name]["registers"]:
+            summary(log, results[name]["registers"], options.frames,
+                    "rule %s, S up to %d, seed %d" % (name, S_REGISTERS, options.seed), options)
+        log("entries: " + " ".join(entry_text(rule, tuple(row["code"]), row["t"], row["s"], cap)
+                                   for row in results[name]["full"]))
     return 0
 
 
 def parse_entry(text):
-    """RULE:link:A:E:T:S1,S2, with the S list empty when S is."""
-    rule, link, a, e, t, s = (text.split(":") + [""])[:6]
+    """RULE:link:A:E:T:S1,S2[:C], with the S list empty when S is."""
+    rule, link, a, e, t, s, cap = (text.split(":") + ["", ""])[:7]
     if rule not in SEARCH_RULES:
         raise ValueError("unknown tail rule in %s" % text)
-    return rule, parse_code(":".join((link, a, e))), int(t), tuple(int(x) for x in s.split(",")
-                                                                   if x)
+    return (rule, parse_code(":".join((link, a, e))), int(t),
+            tuple(int(x) for x in s.split(",") if x), int(cap or 0))
 
 
 def run_check(pool, options, log):
     tables = {}
     for text in options.tail:
-        rule, code, t, s = parse_entry(text)
-        tables.setdefault(rule, {})[code] = (t, s)
+        rule, code, t, s, cap = parse_entry(text)
+        tables.setdefault(variant_name(rule, cap), (rule, cap, {}))[2][code] = (t, s)
     if options.built:
-        tables.setdefault("built", {}).update(TAIL_TABLE)
+        for cap in options.caps:
+            name = variant_name("built", cap)
+            tables.setdefault(name, (TAIL_RULE, cap, {}))[2].update(TAIL_TABLE)
     if not tables:
         log("no tail entries to check")
         return 1
 
     rows = {name: [] for name in tables}
-    codes = [code for code in CODE_SET if any(code in table for table in tables.values())]
-    codes += [code for table in tables.values() for code in table if code not in codes]
+    codes = [code for code in CODE_SET if any(code in table for _, _, table in tables.values())]
+    codes += [code for _, _, table in tables.values() for code in table if code not in codes]
     for code in codes:
         started = time.time()
         trials, base = start_code(pool, code, options, log)
-        for name, table in tables.items():
+        for name, (rule, cap, table) in tables.items():
             if code not in table:
                 continue
-            rule = TAIL_RULE if name == "built" else name
-            row = dict(base, **judged(trials, *table[code], rule))
+            row = dict(base, **judged(trials, *table[code], rule, cap, options))
             rows[name].append(row)
-            log("  %-7s %s, %s" % (name, outcome_text(row, options.frames),
-                                   "pass" if row["passed"] else "FAIL"))
+            log("  %-10s %s, %s" % (name, outcome_text(row, options.frames),
+                                    "pass" if row["passed"] else "FAIL"))
         log("  %d runs, %.0f s" % (trials.runs, time.time() - started))
 
-    for name in tables:
-        summary(log, rows[name], options.frames, "paired check, %s%s, seed %d" % (
-            "rule " if name != "built" else "", name if name != "built" else
-            "built table (rule %s)" % TAIL_RULE, options.seed))
+    for name, (rule, cap, _) in tables.items():
+        summary(log, rows[name], options.frames, "paired check, %s (rule %s, C %d), seed %d" % (
+            name, rule, cap, options.seed), options)
     with open(os.path.join(options.out, "check_seed%d.json" % options.seed), "w") as handle:
         json.dump(rows, handle, indent=1)
     return 0 if all(row["passed"] for name in rows for row in rows[name]) else 1
@@ -364,6 +411,13 @@ def main():
                         help="frames per point of the operating-point finder")
     parser.add_argument("--rules", nargs="*", choices=SEARCH_RULES,
                         default=[TAIL_WHOLE, TAIL_SPLIT_S])
+    parser.add_argument("--caps", type=int, nargs="*", default=[0],
+                        help="fork-step caps C of the S leaves, searched under the whole-leaf "
+                             "rule and checked on the built table, 0 for none")
+    parser.add_argument("--pricing", choices=PRICINGS, default=PRICING_RTL,
+                        help="decode cycles from the sequencer replay or the architecture table")
+    parser.add_argument("--tail-timing", choices=sorted(TAIL_TIMINGS), default="rtl",
+                        help="tail-leaf latency that picks the cheapest accepted state")
     parser.add_argument("--codes", type=int, nargs="*", help="indices into the code set")
     parser.add_argument("--s-max", type=int, default=S_MAX)
     parser.add_argument("--chunk", type=int, default=1000)
@@ -372,10 +426,12 @@ def main():
     parser.add_argument("--check", action="store_true",
                         help="judge tail entries on one frame set instead of searching")
     parser.add_argument("--tail", action="append", default=[],
-                        help="RULE:link:A:E:T:S1,S2 entry of --check")
+                        help="RULE:link:A:E:T:S1,S2[:C] entry of --check")
     parser.add_argument("--built", action="store_true",
-                        help="add the tail table of budget.py to --check")
+                        help="add the tail table of budget.py to --check, once per cap")
     options = parser.parse_args()
+    if options.pricing == PRICING_ARCH and options.tail_timing != "rtl":
+        parser.error("--tail-timing needs the sequencer replay")
 
     name = "check" if options.check else "search"
     log = Log(os.path.join(options.out, "%s_seed%d.txt" % (name, options.seed)))

@@ -9,6 +9,7 @@ from cfec_model.decoder import FixedDecoder
 from cfec_model.schedule import (LEAF_INFO, LEAF_RATE0, LEAF_RATE1, LEAF_REP, LEAF_SPC,
                                  TAIL_WHOLE, Leaf, build_schedule)
 from cfec_model.timing import NO_REDUCTION, Timing, leaf_phases
+from tailsearch import entry_text, parse_entry, schedule_cycles, search
 from test_tail_rules import noisy_channel
 
 
@@ -156,3 +157,56 @@ def test_capped_budget():
     assert full["cycles"] - capped["cycles"] == 3 * 6
     _, entry = code_budget(*code, tail=(t, s, 1))
     assert entry["cycles"] == capped["cycles"]
+
+
+# GREEDY SEARCH WITH A CAP
+
+class CappedLeaves:
+    """A trial fails while a bad leaf is in the tail or a weak leaf is a capped list leaf."""
+
+    def __init__(self, kinds, bad, weak=()):
+        self.kinds, self.bad, self.weak = kinds, bad, weak
+
+    def accepts(self, t, s, rule, cap=0):
+        for leaf in build_schedule(self.kinds, tail_t=t, tail_s=s, tail_rule=rule, fork_cap=cap):
+            if (leaf.tail and self.bad(leaf.first)) or (leaf.fork_cap and leaf.first in self.weak):
+                return False
+        return True
+
+
+def test_search_with_cap():
+    kinds = construct(code_params(LINK_DL, 40, 432)).kinds
+    bad = lambda first: first == 488 or first < 470  # noqa: E731
+    assert search(CappedLeaves(kinds, bad), TAIL_WHOLE, 8)[:2] == (40, (489,))
+
+    # capped S leaves are cheap enough that the state with four entries wins
+    trials = CappedLeaves(kinds, bad)
+    t, s, _ = search(trials, TAIL_WHOLE, 8, 1)
+    assert (t, s) == (52, (461, 467, 469, 489))
+    assert trials.accepts(t, s, TAIL_WHOLE, 1)
+    assert schedule_cycles(kinds, t, s, TAIL_WHOLE, 1) < schedule_cycles(kinds, 40, (489,),
+                                                                         TAIL_WHOLE, 1)
+
+    # the retry of the SPC leaf at 488 fails when its capped decode loses frames
+    t, s, trail = search(CappedLeaves(kinds, bad, weak=(488,)), TAIL_WHOLE, 8, 1)
+    assert (t, s) == (16, ())
+    assert trail[-1] == (24, (489,), False)
+
+
+def test_search_keeps_capped_first_step():
+    kinds = construct(code_params(LINK_DL, 40, 432)).kinds
+    bad = lambda first: first <= 488  # noqa: E731
+
+    # uncapped, S = 489 at T = 24 is the schedule of T = 16, so the entry is dropped
+    assert search(CappedLeaves(kinds, bad), TAIL_WHOLE, 1)[:2] == (16, ())
+
+    # capped, the SPC leaf at 488 saves 6 fork steps and keeps its entry
+    assert search(CappedLeaves(kinds, bad), TAIL_WHOLE, 1, 1)[:2] == (24, (489,))
+
+
+def test_entry_text():
+    code = (LINK_DL, 40, 432)
+    assert entry_text("whole", code, 24, (496,), 1) == "whole:dl:40:432:24:496:1"
+    assert parse_entry("whole:dl:40:432:24:496:1") == ("whole", code, 24, (496,), 1)
+    assert parse_entry("whole:dl:40:432:24:496") == ("whole", code, 24, (496,), 0)
+    assert parse_entry(entry_text("whole", code, 16, ())) == ("whole", code, 16, (), 0)

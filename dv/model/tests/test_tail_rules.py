@@ -76,7 +76,7 @@ class BadLeaves:
         leaves = build_schedule(self.kinds, fast=True, tail_t=t, tail_s=s, tail_rule=rule)
         return sum(1 for leaf in leaves if leaf.tail and self.bad(leaf.first))
 
-    def accepts(self, t, s, rule):
+    def accepts(self, t, s, rule, cap=0):
         return self.errors(t, s, rule) == 0
 
 
