@@ -13,7 +13,7 @@ CASE_L      := 8
 CASE_JOBS   ?= 4
 PYTHON      ?= python3
 
-.PHONY: all lint test elab model cases mutants coverage formal budget fer fer-rtl tailsearch synth synth-units clean
+.PHONY: all lint test elab model cases mutants coverage formal budget fer fer-rtl tailsearch tailcap synth synth-units clean
 
 all: lint test elab
 
@@ -34,8 +34,11 @@ model:
 	then echo "PASS model_pytest"; else echo "FAIL model_pytest (see build/model_pytest.log)"; tail -5 build/model_pytest.log; exit 1; fi
 
 # MODEL FIGURES, outside CI
+CAP         ?= 0
+TAIL_TIMING ?= rtl
+
 budget:
-	$(PYTHON) dv/model/budget.py --L 8
+	$(PYTHON) dv/model/budget.py --L 8 --cap $(CAP) --tail-timing $(TAIL_TIMING)
 
 fer:
 	$(PYTHON) dv/model/fer.py --float --frames 4000 --seed 1
@@ -46,6 +49,12 @@ fer:
 tailsearch:
 	$(PYTHON) dv/model/tailsearch.py --frames 4000 --seed 7
 	$(PYTHON) dv/model/tailsearch.py --rules whole --frames 16000 --seed 7 --chunk 2000
+
+tailcap:
+	$(PYTHON) dv/model/tailsearch.py --check --built --caps 0 1 2 --frames 40000 --seed 3 \
+	  --workers 4 --out build/tailcap
+	$(PYTHON) dv/model/tailsearch.py --rules whole --caps 1 2 --tail-timing d-lite --frames 30000 \
+	  --seed 7 --workers 4 --out build/tailcap
 
 # RTL FRAME-ERROR RATE, outside CI
 FER_DIR     := build/fer
