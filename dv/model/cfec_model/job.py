@@ -36,6 +36,7 @@ ENTRY_FIELD_FAULTS = ("entry_reserved", "llr_misalign", "llr_high")
 class TailEntry:
     t: int = 0
     s: tuple = ()
+    forks: int = 0
 
 
 @dataclass
@@ -104,8 +105,9 @@ def decode_blocks(params, channel_llrs, paths, rnti_table, fast=False, tail=None
     """Decode each code block of a job from its 6-bit LLRs in arrival order."""
     construction = construct(params)
     tail_t, tail_s = (tail.t, tail.s) if tail is not None else (0, ())
+    forks = tail.forks if tail is not None else 0
     decoder = FixedDecoder(construction, paths, fast=fast, tail_t=tail_t, tail_s=tail_s,
-                           check=check)
+                           check=check, fork_cap=forks)
     outcomes = []
     for block in range(params.blocks):
         piece = channel_llrs[block * params.e_block:(block + 1) * params.e_block]
