@@ -16,16 +16,18 @@ from cfec_model.encoder import codeword_llrs, encode
 from cfec_model.job import (RING_BLIND, RING_ENCODE, ST_CAND_ERR, ST_CRC_FAIL,
                             ST_DESC_READ_ERR, ST_LLR_READ_ERR, ST_OK, ST_PARAM_ERR,
                             ST_TABLE_ERR, ST_WRITE_ERR, Job, Registers, Result, TailEntry,
-                            blind_search, decode_job, encode_job, job_precheck)
+                            blind_search, decode_blocks, decode_job, encode_job, job_precheck)
 from cfec_model.ratematch import scale_llrs
-from cfec_model.schedule import (LEAF_NAMES, LEAF_PC, LEAF_RATE0, LEAF_RATE1, LEAF_REP, LEAF_SPC,
-                                 build_schedule)
+from cfec_model.schedule import (LEAF_INFO, LEAF_NAMES, LEAF_PC, LEAF_RATE0, LEAF_RATE1, LEAF_REP,
+                                 LEAF_SPC, build_schedule)
 from cfec_model.stream import stream_outcomes
 
 REG_LLR_SCALE = 0x010
 REG_STREAM_TIMEOUT = 0x014
 REG_RNTI = 0x200
 REG_TAIL = 0x300
+TAIL_STRIDE = 32
+TAIL_SLOTS = 8
 
 
 @dataclass
@@ -194,18 +196,24 @@ def register_lines(registers):
         if not any(words):
             continue
         for offset, word in enumerate(words):
-            lines.append("reg %03x %08x" % (REG_TAIL + 16 * entry + 4 * offset, word))
+            lines.append("reg %03x %08x" % (tail_register(entry, offset), word))
     return lines
 
 
+def tail_register(entry, word):
+    return REG_TAIL + TAIL_STRIDE * entry + 4 * word
+
+
 def tail_words(tail):
-    """TAIL_T, TAIL_S01 and TAIL_S23 of one entry."""
+    """TAIL_T, TAIL_S01, TAIL_S23, TAIL_S45 and TAIL_S67 of one entry."""
     if isinstance(tail, TailSlots):
         slots = tail.slots
     else:
-        slots = [(index, True) for index in tail.s[:4]]
-    words = [tail.t, 0, 0]
+        slots = [(index, True) for index in tail.s]
+    assert len(slots) <= TAIL_SLOTS and 0 <= tail.t < 2048 and 0 <= tail.forks < 16, tail
+    words = [tail.t | (tail.forks << 12), 0, 0, 0, 0]
     for slot, (index, valid) in enumerate(slots):
+        assert 0 <= index < 1024, tail
         word, half = 1 + slot // 2, slot % 2
         words[word] |= (index | (int(valid) << 15)) << (16 * half)
     return words
@@ -1197,8 +1205,10 @@ class TailSlots(TailEntry):
     slots: tuple = ()
 
 
-def tail_slots(t, slots):
-    return TailSlots(t=t, s=tuple(index for index, valid in slots if valid), slots=tuple(slots))
+def tail_slots(t, slots, forks=0):
+    slots = tuple((int(index), bool(valid)) for index, valid in slots)
+    return TailSlots(t=t, s=tuple(index for index, valid in slots if valid), forks=forks,
+                     slots=slots)
 
 
 # Configured code set with its T and S (interface specification, tail mode)
@@ -1217,7 +1227,19 @@ TAIL_CODE_SET = (
 def tail_schedule(job, registers):
     construction = construct(code_params(job.link, job.a, job.e))
     tail = registers.tail[job.tail_idx] if job.tail_en else TailEntry()
-    return construction, build_schedule(construction.kinds, tail_t=tail.t, tail_s=tail.s)
+    return construction, build_schedule(construction.kinds, tail_t=tail.t, tail_s=tail.s,
+                                        fork_cap=tail.forks)
+
+
+def fork_count(leaf, paths, cap=0):
+    """Fork steps of a list leaf, capped as the entry's FORKS asks."""
+    if leaf.kind == LEAF_RATE1:
+        steps = min(paths - 1, leaf.size)
+    elif leaf.kind == LEAF_SPC:
+        steps = min(paths, leaf.size) - 1
+    else:
+        return 1 if leaf.kind in (LEAF_REP, LEAF_INFO) else 0
+    return min(steps, cap) if cap else steps
 
 
 def tail_cover(job, registers):
@@ -1239,6 +1261,8 @@ def tail_cover(job, registers):
             labels.add("leaf across N - T")
         elif leaf.first >= boundary:
             labels.add("S leaf inside the tail")
+            if fork_count(leaf, 8, leaf.fork_cap) < fork_count(leaf, 8):
+                labels.add("capped %s %d" % (LEAF_NAMES[leaf.kind], leaf.size))
     if isinstance(tail, TailSlots):
         for index, valid in tail.slots:
             holder = [leaf for leaf in schedule if leaf.first <= index < leaf.first + leaf.size]
@@ -1262,6 +1286,18 @@ def require_cover(case, wanted):
     case.notes.append("reaches: " + ", ".join(sorted(reached)))
 
 
+def entry_text(tail):
+    """T, FORKS and S of an entry, unused slots in brackets."""
+    if isinstance(tail, TailSlots):
+        slots = [str(index) if valid else "[%d]" % index for index, valid in tail.slots]
+    else:
+        slots = [str(index) for index in tail.s]
+    text = "T=%d" % tail.t
+    if tail.forks:
+        text += " FORKS=%d" % tail.forks
+    return text + " S=%s" % (",".join(slots) or "none")
+
+
 def tail_note(job, registers, snr=None):
     tail = registers.tail[job.tail_idx]
     text = "%s A=%d E=%d N=%d" % ("UL" if job.link else "DL", job.a, job.e,
@@ -1269,13 +1305,12 @@ def tail_note(job, registers, snr=None):
     if snr is not None:
         text += " Es/N0 %.1f dB" % snr
     if job.tail_en:
-        text += ", tail entry %d T=%d S=%s" % (job.tail_idx, tail.t,
-                                              ",".join(str(s) for s in tail.s) or "none")
+        text += ", tail entry %d %s" % (job.tail_idx, entry_text(tail))
     return text
 
 
 def random_tail_entry(rng, n):
-    """T mostly within the last quarter, S indices in and around the tail."""
+    """T mostly within the last quarter, S indices in and around the tail, FORKS mostly 0."""
     draw = rng.random()
     if draw < 0.08:
         t = int(rng.choice([n, n + 1, 2047]))
@@ -1285,7 +1320,7 @@ def random_tail_entry(rng, n):
         t = int(rng.integers(0, n // 4 + 1))
     boundary = max(n - t, 0)
     slots = []
-    for _ in range(int(rng.integers(0, 5))):
+    for _ in range(int(rng.integers(0, TAIL_SLOTS + 1))):
         where = rng.random()
         if where < 0.6 and boundary < n:
             index = int(rng.integers(boundary, n))
@@ -1294,9 +1329,10 @@ def random_tail_entry(rng, n):
         else:
             index = int(rng.integers(0, 1024))
         slots.append((index, bool(rng.random() < 0.8)))
-    while len(slots) < 4 and rng.random() < 0.3:
+    while len(slots) < TAIL_SLOTS and rng.random() < 0.3:
         slots.insert(int(rng.integers(0, len(slots) + 1)), (int(rng.integers(0, 1024)), False))
-    return tail_slots(t, slots)
+    forks = int(rng.choice([0, 0, 0, 1, 2, 3, 5, 7, 15]))
+    return tail_slots(t, slots, forks)
 
 
 def case_tail_random(case, rng, paths):
@@ -1415,18 +1451,22 @@ def case_tail_code_set(case, rng, paths):
 
 
 def case_tail_reset(case, rng, paths):
-    """Tail-mode jobs only, with long tails, so that a reset lands in a tail-mode decode."""
+    """Tail-mode jobs only, with long tails, eight S and a fork cap, so that a reset lands in
+    a tail-mode decode whose S leaves are capped."""
     rntis = dl_table(case, rng, 1)
     case.registers.scale_shift = 2
-    plan = ((LINK_UL, 200, 1024, 512, (1000,)), (LINK_DL, 40, 432, 256, (496,)),
-            (LINK_UL, 100, 576, 256, ()), (LINK_DL, 60, 864, 44, (472, 482, 484, 488)))
-    for entry, (link, a, e, t, s) in enumerate(plan):
-        case.registers.tail[entry] = TailEntry(t=t, s=s)
+    plan = ((LINK_UL, 200, 1024, 512, (636, 700, 752, 828, 856, 880, 944, 992), 2),
+            (LINK_DL, 40, 432, 256, (380, 438, 440, 460, 472, 484, 488, 496), 1),
+            (LINK_UL, 100, 576, 256, (348, 364, 376, 412, 436, 440, 464, 480), 3),
+            (LINK_DL, 60, 864, 44, (468, 472, 482, 484, 488, 496, 500, 510), 1))
+    for entry, (link, a, e, t, s, forks) in enumerate(plan):
+        case.registers.tail[entry] = TailEntry(t=t, s=s, forks=forks)
     for number in range(8):
         link, a, e = plan[number % 4][:3]
         job = make_job(case, rng, link, a, e, rntis[0], snr=-2.0 if link else -4.0, tail_en=1,
                        tail_idx=number % 4)
         job.note = tail_note(job, case.registers)
+    require_cover(case, ("capped rate1 16", "capped spc 8", "capped spc 16", "capped rate1 32"))
 
 
 def tail_candidates(rng, specs):
@@ -1447,8 +1487,7 @@ def add_tail_blind(case, candidates, tag, **fields):
     descriptor.note = "blind descriptor"
     if descriptor.tail_en:
         tail = case.registers.tail[descriptor.tail_idx]
-        descriptor.note += ", tail entry %d T=%d S=%s" % (
-            descriptor.tail_idx, tail.t, ",".join(str(s) for s in tail.s) or "none")
+        descriptor.note += ", tail entry %d %s" % (descriptor.tail_idx, entry_text(tail))
     else:
         descriptor.note += " without tail mode"
     if descriptor.rnti_mask != 0xFF:
@@ -1468,7 +1507,9 @@ def case_tail_blind(case, rng, paths):
     rntis = dl_table(case, rng, 4)
     case.registers.scale_shift = 2
     case.registers.tail[0] = TailEntry(t=24, s=(496,))
-    case.registers.tail[1] = tail_slots(48, ((470, True), (505, False), (500, True)))
+    case.registers.tail[1] = tail_slots(48, ((470, True), (505, False), (0, False), (0, False),
+                                             (486, True), (489, False), (500, True), (476, True)),
+                                        forks=2)
     case.registers.tail[9] = TailEntry(t=0, s=())
     case.registers.tail[12] = tail_slots(2047, ((100, False),))
     specs = [(40, 432, rntis[0], -6.0), (40, 216, rntis[1], -4.0), (60, 864, 0, None),
@@ -1491,45 +1532,430 @@ def case_tail_blind(case, rng, paths):
     if not tail_differs(case, tailed, plain, paths):
         raise RuntimeError("tail_blind: tail mode changes no candidate's result")
 
+    # S only in S45 and S67, the same candidates with FORKS 1 and uncapped
+    slots = ((0, False),) * 4 + ((461, True), (0, False), (490, True), (500, True))
+    case.registers.tail[3] = tail_slots(64, slots, forks=1)
+    case.registers.tail[4] = tail_slots(64, slots)
+    found, kept = 0, []
+    for attempt in range(300):
+        candidate = blind_candidate(rng, 40, 432, rntis[attempt % 4], snr=-7.0,
+                                    note="A=40 E=432 Es/N0 -7.0 dB")
+        probe = Job(link=LINK_DL, a=40, e=432, tail_en=1, llrs=candidate[0].llrs)
+        capped = result_key(decode_job(replace(probe, tail_idx=3), case.registers, paths,
+                                       fast=case.fast))
+        uncapped = result_key(decode_job(replace(probe, tail_idx=4), case.registers, paths,
+                                         fast=case.fast))
+        if capped != uncapped and found < 3:
+            candidate[0].note += ", FORKS 1 changes the entry"
+            kept.append(candidate)
+            found += 1
+        elif capped == uncapped and len(kept) - found < 2:
+            kept.append(candidate)
+        if found == 3 and len(kept) == 5:
+            break
+    if found == 0:
+        raise RuntimeError("tail_blind: FORKS 1 changes no candidate")
+    add_tail_blind(case, kept, 105, tail_en=1, tail_idx=3)
+    add_tail_blind(case, [(replace(candidate, note=candidate.note.split(",")[0] + ", same LLRs"),
+                           payload) for candidate, payload in kept], 106, tail_en=1, tail_idx=4)
+    case.notes.append("descriptors 105 and 106 hold the same %d candidates, %d of which FORKS 1 "
+                      "changes" % (len(kept), found))
+    require_cover(case, ("capped rate1 16", "capped spc 8", "capped spc 4"))
 
+
+def result_key(result):
+    """Status, path, metric and payload of a record."""
+    payload = payload_hex(result.payload) if result.status == ST_OK else "-"
+    return (result.status, result.path, result.metric, payload)
+
+
+def with_entry(registers, index, tail):
+    trial = replace(registers, tail=list(registers.tail))
+    trial.tail[index] = tail
+    return trial
+
+
+def entry_outcome(case, job, tail, paths):
+    """Record of a tail-mode job decoded with another entry in its place."""
+    return result_key(decode_job(job, with_entry(case.registers, job.tail_idx, tail), paths,
+                                 fast=case.fast))
+
+
+def swap_word(base, other, word):
+    """Entry base with one of its five registers taken from entry other."""
+    def slots_of(tail):
+        slots = list(tail.slots) if isinstance(tail, TailSlots) else [(i, True) for i in tail.s]
+        return slots + [(0, False)] * (TAIL_SLOTS - len(slots))
+    slots = slots_of(base)
+    t, forks = base.t, base.forks
+    if word == 0:
+        t, forks = other.t, other.forks
+    else:
+        slots[2 * word - 2:2 * word] = slots_of(other)[2 * word - 2:2 * word]
+    return tail_slots(t, slots, forks)
+
+
+# The old entry matters at its own T and at the new one, and so do the new entry's S, so that
+# a copy that mixes the two shows in some record
 REWRITE_ENTRY = 5
-REWRITE_T = (24, 160)
+REWRITE_OLD = tail_slots(64, ((496, True), (461, True), (465, True), (0, False), (0, False),
+                              (470, True), (473, False), (485, True)))
+REWRITE_NEW = tail_slots(100, ((441, True), (476, True), (490, True), (485, False), (462, True),
+                               (466, True), (500, True), (470, True)), forks=2)
+REWRITE_OTHER = 6
+REWRITE_GROUPS = ("before", "other", "after")
+REWRITE_SNR = -8.0
 
 
-def rewrite_case(case, rng, paths, t):
-    """Jobs queued on tail entry 5 behind a long decode, searched so that the
-    record tells the two values of T apart."""
+def rewrite_case(case, rng, paths, tail):
+    """One UL job without tail mode keeps the decoder busy. Four DL jobs on entry 5 are
+    posted before the rewrite and passed by CONS, three on entry 6 are posted before it
+    and may not yet be passed, and four on entry 5 are posted after it."""
     rntis = dl_table(case, rng, 1)
     case.registers.scale_shift = 2
+    case.registers.tail[REWRITE_OTHER] = tail_slots(32, ((496, True), (0, False), (486, True)),
+                                                    forks=1)
     make_job(case, rng, LINK_UL, 200, 1024, snr=-3.0, note="UL A=200 E=1024, no tail")
-    count = 0
-    for attempt in range(400):
-        job, payload = build_job(rng, LINK_DL, 40, 432, rntis[0], snr=-6.0, tail_en=1,
+    groups = {group: [] for group in REWRITE_GROUPS}
+    seen = {group: set() for group in ("before", "after")}
+    for attempt in range(600):
+        if len(groups["before"]) == 4 and len(groups["after"]) == 4:
+            break
+        group = "before" if len(groups["before"]) < 4 and (
+            attempt % 2 == 0 or len(groups["after"]) == 4) else "after"
+        job, payload = build_job(rng, LINK_DL, 40, 432, rntis[0], snr=REWRITE_SNR, tail_en=1,
                                  tail_idx=REWRITE_ENTRY)
-        outcomes = set()
-        for value in REWRITE_T:
-            case.registers.tail[REWRITE_ENTRY] = TailEntry(t=value, s=(496,))
-            result = decode_job(job, case.registers, paths, fast=case.fast, supported_tail=True)
-            outcomes.add((result.status, result.path, result.metric))
-        if len(outcomes) == 2:
+        own, other = (REWRITE_OLD, REWRITE_NEW) if group == "before" else (REWRITE_NEW, REWRITE_OLD)
+        expected = entry_outcome(case, job, own, paths)
+        if expected == entry_outcome(case, job, other, paths):
+            continue
+        mixed = {word for word in range(5)
+                 if entry_outcome(case, job, swap_word(own, other, word), paths) != expected}
+        # the last job of a group must add a register not yet told apart
+        if len(groups[group]) == 3 and mixed <= seen[group] and len(seen[group]) < 5:
+            continue
+        seen[group] |= mixed
+        groups[group].append((job, payload))
+    for group in ("before", "after"):
+        if len(groups[group]) < 4:
+            raise RuntimeError("tail_rewrite: %d jobs %s the rewrite tell the entries apart" % (
+                len(groups[group]), group))
+    for _ in range(3):
+        groups["other"].append(build_job(rng, LINK_DL, 40, 432, rntis[0], snr=REWRITE_SNR,
+                                         tail_en=1, tail_idx=REWRITE_OTHER))
+    for group in REWRITE_GROUPS:
+        for job, payload in groups[group]:
             add_job(case, job, payload)
-            job.note = "DL A=40 E=432 Es/N0 -6.0 dB, tail entry %d" % REWRITE_ENTRY
-            count += 1
-            if count == 6:
-                break
-    if count < 6:
-        raise RuntimeError("tail_rewrite: %d jobs tell the entries apart" % count)
-    case.registers.tail[REWRITE_ENTRY] = TailEntry(t=t, s=(496,))
-    case.notes.append("tail entry %d T=%d, the other file of the pair has T=%d" % (
-        REWRITE_ENTRY, t, sum(REWRITE_T) - t))
+            job.note = "DL A=40 E=432 Es/N0 %.1f dB, tail entry %d, posted %s" % (
+                REWRITE_SNR, job.tail_idx,
+                "before the rewrite" if group != "after" else "after the rewrite")
+    case.registers.tail[REWRITE_ENTRY] = tail
+    case.notes.append("tail entry %d %s, the other file of the pair has %s" % (
+        REWRITE_ENTRY, entry_text(tail),
+        entry_text(REWRITE_NEW if tail is REWRITE_OLD else REWRITE_OLD)))
+    case.notes.append("registers told apart from a mixed copy: %s before the rewrite, %s after" % (
+        ",".join(str(word) for word in sorted(seen["before"])),
+        ",".join(str(word) for word in sorted(seen["after"]))))
+    case.notes.append("the first %d jobs are posted before the rewrite" % (
+        1 + len(groups["before"]) + len(groups["other"])))
 
 
 def case_tail_rewrite(case, rng, paths):
-    rewrite_case(case, rng, paths, REWRITE_T[0])
+    rewrite_case(case, rng, paths, REWRITE_OLD)
 
 
 def case_tail_rewrite_new(case, rng, paths):
-    rewrite_case(case, rng, paths, REWRITE_T[1])
+    rewrite_case(case, rng, paths, REWRITE_NEW)
+
+
+# S TABLES, FORK CAPS, SEGMENTED JOBS
+
+# Eight S positions in distinct leaves of the tail, each table as (index, valid) per slot. The
+# 8-entry tables hold an S below N - T, one on a frozen bit of a Rate-0 leaf in the tail and,
+# where N allows, one of N or more.
+S_TABLE_PLAN = (
+    ((LINK_DL, 60, 864), 96, -10.0, (
+        ((426, 0), (430, 0), (437, 0), (444, 0), (462, 0), (475, 0), (490, 0), (500, 0)),
+        ((426, 0), (430, 0), (437, 0), (444, 0), (462, 0), (475, 0), (490, 0), (500, 1)),
+        ((426, 0), (430, 0), (437, 0), (444, 0), (462, 1), (475, 1), (490, 1), (500, 1)),
+        ((426, 1), (430, 0), (437, 1), (444, 0), (462, 1), (475, 1), (490, 0), (500, 1)),
+        ((430, 1), (300, 1), (418, 1), (444, 1), (700, 1), (475, 1), (490, 1), (500, 1)))),
+    ((LINK_UL, 100, 576), 96, -7.0, (
+        ((420, 0), (429, 0), (435, 0), (438, 0), (445, 0), (459, 0), (470, 0), (495, 0)),
+        ((420, 0), (429, 0), (435, 0), (438, 0), (445, 0), (459, 0), (470, 0), (495, 1)),
+        ((420, 0), (429, 0), (435, 0), (438, 0), (445, 1), (459, 1), (470, 1), (495, 1)),
+        ((420, 1), (429, 0), (435, 1), (438, 0), (445, 1), (459, 1), (470, 0), (495, 1)),
+        ((420, 1), (429, 1), (433, 1), (445, 1), (200, 1), (600, 1), (470, 1), (495, 1)))),
+    ((LINK_UL, 200, 1024), 128, -6.0, (
+        ((906, 0), (910, 1), (925, 0), (940, 1), (950, 1), (963, 0), (980, 1), (1000, 1)),
+        ((906, 1), (898, 1), (925, 1), (940, 1), (500, 1), (963, 1), (980, 1), (1000, 1)))),
+    ((LINK_DL, 40, 216), 48, -6.0, (
+        ((210, 0), (0, 0), (213, 1), (0, 0), (218, 1), (300, 1), (235, 1), (245, 1)),)),
+    ((LINK_DL, 40, 108), 40, -3.0, (
+        ((98, 0), (0, 0), (0, 0), (0, 0), (0, 0), (0, 0), (105, 1), (0, 0)),)),
+)
+
+
+def slot_matters(kinds, tail, slot):
+    """True when turning the valid bit of one slot over changes the leaf schedule."""
+    index, valid = tail.slots[slot]
+    others = tuple(i for k, (i, v) in enumerate(tail.slots) if v and k != slot)
+    return (build_schedule(kinds, tail_t=tail.t, tail_s=others)
+            != build_schedule(kinds, tail_t=tail.t, tail_s=others + (index,)))
+
+
+def pick_frames(case, rng, code, rnti, snr, count, entries, paths, attempts=60):
+    """Frames of a code whose records differ between some of the entries, topped up with
+    frames whose records do not."""
+    differing, alike = [], []
+    for attempt in range(attempts):
+        job, payload = build_job(rng, *code, rnti=rnti, snr=snr, tail_en=1, tail_idx=entries[0])
+        outcomes = {result_key(decode_job(replace(job, tail_idx=entry), case.registers, paths,
+                                          fast=case.fast)) for entry in entries}
+        (differing if len(outcomes) > 1 else alike).append((job, payload))
+        if len(differing) >= count - 1 and len(differing) + len(alike) >= count:
+            break
+    frames = differing[:count]
+    return frames + alike[:count - len(frames)], min(len(differing), count)
+
+
+def case_tail_s_tables(case, rng, paths):
+    rntis = dl_table(case, rng, 2)
+    case.registers.scale_shift = 2
+    entry = 0
+    counts = {LINK_DL: set(), LINK_UL: set()}
+    slot_used = [False] * TAIL_SLOTS
+    slot_unused = [False] * TAIL_SLOTS
+    frozen_slots = {}
+    for code, t, snr, tables in S_TABLE_PLAN:
+        link = code[0]
+        construction = construct(code_params(*code))
+        kinds, n = construction.kinds, len(construction.kinds)
+        entries = []
+        for table in tables:
+            tail = tail_slots(t, table)
+            case.registers.tail[entry] = tail
+            entries.append(entry)
+            counts[link].add(len(tail.s))
+            for slot in range(TAIL_SLOTS):
+                if slot_matters(kinds, tail, slot):
+                    (slot_used if tail.slots[slot][1] else slot_unused)[slot] = True
+            if len(tail.s) == TAIL_SLOTS:
+                schedule = build_schedule(kinds, tail_t=t, tail_s=tail.s)
+                frozen = [index for index in tail.s if n - t <= index < n
+                          and any(leaf.kind == LEAF_RATE0 and not leaf.tail
+                                  and leaf.first <= index < leaf.first + leaf.size
+                                  for leaf in schedule)]
+                below = [index for index in tail.s if index < n - t]
+                beyond = [index for index in tail.s if index >= n]
+                assert len(frozen) == 1 and below and (beyond or n == 1024), (code, tail)
+                frozen_slots[entry] = tail.s.index(frozen[0])
+            entry += 1
+        rnti = rntis[0] if link == LINK_DL else 0
+        frames, differing = pick_frames(case, rng, code, rnti, snr, 3, entries, paths)
+        if len(entries) > 1 and differing == 0:
+            raise RuntimeError("tail_s_tables: no frame of %s tells its S tables apart" % (code,))
+        for job, payload in frames:
+            for index in entries:
+                twin = add_job(case, replace(job, tag=0, tail_idx=index), payload)
+                twin.note = tail_note(twin, case.registers, snr)
+        case.notes.append("%s A=%d E=%d: %d of %d frames give different records across entries %s"
+                          % ("UL" if link else "DL", code[1], code[2], differing, len(frames),
+                             ",".join(str(index) for index in entries)))
+
+    for link in (LINK_DL, LINK_UL):
+        missing = {0, 1, 4, 5, 8} - counts[link]
+        if missing:
+            raise RuntimeError("tail_s_tables: no %s table of %s valid S" % (
+                "UL" if link else "DL", ",".join(str(count) for count in sorted(missing))))
+    if not all(slot_used) or not all(slot_unused):
+        raise RuntimeError("tail_s_tables: a slot never matters when valid (%s) or unused (%s)" % (
+            slot_used, slot_unused))
+
+    # records that the S table or the S on a frozen bit changes
+    changed = frozen_changed = 0
+    for job in case.jobs:
+        tail = case.registers.tail[job.tail_idx]
+        own = entry_outcome(case, job, tail, paths)
+        if own != entry_outcome(case, job, tail_slots(tail.t, ()), paths):
+            changed += 1
+        if job.tail_idx in frozen_slots:
+            rest = [(index, valid and slot != frozen_slots[job.tail_idx])
+                    for slot, (index, valid) in enumerate(tail.slots)]
+            frozen_changed += own != entry_outcome(case, job, tail_slots(tail.t, rest), paths)
+    case.notes.append("%d of %d jobs give another record without their S, %d of the jobs on the "
+                      "8-S tables without their S on a frozen bit" % (
+                          changed, len(case.jobs), frozen_changed))
+    if changed == 0:
+        raise RuntimeError("tail_s_tables: S changes no record")
+    require_cover(case, ("link DL", "link UL", "S leaf inside the tail", "tail rate0"))
+
+
+FORKS_VALUES = (0, 1, 2, 3, 7, 15)
+
+# Codes whose S leaves in the tail are Rate-1 leaves of 2 to 64 bits and SPC leaves of 4 to 64
+FORK_PLAN = (
+    ((LINK_UL, 300, 900), 200, (826, 845, 851, 870, 905, 915, 930, 1000), -4.5),
+    ((LINK_DL, 140, 432), 96, (421, 426, 440, 453, 460, 470, 490), -4.0),
+)
+
+
+def pick_capped_frames(case, rng, code, rnti, snr, entries, paths, wanted, plain, attempts):
+    """Frames of a code for which some FORKS value changes the record, and plain frames."""
+    differing, alike = [], []
+    for attempt in range(attempts):
+        if len(differing) >= wanted and len(alike) >= plain:
+            break
+        job, payload = build_job(rng, *code, rnti=rnti, snr=snr, tail_en=1, tail_idx=entries[0])
+        outcomes = {result_key(decode_job(replace(job, tail_idx=entry), case.registers, paths,
+                                          fast=case.fast)) for entry in entries}
+        if len(outcomes) > 1 and len(differing) < wanted:
+            differing.append((job, payload))
+        elif len(outcomes) == 1 and len(alike) < plain:
+            alike.append((job, payload))
+    return differing, alike
+
+
+def case_tail_forks(case, rng, paths):
+    rntis = dl_table(case, rng, 2)
+    case.registers.scale_shift = 2
+    entry = 0
+    capped_jobs = []
+    for code, t, s, snr in FORK_PLAN:
+        entries = []
+        for forks in FORKS_VALUES:
+            case.registers.tail[entry] = TailEntry(t=t, s=s, forks=forks)
+            entries.append(entry)
+            entry += 1
+        uncapped, capped = entries[0], entries[1:4]
+        differing, alike = pick_capped_frames(case, rng, code, rntis[0], snr,
+                                              [uncapped] + capped, paths, 3, 1, 400)
+        if not differing:
+            raise RuntimeError("tail_forks: no frame of %s changes with FORKS" % (code,))
+        for job, payload in differing + alike:
+            for index in entries:
+                twin = add_job(case, replace(job, tag=0, tail_idx=index), payload)
+                twin.note = tail_note(twin, case.registers, snr)
+
+    # single entries: SPC of 64, T = 0, DL target, T of 2,047
+    case.registers.tail[12] = TailEntry(t=80, s=(433, 450), forks=2)
+    case.registers.tail[13] = TailEntry(t=0, s=(433, 450, 470), forks=3)
+    case.registers.tail[14] = TailEntry(t=24, s=(496,), forks=1)
+    case.registers.tail[15] = TailEntry(t=2047, s=(217, 227, 229, 241), forks=1)
+    for code, index, snr, count in (((LINK_UL, 200, 500), 12, -3.5, 2),
+                                    ((LINK_DL, 40, 432), 14, -6.5, 2),
+                                    ((LINK_UL, 64, 256), 15, 1.0, 2)):
+        for _ in range(count):
+            job = make_job(case, rng, *code, rnti=rntis[1], snr=snr, tail_en=1, tail_idx=index)
+            job.note = tail_note(job, case.registers, snr)
+    for code, snr in (((LINK_UL, 200, 500), -3.5), ((LINK_DL, 140, 432), -4.0)):
+        job = make_job(case, rng, *code, rnti=rntis[1], snr=snr, tail_en=1, tail_idx=13)
+        job.note = tail_note(job, case.registers, snr) + ", T = 0 with FORKS set"
+        plain = add_job(case, replace(job, tag=0, tail_en=0, tail_idx=0), case.payloads[-1])
+        plain.note = tail_note(plain, case.registers, snr) + ", the same frame without tail mode"
+        if entry_outcome(case, job, case.registers.tail[13], paths) != result_key(
+                decode_job(plain, case.registers, paths, fast=case.fast)):
+            raise RuntimeError("tail_forks: T = 0 with FORKS changes a record in the model")
+
+    # what the caps change
+    for job in case.jobs:
+        if not job.tail_en:
+            continue
+        tail = case.registers.tail[job.tail_idx]
+        own = entry_outcome(case, job, tail, paths)
+        loose = entry_outcome(case, job, replace(tail, forks=0), paths)
+        if tail.forks >= paths - 1 and own != loose:
+            raise RuntimeError("tail_forks: FORKS %d changes a record in the model" % tail.forks)
+        if own != loose:
+            capped_jobs.append(job)
+            job.note += ", the cap changes the record"
+    kinds = sorted(set(" ".join(label.split()[1:]) for label in reached_cover(case)
+                       if label.startswith("capped")))
+    case.notes.append("%d of %d tail-mode jobs give another record without the cap" % (
+        len(capped_jobs), sum(job.tail_en for job in case.jobs)))
+    case.notes.append("capped leaves: " + ", ".join(kinds))
+    if len(capped_jobs) < 3:
+        raise RuntimeError("tail_forks: the cap changes only %d records" % len(capped_jobs))
+    require_cover(case, ["capped rate1 %d" % size for size in (2, 4, 8, 16, 32, 64)]
+                  + ["capped spc %d" % size for size in (4, 8, 16, 32, 64)])
+
+
+def block_outcomes(case, job, tail, paths):
+    """Per-block decode of a segmented job with the given entry, or None for no tail mode."""
+    params = code_params(job.link, job.a, job.e)
+    channel = scale_llrs(job.llrs, case.registers.scale_factor, case.registers.scale_shift)
+    return params, decode_blocks(params, channel, paths, None, fast=case.fast, tail=tail)
+
+
+def joined_key(params, blocks):
+    if any(block["choice"] < 0 for block in blocks):
+        return (ST_CRC_FAIL, 0, 0, "-")
+    choice = blocks[-1]["choice"]
+    payload = np.concatenate([block["payload"][block["choice"]] for block in blocks])
+    return (ST_OK, choice, int(blocks[-1]["metric"][choice]),
+            payload_hex(payload[params.filler:].astype(np.uint8)))
+
+
+# Block codes of N = 512 (A = 361 and 400) and N = 1,024 (A = 1,013)
+SEGMENT_PLAN = (
+    ((LINK_UL, 400, 1100), 0, -3.0), ((LINK_UL, 361, 1089), 0, -3.0),
+    ((LINK_UL, 1013, 2048), 1, -2.0))
+
+
+def case_tail_segmented(case, rng, paths):
+    case.registers.scale_shift = 2
+    case.registers.tail[0] = TailEntry(t=96, s=(425, 433, 450, 470, 482), forks=2)
+    case.registers.tail[1] = tail_slots(150, ((880, True), (900, False), (920, True), (940, True),
+                                              (500, True), (980, True), (0, False), (1000, True)),
+                                        forks=1)
+    counts = {"block 0 fails": 0, "block 1 fails": 0, "both pass": 0}
+    shown = {"block 0": 0, "block 1": 0}
+    for number, (code, index, snr) in enumerate(SEGMENT_PLAN):
+        tail = case.registers.tail[index]
+        kept = {"block 0 fails": 0, "block 1 fails": 0, "both pass": 0}
+        for attempt in range(120):
+            if all(kept.values()) and sum(kept.values()) >= 4:
+                break
+            job, payload = build_job(rng, *code, snr=snr, tail_en=1, tail_idx=index)
+            params, tailed = block_outcomes(case, job, tail, paths)
+            passed = [block["choice"] >= 0 for block in tailed]
+            kind = ("both pass" if all(passed) else "block 0 fails" if not passed[0]
+                    else "block 1 fails" if passed == [True, False] else None)
+            if kind is None or (kept[kind] and sum(kept.values()) >= 4) or kept[kind] >= 2:
+                continue
+            _, plain = block_outcomes(case, job, None, paths)
+            full = joined_key(params, tailed)
+            for block in (0, 1):
+                mixed = [tailed[k] if k == block else plain[k] for k in (0, 1)]
+                if joined_key(params, mixed) != full:
+                    shown["block %d" % (1 - block)] += 1
+            add_job(case, job, payload)
+            job.note = tail_note(job, case.registers, snr) + ", " + kind
+            kept[kind] += 1
+            counts[kind] += 1
+
+        # flipped LLRs fail a block whatever the noise
+        job = make_job(case, rng, *code, snr=snr + 3.0, tail_en=1, tail_idx=index)
+        flip_block(job, number % 2)
+        job.note = tail_note(job, case.registers, snr + 3.0) + ", block %d inverted" % (number % 2)
+        half_a, half_e = -(-code[1] // 2), code[2] // 2
+        assert block_code(*code) == block_code(LINK_UL, half_a, half_e)
+        job = make_job(case, rng, LINK_UL, half_a, half_e, snr=snr + 3.0, tail_en=1,
+                       tail_idx=index)
+        job.note = tail_note(job, case.registers, snr + 3.0) + ", one block of the code of A=%d E=%d" % (
+            code[1], code[2])
+    assert_segmented(case, lambda job: "one block" not in job.note)
+    results = [decode_job(job, case.registers, paths, fast=case.fast) for job in case.jobs]
+    failed = sum(result.status == ST_CRC_FAIL for result in results)
+    case.notes.append("noisy jobs: %s" % ", ".join("%d %s" % (count, kind)
+                                                   for kind, count in counts.items()))
+    case.notes.append("records that change when tail mode is left out of block 0: %d, of "
+                      "block 1: %d" % (shown["block 0"], shown["block 1"]))
+    if failed < 2 or not counts["both pass"] or not (counts["block 0 fails"]
+                                                     and counts["block 1 fails"]):
+        raise RuntimeError("tail_segmented: %s, %d failing jobs" % (counts, failed))
+    if not shown["block 1"]:
+        raise RuntimeError("tail_segmented: no record shows tail mode in block 1")
 
 
 TAIL_CASES = {
@@ -1540,6 +1966,12 @@ TAIL_CASES = {
     "tail_blind": case_tail_blind,
     "tail_rewrite": case_tail_rewrite,
     "tail_rewrite_new": case_tail_rewrite_new,
+}
+
+TAIL_TABLE_CASES = {
+    "tail_s_tables": case_tail_s_tables,
+    "tail_forks": case_tail_forks,
+    "tail_segmented": case_tail_segmented,
 }
 
 
@@ -1629,7 +2061,7 @@ LATENCY_CASES = {
 }
 
 ALL_CASES = {**CASES, **FAST_CASES, **BLIND_CASES, **SEGMENTATION_CASES, **ENCODER_CASES,
-             **LATENCY_CASES, **TAIL_CASES}
+             **LATENCY_CASES, **TAIL_CASES, **TAIL_TABLE_CASES}
 
 CHECKS = {
     "dci_noiseless": lambda r: all(x.status == ST_OK for x in r),
@@ -1676,6 +2108,8 @@ def entry_statuses(result):
 
 
 def default_seed(name):
+    if name in TAIL_TABLE_CASES:
+        return 7000 + sorted(TAIL_TABLE_CASES).index(name)
     if name in TAIL_CASES:
         # the rewrite pair shares its jobs
         return 4000 + sorted(TAIL_CASES).index(name.replace("_new", ""))

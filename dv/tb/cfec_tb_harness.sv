@@ -233,6 +233,7 @@ module cfec_tb_harness
   int     latency_limit;  // cycles, 0 for none
   int     latency_idle_count;  // idle-decoder latencies measured
   int     latency_queued_count;
+  int     hold_at = -1;  // decode-ring position that waits until cleared
 
   // ---------------------------------------------------------------------------
   // CHECKS
@@ -642,6 +643,7 @@ module cfec_tb_harness
         if (serial) batch = serial_batch;
         while (posted < batch && next[r] < ring_jobs[r].size() && !abort) begin
           cfec_tb_job job = ring_jobs[r][next[r]];
+          if (r == RING_DECODE && hold_at >= 0 && next[r] >= hold_at) break;
           if (serial && outstanding > 0 && posted == 0) break;
           if (job.source != null && !job.source.done) break;
           if (job.source != null) take_codeword(job);

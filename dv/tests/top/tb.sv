@@ -21,6 +21,9 @@ module tb
   string test_name = "case";
   string case_path;
 
+  localparam int TAIL_STRIDE = 32;  // bytes per tail entry
+  localparam int TAIL_WORDS = 5;  // TAIL_T and four S registers
+
   function automatic void fail(string message);
     harness.fail(message);
   endfunction
@@ -87,6 +90,10 @@ module tb
       add_register(REG_TAIL_T0 + 16 * i + 4, 32'h83FF_83FF, 0, 32'hFFFF_FFFF, $sformatf("TAIL_S01_%0d", i));
       add_register(REG_TAIL_T0 + 16 * i + 8, 32'h83FF_83FF, 0, 32'hFFFF_FFFF, $sformatf("TAIL_S23_%0d", i));
     end
+  endfunction
+
+  function automatic int tail_offset(int entry, int word);
+    return REG_TAIL_T0 + TAIL_STRIDE * entry + 4 * word;
   endfunction
 
   function automatic bit is_mapped(int offset);
@@ -677,7 +684,12 @@ module tb
   // job of ceil(A/2) and floor(E/2), so a decoded segmented job must report
   // twice that job's CYCLES, also when its first block fails.
   function automatic bit decoded_job(cfec_tb_job job);
-    return job.done && !job.tail_en && (job.expect_status inside {STATUS_OK, STATUS_CRC_FAIL});
+    return job.done && (job.expect_status inside {STATUS_OK, STATUS_CRC_FAIL});
+  endfunction
+
+  // The tail table does not change during these cases
+  function automatic bit same_entry(cfec_tb_job one, cfec_tb_job other);
+    return one.tail_en == other.tail_en && (!one.tail_en || one.tail_idx == other.tail_idx);
   endfunction
 
   function automatic bit segmented_job(cfec_tb_job job);
@@ -696,7 +708,7 @@ module tb
       // same code, same cycles
       for (int k = 0; k < i; k++) begin
         cfec_tb_job other = harness.ring_jobs[RING_DECODE][k];
-        if (decoded_job(other) && other.link == job.link && other.a == job.a && other.e == job.e)
+        if (decoded_job(other) && other.link == job.link && other.a == job.a && other.e == job.e && same_entry(job, other))
           check(other.cycles == job.cycles,
                 $sformatf("segment_cycles: job %0d (A=%0d E=%0d) CYCLES %0d, job %0d of the same code %0d",
                           job.number, job.a, job.e, job.cycles, other.number, other.cycles));
@@ -706,7 +718,7 @@ module tb
       foreach (harness.ring_jobs[RING_DECODE][k]) begin
         cfec_tb_job other = harness.ring_jobs[RING_DECODE][k];
         if (decoded_job(other) && !segmented_job(other) && other.link == job.link &&
-            other.a == ceil_div(job.a, 2) && other.e == job.e / 2)
+            other.a == ceil_div(job.a, 2) && other.e == job.e / 2 && same_entry(job, other))
           block = other;
       end
       if (block == null) begin
@@ -714,8 +726,8 @@ module tb
                        ceil_div(job.a, 2), job.e / 2, job.number));
         continue;
       end
-      $display("CFEC_SEGMENT job=%0d a=%0d e=%0d status=%s cycles=%0d block_cycles=%0d", job.number, job.a,
-               job.e, status_name(job.expect_status), job.cycles, block.cycles);
+      $display("CFEC_SEGMENT job=%0d a=%0d e=%0d tail=%0d status=%s cycles=%0d block_cycles=%0d", job.number, job.a,
+               job.e, job.tail_en ? job.tail_idx : -1, status_name(job.expect_status), job.cycles, block.cycles);
       check(job.cycles == 2 * block.cycles,
             $sformatf("segment_cycles: job %0d (A=%0d E=%0d, %s) CYCLES %0d, expected twice the %0d of one block",
                       job.number, job.a, job.e, status_name(job.expect_status), job.cycles, block.cycles));
@@ -783,7 +795,7 @@ module tb
       cfec_tb_job plain = harness.jobs[i];
       cfec_tb_job tailed = harness.jobs[i + 1];
       int unsigned t;
-      int unsigned s_words[2];
+      int unsigned s_words[4];
       string s_list = "";
       real saving;
       if (plain.tail_en || !tailed.tail_en || plain.ring != RING_DECODE || tailed.ring != RING_DECODE ||
@@ -796,16 +808,15 @@ module tb
         continue;
       end
 
-      harness.reg_read(REG_TAIL_T0 + 16 * tailed.tail_idx, t);
-      harness.reg_read(REG_TAIL_T0 + 16 * tailed.tail_idx + 4, s_words[0]);
-      harness.reg_read(REG_TAIL_T0 + 16 * tailed.tail_idx + 8, s_words[1]);
-      for (int slot = 0; slot < 4; slot++) begin
+      harness.reg_read(tail_offset(tailed.tail_idx, 0), t);
+      for (int word = 0; word < 4; word++) harness.reg_read(tail_offset(tailed.tail_idx, word + 1), s_words[word]);
+      for (int slot = 0; slot < 8; slot++) begin
         int unsigned half = (s_words[slot / 2] >> (16 * (slot % 2))) & 'hFFFF;
         if (half[15]) s_list = {s_list, s_list.len() ? "," : "", $sformatf("%0d", half & 'h3FF)};
       end
       saving = 100.0 * (real'(plain.cycles) - real'(tailed.cycles)) / real'(plain.cycles);
-      $display("TAIL_SAVING %s A=%0d E=%0d T=%0d S=%s: %0d cycles without tail mode, %0d with, saving %.1f%%",
-               plain.link ? "UL" : "DL", plain.a, plain.e, t & 'h7FF, s_list.len() ? s_list : "none",
+      $display("TAIL_SAVING %s A=%0d E=%0d T=%0d FORKS=%0d S=%s: %0d cycles without tail mode, %0d with, saving %.1f%%",
+               plain.link ? "UL" : "DL", plain.a, plain.e, t & 'h7FF, (t >> 12) & 'hF, s_list.len() ? s_list : "none",
                plain.cycles, tailed.cycles, saving);
       total += saving;
       codes++;
@@ -820,84 +831,274 @@ module tb
   // ---------------------------------------------------------------------------
   // TEST: TAIL-TABLE REWRITE WITH JOBS QUEUED
   // ---------------------------------------------------------------------------
-  // Two case files hold the same jobs and differ in one tail register. A job
-  // uses the entry as it stands when its code construction starts, which the
-  // ports do not show, so a job queued across the rewrite may show either
-  // outcome. A job posted after the rewrite must show the new one.
+  // Two case files hold the same jobs and differ in the five registers of one
+  // tail entry. The first +rewrite_after jobs are posted, and once CONS has
+  // passed every one of them that names the entry, the entry is rewritten and
+  // the rest are posted. A job posted before must use the old entry, also when
+  // it is decoded after the rewrite, and a job posted after must use the new
+  // one. Jobs on other entries may still wait for their fetch.
+  function automatic bit same_bytes(byte unsigned one[$], byte unsigned other[$]);
+    if (one.size() != other.size()) return 0;
+    foreach (one[i]) if (one[i] != other[i]) return 0;
+    return 1;
+  endfunction
+
   task automatic test_tail_rewrite();
     string       alternate_path;
     cfec_tb_job  alternates[$];
     int          alternate_offset[$];
     int unsigned alternate_value[$];
-    int          offset = -1;
-    int unsigned value;
-    longint      rewrite_cycle = -1;
+    int          offsets[$];
+    int unsigned values[$];
+    int          entry = -1;
+    int          rewrite_after = -1;
+    int          passed = 0;  // CONS must reach this before the rewrite
+    int unsigned consumer = 0;
+    int unsigned consumer_after;
+    longint      rewrite_end = -1;
     int          queued = 0;
-    int          after = 0;
+    int          waited = 0;
 
-    if (!$value$plusargs("alternate=%s", alternate_path)) begin
-      fail("tail_rewrite: no +alternate=PATH given");
-      return;
-    end
+    if (!$value$plusargs("alternate=%s", alternate_path)) fail("tail_rewrite: no +alternate=PATH given");
+    if (!$value$plusargs("rewrite_after=%d", rewrite_after)) fail("tail_rewrite: no +rewrite_after=JOBS given");
+    if (harness.errors > 0) return;
     harness.load_case(alternate_path);
     alternates = harness.jobs;
     alternate_offset = harness.setup_offset;
     alternate_value = harness.setup_value;
     harness.load_case(case_path);
 
-    // The rewrite is the one register the two files set differently
+    // The rewrite is every register the two files set differently
     foreach (alternate_offset[j]) begin
       bit same = 0;
       foreach (harness.setup_offset[i])
         if (harness.setup_offset[i] == alternate_offset[j] && harness.setup_value[i] == alternate_value[j]) same = 1;
       if (same) continue;
-      if (offset >= 0) fail("tail_rewrite: the case files differ in more than one register");
-      offset = alternate_offset[j];
-      value = alternate_value[j];
+      offsets.push_back(alternate_offset[j]);
+      values.push_back(alternate_value[j]);
     end
-    if (offset < REG_TAIL_T0 || offset >= REG_TAIL_T0 + 16 * 16) begin
-      fail($sformatf("tail_rewrite: the case files differ at %h, not in the tail table", offset));
-      return;
+    foreach (offsets[i]) begin
+      int this_entry = (offsets[i] - REG_TAIL_T0) / TAIL_STRIDE;
+      if (offsets[i] < REG_TAIL_T0 || this_entry > 15 || offsets[i] - tail_offset(this_entry, 0) >= 4 * TAIL_WORDS)
+        fail($sformatf("tail_rewrite: the case files differ at %h, not in a tail register", offsets[i]));
+      else if (entry >= 0 && this_entry != entry)
+        fail($sformatf("tail_rewrite: the case files differ in entries %0d and %0d", entry, this_entry));
+      entry = this_entry;
     end
-    if (alternates.size() != harness.jobs.size()) begin
-      fail("tail_rewrite: the case files hold different jobs");
-      return;
-    end
-    foreach (harness.jobs[i]) if (harness.jobs[i].tail_en) harness.jobs[i].alternate = alternates[i];
+    if (offsets.size() != TAIL_WORDS)
+      fail($sformatf("tail_rewrite: the case files differ in %0d registers, not the %0d of one entry", offsets.size(), TAIL_WORDS));
+    if (alternates.size() != harness.jobs.size() || harness.ring_jobs[RING_DECODE].size() != harness.jobs.size())
+      fail("tail_rewrite: the case files hold different jobs, or jobs outside the decode ring");
+    if (rewrite_after <= 0 || rewrite_after >= harness.jobs.size())
+      fail($sformatf("tail_rewrite: +rewrite_after=%0d with %0d jobs", rewrite_after, harness.jobs.size()));
+    if (harness.errors > 0) return;
 
-    // Four jobs per doorbell, the rewrite while the first four are in flight
-    harness.serial = 1;
-    harness.serial_batch = 4;
-    if (harness.jobs.size() <= 4) fail("tail_rewrite: the case needs more than 4 jobs");
+    // Expected entry of each job
+    foreach (harness.jobs[i]) begin
+      cfec_tb_job job = harness.jobs[i];
+      bit names = job.tail_en && job.tail_idx == entry;
+      if (!names) begin
+        check(job.expects(alternates[i].expect_status, alternates[i].expect_path, alternates[i].expect_metric) &&
+              same_bytes(job.expect_payload, alternates[i].expect_payload),
+              $sformatf("tail_rewrite: job %0d names no rewritten entry, but the files expect different records", i));
+      end else if (i < rewrite_after) begin
+        passed = job.position + 1;
+      end else begin
+        job.alternate = alternates[i];
+        job.take_alternate();
+        job.alternate = null;
+      end
+    end
+
+    harness.ring_log2[RING_DECODE] = 5;
+    harness.hold_at = rewrite_after;
     harness.start_case();
     fork
       harness.run_software();
       begin
-        while (harness.jobs[3].doorbell_cycle == 0 || !harness.jobs[3].posted) @(posedge harness.clk);
-        repeat ($urandom_range(400, 20)) @(posedge harness.clk);
-        harness.reg_write(offset, value);
-        rewrite_cycle = harness.axil.last_write_cycle;
-        $display("tail_rewrite: %h written with %h at cycle %0d", offset, value, rewrite_cycle);
+        while (consumer < passed && waited < 2000) begin
+          harness.reg_read(ring_register(RING_DECODE, RING_CONS), consumer);
+          consumer &= 'hFFF;
+          waited++;
+        end
+        foreach (offsets[i]) harness.reg_write(offsets[i], values[i]);
+        rewrite_end = harness.axil.last_write_cycle;
+        harness.reg_read(ring_register(RING_DECODE, RING_CONS), consumer_after);
+        consumer_after &= 'hFFF;
+        $display("tail_rewrite: entry %0d rewritten by cycle %0d, CONS %0d before and %0d after, %0d jobs posted",
+                 entry, rewrite_end, consumer, consumer_after, rewrite_after);
+        harness.hold_at = -1;
       end
     join
     harness.finish_case();
+    harness.hold_at = -1;
 
+    check(consumer >= passed, $sformatf("tail_rewrite: CONS %0d never passed the %0d jobs before the rewrite", consumer, passed));
     foreach (harness.jobs[i]) begin
       cfec_tb_job job = harness.jobs[i];
       if (!job.tail_en) continue;
-      $display("TAIL_REWRITE job %0d: doorbell %0d, record %0d, %s entry", i, job.doorbell_cycle, job.record_cycle,
-               job.took_alternate ? "new" : "old");
-      if (job.doorbell_cycle > rewrite_cycle) begin
-        after++;
-        check(job.took_alternate, $sformatf("tail_rewrite: job %0d was posted after the rewrite and used the old entry", i));
-      end else if (job.record_cycle < rewrite_cycle) begin
-        check(!job.took_alternate, $sformatf("tail_rewrite: job %0d completed before the rewrite and used the new entry", i));
-      end else begin
-        queued++;
-      end
+      $display("TAIL_REWRITE job %0d: entry %0d, doorbell %0d, record %0d, expects the %s entry", i, job.tail_idx,
+               job.doorbell_cycle, job.record_cycle, job.took_alternate ? "new" : "old");
+      if (job.tail_idx == entry && i < rewrite_after && job.record_cycle > rewrite_end) queued++;
     end
-    check(queued > 0, "tail_rewrite: no tail-mode job was queued across the rewrite");
-    check(after > 0, "tail_rewrite: no tail-mode job was posted after the rewrite");
+    check(queued > 0, "tail_rewrite: no job on the rewritten entry was decoded after the rewrite");
+    check(consumer_after < rewrite_after,
+          $sformatf("tail_rewrite: CONS %0d passed every posted descriptor before the rewrite ended", consumer_after));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TEST: TAIL-TABLE REGISTERS
+  // ---------------------------------------------------------------------------
+  function automatic int unsigned tail_mask(int word);
+    return word == 0 ? 32'h0000_F7FF : 32'h83FF_83FF;
+  endfunction
+
+  function automatic string tail_name(int entry, int word);
+    string names[TAIL_WORDS] = '{"TAIL_T", "TAIL_S01", "TAIL_S23", "TAIL_S45", "TAIL_S67"};
+    return $sformatf("%s(%0d)", names[word], entry);
+  endfunction
+
+  function automatic int unsigned tail_pattern(int entry, int word, int seed);
+    return (32'h9E37_79B9 * (entry * TAIL_WORDS + word + 1) ^ (seed * 32'h85EB_CA6B)) & tail_mask(word);
+  endfunction
+
+  task automatic expect_tail_table(int seed, string when);
+    for (int entry = 0; entry < 16; entry++)
+      for (int word = 0; word < TAIL_WORDS; word++)
+        harness.reg_expect(tail_offset(entry, word), 32'hFFFF_FFFF, seed < 0 ? 0 : tail_pattern(entry, word, seed),
+                           {tail_name(entry, word), " ", when});
+  endtask
+
+  task automatic fill_tail_table(int seed);
+    for (int entry = 0; entry < 16; entry++)
+      for (int word = 0; word < TAIL_WORDS; word++) harness.reg_write(tail_offset(entry, word), tail_pattern(entry, word, seed));
+  endtask
+
+  task automatic test_tail_registers();
+    logic [1:0] resp;
+    int holes[$];
+
+    expect_tail_table(-1, "after reset");
+
+    // Every bit of every register alone
+    for (int entry = 0; entry < 16; entry++)
+      for (int word = 0; word < TAIL_WORDS; word++) begin
+        int offset = tail_offset(entry, word);
+        for (int bit_index = 0; bit_index < 32; bit_index++) begin
+          harness.reg_write(offset, 32'h1 << bit_index);
+          harness.reg_expect(offset, 32'hFFFF_FFFF, (32'h1 << bit_index) & tail_mask(word),
+                             $sformatf("%s with bit %0d written", tail_name(entry, word), bit_index));
+        end
+        harness.reg_write(offset, 32'hFFFF_FFFF);
+        harness.reg_expect(offset, 32'hFFFF_FFFF, tail_mask(word), {tail_name(entry, word), " all ones"});
+        harness.reg_write(offset, 0);
+      end
+
+    // Distinct values everywhere, read after all are written
+    fill_tail_table(1);
+    expect_tail_table(1, "after the whole table was written");
+
+    // Byte strobes, every pattern on every register
+    for (int entry = 0; entry < 16; entry++)
+      for (int word = 0; word < TAIL_WORDS; word++) begin
+        int offset = tail_offset(entry, word);
+        for (int strobe = 0; strobe < 16; strobe++) begin
+          int unsigned old_value = tail_pattern(entry, word, 2 + strobe);
+          int unsigned new_value = ~old_value;
+          int unsigned bytes = 0;
+          for (int b = 0; b < 4; b++) if (strobe[b]) bytes |= 32'hFF << (8 * b);
+          harness.reg_write(offset, old_value);
+          harness.axil.write_strobe(offset, new_value, 4'(strobe), resp);
+          check(resp == RESP_OKAY, $sformatf("%s: strobes %b answered %0d", tail_name(entry, word), 4'(strobe), resp));
+          harness.reg_expect(offset, 32'hFFFF_FFFF, ((old_value & ~bytes) | (new_value & bytes)) & tail_mask(word),
+                             $sformatf("%s after strobes %b", tail_name(entry, word), 4'(strobe)));
+        end
+      end
+
+    // Holes of every entry and the words around the table
+    for (int entry = 0; entry < 16; entry++)
+      for (int word = TAIL_WORDS; word < TAIL_STRIDE / 4; word++) holes.push_back(tail_offset(entry, word));
+    holes.push_back(REG_TAIL_T0 + 16 * TAIL_STRIDE);
+    holes.push_back(REG_TAIL_T0 + 16 * TAIL_STRIDE + 4);
+    holes.push_back(REG_TAIL_T0 + 16 * TAIL_STRIDE + 'h20);
+    holes.push_back(REG_TAIL_T0 - 4);
+    fill_tail_table(3);
+    foreach (holes[i]) begin
+      harness.axil.read_expect_resp(holes[i], RESP_SLVERR);
+      harness.axil.write_expect(holes[i], 32'hFFFF_FFFF, RESP_SLVERR);
+      harness.axil.write_strobe(holes[i], 32'h0, 4'hF, resp);
+      check(resp == RESP_SLVERR, $sformatf("write of 0 to %h answered %0d", holes[i], resp));
+    end
+    expect_tail_table(3, "after writes to the holes");
+    $display("tail_registers: %0d holes and offsets past the table answered", holes.size());
+
+    // A reset clears the table
+    harness.apply_reset(8);
+    repeat (3) @(posedge harness.clk);
+    expect_tail_table(-1, "after a second reset");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // CHECK: CYCLES OF ONE CODE AND ONE ENTRY
+  // ---------------------------------------------------------------------------
+  // Decode cycles depend on the code and the leaf schedule, never on the LLRs.
+  // Two tail entries give one schedule when T, the valid S indices and the
+  // effective cap are the same. T = 0 gives the schedule without tail mode, and
+  // FORKS of 0 or L - 1 and above give no cap.
+  int unsigned tail_words_set[16][TAIL_WORDS];
+
+  function automatic void collect_tail_words();
+    tail_words_set = '{default: '{default: 0}};
+    foreach (harness.setup_offset[i]) begin
+      int offset = harness.setup_offset[i];
+      if (offset >= REG_TAIL_T0 && offset < REG_TAIL_T0 + 16 * TAIL_STRIDE && (offset - REG_TAIL_T0) % TAIL_STRIDE < 4 * TAIL_WORDS)
+        tail_words_set[(offset - REG_TAIL_T0) / TAIL_STRIDE][((offset - REG_TAIL_T0) % TAIL_STRIDE) / 4] = harness.setup_value[i];
+    end
+  endfunction
+
+  function automatic string schedule_key(cfec_tb_job job);
+    int unsigned t_word;
+    int unsigned forks;
+    int indices[$];
+    string key;
+    key = $sformatf("%0d/%0d/%0d", job.link, job.a, job.e);
+    if (!job.tail_en) return key;
+    t_word = tail_words_set[job.tail_idx][0];
+    if ((t_word & 'h7FF) == 0) return key;
+    forks = (t_word >> 12) & 'hF;
+    if (forks >= L - 1) forks = 0;
+    for (int slot = 0; slot < 8; slot++) begin
+      int unsigned half = (tail_words_set[job.tail_idx][1 + slot / 2] >> (16 * (slot % 2))) & 'hFFFF;
+      if (half[15]) indices.push_back(half & 'h3FF);
+    end
+    indices.sort();
+    key = {key, $sformatf(" T=%0d FORKS=%0d S=", t_word & 'h7FF, forks)};
+    foreach (indices[i]) if (i == 0 || indices[i] != indices[i - 1]) key = {key, $sformatf("%0d,", indices[i])};
+    return key;
+  endfunction
+
+  task automatic check_schedule_cycles();
+    int cycles_of[string];
+    int job_of[string];
+    int compared = 0;
+    collect_tail_words();
+    foreach (harness.ring_jobs[RING_DECODE][i]) begin
+      cfec_tb_job job = harness.ring_jobs[RING_DECODE][i];
+      string key;
+      if (!decoded_job(job)) continue;
+      key = schedule_key(job);
+      if (!cycles_of.exists(key)) begin
+        cycles_of[key] = job.cycles;
+        job_of[key] = job.number;
+        continue;
+      end
+      compared++;
+      check(cycles_of[key] == job.cycles,
+            $sformatf("same_cycles: job %0d (%s) CYCLES %0d, job %0d of the same schedule %0d", job.number, key,
+                      job.cycles, job_of[key], cycles_of[key]));
+    end
+    foreach (cycles_of[key]) $display("CFEC_SCHEDULE %s cycles=%0d", key, cycles_of[key]);
+    check(compared > 0, "same_cycles: no two decoded jobs share a schedule");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -925,13 +1126,16 @@ module tb
     harness.apply_reset(8);
     repeat (3) @(posedge harness.clk);
 
-    if (test_name != "registers" && test_name != "software_header") begin
+    if (test_name != "registers" && test_name != "software_header" && test_name != "tail_registers") begin
       if (!$value$plusargs("case=%s", case_path)) fail("no +case=PATH given");
       else harness.load_case(case_path);
     end
 
     case (test_name)
-      "case": harness.run_case();
+      "case": begin
+        harness.run_case();
+        if ($test$plusargs("same_cycles")) check_schedule_cycles();
+      end
 
       "latency": begin
         harness.serial = 1;
@@ -1012,6 +1216,8 @@ module tb
       "tail_saving": test_tail_saving();
 
       "tail_rewrite": test_tail_rewrite();
+
+      "tail_registers": test_tail_registers();
 
       default: fail($sformatf("unknown test %s", test_name));
     endcase
