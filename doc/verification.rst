@@ -69,19 +69,28 @@ Bench          What it checks
                block split of segmented jobs inside a beat
 ``codecon``    information and PC maps, the interleaver and every leaf read
                against the model's fast-leaf schedule for random codes of
-               every N, mode and link, tail marks, the encoder's context port
+               every N, mode and link, the tail and cap marks of random tail
+               entries (0 to 8 valid S slots, unused slots, every FORKS
+               class), the encoder's context port
 ``array``      f/g and lazy copy against an eager-copy model with random
                forks and kills
 ``metric``     every leaf kind and size from 1 to 64 at L = 2, 4 and 8
                against the model's own leaf code: survivor parents, codeword
                bits, live flags and metrics; the least-reliable search alone;
-               repetition ties, SPC parity flips and saturated Rate-0 leaves
+               repetition ties, SPC parity flips and saturated Rate-0 leaves;
+               capped Rate-1 and SPC leaves with every cap from 1 to L - 2;
+               the latency of every leaf against the model's
 ``decmem``     the polar transform of multi-bit leaves into u rows, the PC
                register over whole leaves, and the G operand of the partial
                sums, against the model's functions
 ``core``       decided bits, metrics and live flags of every path at decode
                end against the model's fast-node decoder at L = 2, 4 and 8,
-               in list and tail mode with random tail entries
+               in list and tail mode with random tail entries (S tables of 0
+               to 8, FORKS of 0, 1, 2, 3, 7 and 15), capped Rate-1 and SPC
+               leaves of 2 to 64 bits, one-cycle tail leaves before G steps,
+               combines, list leaves and repetition or SPC tail leaves, and
+               the decode cycles of every case against the model's replay of
+               the sequencer
 ``encoder``    every output bit against the model for random K, E, links and
                segmentation, CRC, interleaving, transform, sub-block
                interleaving and repetition against py3gpp, read and write
@@ -281,16 +290,20 @@ Mutants
 line's fault from a fixed operator list. These are deliberate test bugs. The
 first draw gave 30 rows, and later draws added rows for the metric unit, the
 partial sums and decision memory, the encoder, the blind-search table reader
-and the tail unit. Rows leave the table only when their line is gone, and
-six have (M11, M18, M28, M29, M41 and M42). Each mutant is
+and the tail unit. The last draw (M45 to M47) took its lines from the tail and
+cap marks of the code context, the fork cap of the metric unit and the tail
+unit only, through the line ranges that the script accepts. Rows leave the
+table only when their line is gone, and six have (M11, M18, M28, M29, M41 and
+M42). Each mutant is
 applied to a copy of ``rtl/`` and run against the test named in its row, and
 it counts as killed only when a check fails (a test check, an assertion or
 the cycle watchdog). Two rows are waived in ``dv/mutants/waivers.txt`` with
-their reasons. Two more survive because they only add a loop turn that
-writes past the end of an array, and ``dv/mutants/equivalent.txt`` lists
-them: ``dv/mutants/prove_equivalent.sh`` proves each mutated module equal to
-the original with a sequential equivalence check, at L = 2, every time the
-mutants run.
+their reasons. Three more survive and are listed in
+``dv/mutants/equivalent.txt``. Two only add a loop turn that writes past the
+end of an array, and M45 changes ``>=`` to ``>`` in the N - T compare of the
+code context, where both branches give 0 when T equals N.
+``dv/mutants/prove_equivalent.sh`` proves each mutated module equal to the
+original with a sequential equivalence check every time the mutants run.
 
 Coverage
 --------
@@ -373,10 +386,11 @@ built.
    * - Item
      - Reason
    * - Tail-mode saving of 10% (``top_tail_saving``)
-     - Missed. The RTL saves 6.9% on average over the configured code set
-       at L = 8 (``make test``, ``top_tail_saving``, listed in
-       ``dv/tests/known_failures.txt``). The model's budget predicts 7.2%
-       (``make budget``). The whole-leaf rule saves more than splitting fast
+     - Missed. The RTL saves 7.7% on average over the configured code set
+       at L = 8 with FORKS of 0 (``make test``, ``top_tail_saving``, listed in
+       ``dv/tests/known_failures.txt``), as the model's replay predicts
+       (``make budget``). FORKS of 1 gives 10.6% in decode cycles
+       (``unit_core_tail_l8``), but its frame-error loss is not measured. The whole-leaf rule saves more than splitting fast
        nodes (7.4% against 6.7% in the model search, ``make tailsearch``), and
        neither reaches 10% on this code set.
    * - Tail-mode frame-error loss of 0.1 dB

@@ -21,8 +21,7 @@ module tb
   string test_name = "case";
   string case_path;
 
-  localparam int TAIL_STRIDE = 32;  // bytes per tail entry
-  localparam int TAIL_WORDS = 5;  // TAIL_T and four S registers
+  localparam int TAIL_WORDS = TAIL_S_WORDS + 1;
 
   function automatic void fail(string message);
     harness.fail(message);
@@ -86,14 +85,15 @@ module tb
     end
     for (int i = 0; i < 8; i++) add_register(REG_RNTI0 + 4 * i, 32'h1_FFFF, 0, 32'hFFFF_FFFF, $sformatf("RNTI%0d", i));
     for (int i = 0; i < 16; i++) begin
-      add_register(REG_TAIL_T0 + 16 * i, 32'h7FF, 0, 32'hFFFF_FFFF, $sformatf("TAIL_T%0d", i));
-      add_register(REG_TAIL_T0 + 16 * i + 4, 32'h83FF_83FF, 0, 32'hFFFF_FFFF, $sformatf("TAIL_S01_%0d", i));
-      add_register(REG_TAIL_T0 + 16 * i + 8, 32'h83FF_83FF, 0, 32'hFFFF_FFFF, $sformatf("TAIL_S23_%0d", i));
+      add_register(REG_TAIL_T0 + REG_TAIL_STRIDE * i, 32'hF7FF, 0, 32'hFFFF_FFFF, $sformatf("TAIL_T%0d", i));
+      for (int word = 0; word < TAIL_S_WORDS; word++)
+        add_register(REG_TAIL_T0 + REG_TAIL_STRIDE * i + 4 * (word + 1), 32'h83FF_83FF, 0, 32'hFFFF_FFFF,
+                     $sformatf("TAIL_S%0d%0d_%0d", 2 * word, 2 * word + 1, i));
     end
   endfunction
 
   function automatic int tail_offset(int entry, int word);
-    return REG_TAIL_T0 + TAIL_STRIDE * entry + 4 * word;
+    return REG_TAIL_T0 + REG_TAIL_STRIDE * entry + 4 * word;
   endfunction
 
   function automatic bit is_mapped(int offset);
@@ -795,7 +795,7 @@ module tb
       cfec_tb_job plain = harness.jobs[i];
       cfec_tb_job tailed = harness.jobs[i + 1];
       int unsigned t;
-      int unsigned s_words[4];
+      int unsigned s_words[TAIL_S_WORDS];
       string s_list = "";
       real saving;
       if (plain.tail_en || !tailed.tail_en || plain.ring != RING_DECODE || tailed.ring != RING_DECODE ||
@@ -808,16 +808,17 @@ module tb
         continue;
       end
 
-      harness.reg_read(tail_offset(tailed.tail_idx, 0), t);
-      for (int word = 0; word < 4; word++) harness.reg_read(tail_offset(tailed.tail_idx, word + 1), s_words[word]);
-      for (int slot = 0; slot < 8; slot++) begin
+      harness.reg_read(REG_TAIL_T0 + REG_TAIL_STRIDE * tailed.tail_idx, t);
+      for (int word = 0; word < TAIL_S_WORDS; word++)
+        harness.reg_read(REG_TAIL_T0 + REG_TAIL_STRIDE * tailed.tail_idx + 4 * (word + 1), s_words[word]);
+      for (int slot = 0; slot < 2 * TAIL_S_WORDS; slot++) begin
         int unsigned half = (s_words[slot / 2] >> (16 * (slot % 2))) & 'hFFFF;
         if (half[15]) s_list = {s_list, s_list.len() ? "," : "", $sformatf("%0d", half & 'h3FF)};
       end
       saving = 100.0 * (real'(plain.cycles) - real'(tailed.cycles)) / real'(plain.cycles);
-      $display("TAIL_SAVING %s A=%0d E=%0d T=%0d FORKS=%0d S=%s: %0d cycles without tail mode, %0d with, saving %.1f%%",
-               plain.link ? "UL" : "DL", plain.a, plain.e, t & 'h7FF, (t >> 12) & 'hF, s_list.len() ? s_list : "none",
-               plain.cycles, tailed.cycles, saving);
+      $display("TAIL_SAVING %s A=%0d E=%0d T=%0d S=%s FORKS=%0d: %0d cycles without tail mode, %0d with, saving %.1f%%",
+               plain.link ? "UL" : "DL", plain.a, plain.e, t & 'h7FF, s_list.len() ? s_list : "none",
+               (t >> 12) & 'hF, plain.cycles, tailed.cycles, saving);
       total += saving;
       codes++;
     end
@@ -878,7 +879,7 @@ module tb
       values.push_back(alternate_value[j]);
     end
     foreach (offsets[i]) begin
-      int this_entry = (offsets[i] - REG_TAIL_T0) / TAIL_STRIDE;
+      int this_entry = (offsets[i] - REG_TAIL_T0) / REG_TAIL_STRIDE;
       if (offsets[i] < REG_TAIL_T0 || this_entry > 15 || offsets[i] - tail_offset(this_entry, 0) >= 4 * TAIL_WORDS)
         fail($sformatf("tail_rewrite: the case files differ at %h, not in a tail register", offsets[i]));
       else if (entry >= 0 && this_entry != entry)
@@ -1017,10 +1018,10 @@ module tb
 
     // Holes of every entry and the words around the table
     for (int entry = 0; entry < 16; entry++)
-      for (int word = TAIL_WORDS; word < TAIL_STRIDE / 4; word++) holes.push_back(tail_offset(entry, word));
-    holes.push_back(REG_TAIL_T0 + 16 * TAIL_STRIDE);
-    holes.push_back(REG_TAIL_T0 + 16 * TAIL_STRIDE + 4);
-    holes.push_back(REG_TAIL_T0 + 16 * TAIL_STRIDE + 'h20);
+      for (int word = TAIL_WORDS; word < REG_TAIL_STRIDE / 4; word++) holes.push_back(tail_offset(entry, word));
+    holes.push_back(REG_TAIL_T0 + 16 * REG_TAIL_STRIDE);
+    holes.push_back(REG_TAIL_T0 + 16 * REG_TAIL_STRIDE + 4);
+    holes.push_back(REG_TAIL_T0 + 16 * REG_TAIL_STRIDE + 'h20);
     holes.push_back(REG_TAIL_T0 - 4);
     fill_tail_table(3);
     foreach (holes[i]) begin
@@ -1051,8 +1052,8 @@ module tb
     tail_words_set = '{default: '{default: 0}};
     foreach (harness.setup_offset[i]) begin
       int offset = harness.setup_offset[i];
-      if (offset >= REG_TAIL_T0 && offset < REG_TAIL_T0 + 16 * TAIL_STRIDE && (offset - REG_TAIL_T0) % TAIL_STRIDE < 4 * TAIL_WORDS)
-        tail_words_set[(offset - REG_TAIL_T0) / TAIL_STRIDE][((offset - REG_TAIL_T0) % TAIL_STRIDE) / 4] = harness.setup_value[i];
+      if (offset >= REG_TAIL_T0 && offset < REG_TAIL_T0 + 16 * REG_TAIL_STRIDE && (offset - REG_TAIL_T0) % REG_TAIL_STRIDE < 4 * TAIL_WORDS)
+        tail_words_set[(offset - REG_TAIL_T0) / REG_TAIL_STRIDE][((offset - REG_TAIL_T0) % REG_TAIL_STRIDE) / 4] = harness.setup_value[i];
     end
   endfunction
 
