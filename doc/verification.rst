@@ -161,7 +161,8 @@ enc_loop              every codeword decoded again, from memory and stream
 enc_errors            encode range, address, read and write errors
 enc_mixed             encode, decode and blind completions interleaved
 tail_random           random codes on both links with random tail entries (T
-                      up to 2,047, S in and around the tail, unused S slots)
+                      up to 2,047, up to eight S in and around the tail,
+                      unused S slots, FORKS mostly 0)
                       and AWGN, jobs with and without TAIL_EN interleaved
 tail_pc_uplink        UCI A = 16, E = 216 with its PC bits in the tail, a PC
                       leaf held in list mode by S, and noise-only frames whose
@@ -169,14 +170,44 @@ tail_pc_uplink        UCI A = 16, E = 216 with its PC bits in the tail, a PC
 tail_code_set         every code of the configured code set without and then
                       with its tail entry, back to back
 tail_blind            blind descriptors with TAIL_EN and the same candidates
-                      without it, between decode jobs
-tail_reset            tail-mode jobs only, for the reset test
+                      without it, between decode jobs, and one set of DCI
+                      candidates on two entries with S only in S45 and S67
+                      that differ in FORKS (1 and 0)
+tail_reset            tail-mode jobs only, on entries with eight S and FORKS
+                      of 1 to 3, for the reset test
 tail_rewrite          two files with the same jobs whose tail entry 5 differs
-                      in T
+                      in all five registers, with the jobs chosen so that a
+                      copy mixing the two entries in any one register shows
+tail_s_tables         the same noisy frames on S tables of 0, 1, 4, 5 and 8
+                      valid entries, on DL A = 60, E = 864 and UL A = 100,
+                      E = 576, with unused slots between valid ones, an S of
+                      N or more, an S below N - T and an S on a frozen bit of
+                      a Rate-0 leaf in the tail, plus tables of UL A = 200,
+                      E = 1,024 and two small DCI codes
+tail_forks            the same noisy frames with FORKS of 0, 1, 2, 3, 7 and
+                      15 on UL A = 300, E = 900 and DL A = 140, E = 432, whose
+                      S leaves are Rate-1 leaves of 2 to 64 bits and SPC
+                      leaves of 4 to 64, frames picked so that the cap
+                      changes some records, and FORKS with T = 0 beside the
+                      same frame without tail mode
+tail_segmented        segmented UL jobs (A = 361, 400 and 1,013) on AWGN in
+                      tail mode with FORKS, with either block failing, and a
+                      job of each block code on the same entry
 ===================== =======================================================
 
-The tail cases run in the default build and in the build with ``TAIL`` = 0,
-where every TAIL_EN descriptor must complete with UNSUPPORTED.
+tail_random and tail_blind also run in the build with ``TAIL`` = 0, where
+every TAIL_EN descriptor must complete with UNSUPPORTED.
+
+The generator refuses a tail case that does not reach what it is named for,
+and writes what it found at the head of the case file. In the files that
+``make cases`` writes, the S tables change 12 of the 42 records of
+tail_s_tables, and the cap changes 6 of the 56 tail-mode records of
+tail_forks, all of them at FORKS 1 (the generator fails below 3). FORKS of
+2 or 3 changes no record there, because in the model it rarely changes one at
+any Es/N0 near the frame-error threshold, so a design that left those values
+uncapped would still pass ``top_tail_forks``. In tail_segmented, leaving
+tail mode out of block 1 changes one record and out of block 0 none, so the
+use of the entry by both blocks is checked mainly through CYCLES.
 
 The directed top-level tests reuse these cases:
 
@@ -205,9 +236,26 @@ Test                          Check
 ``top_enc_throughput``        cycles per encode job of the two target codes,
                               printed against 32 bits per cycle
 ``top_enc_decoder_only``      encode descriptors in the decoder-only build
-``top_tail_rewrite``          TAIL_T rewritten while jobs that use the entry
-                              are queued: a queued job may show either entry,
-                              and a job posted after the rewrite the new one
+``top_tail_rewrite``          the five registers of entry 5 rewritten once
+                              CONS has passed every posted job that names it,
+                              while jobs on entry 6 may still wait for their
+                              fetch: a job posted before uses the old entry,
+                              also when it is decoded after the rewrite, and a
+                              job posted after uses the new one
+``top_tail_s_tables``,        every record against the model, and the same
+``top_tail_forks``            CYCLES for jobs of one code whose entries give
+                              one leaf schedule (same T, valid S and effective
+                              cap, T = 0 as no tail mode)
+``top_tail_segmented``        every record against the model, and CYCLES of a
+                              segmented tail job twice that of the job of its
+                              block code on the same entry
+``top_tail_registers``        reset values of the 80 tail registers, every
+                              bit of each alone, the whole table with distinct
+                              values, all 16 strobe patterns, SLVERR at +0x14
+                              to +0x1C of every entry and at 0x2FC, 0x500,
+                              0x504 and 0x520 without effect, and a second
+                              reset; also in the build without tail mode
+                              (``top_no_tail_tail_registers``)
 ``top_tail_saving``           CYCLES of every code of the configured code set
                               with tail mode off and on, failing below a 10%
                               average saving

@@ -1637,9 +1637,9 @@ def rewrite_case(case, rng, paths, tail):
         seen[group] |= mixed
         groups[group].append((job, payload))
     for group in ("before", "after"):
-        if len(groups[group]) < 4:
-            raise RuntimeError("tail_rewrite: %d jobs %s the rewrite tell the entries apart" % (
-                len(groups[group]), group))
+        if len(groups[group]) < 4 or len(seen[group]) < 5:
+            raise RuntimeError("tail_rewrite: %d jobs %s the rewrite tell the entries apart, "
+                               "and %d registers" % (len(groups[group]), group, len(seen[group])))
     for _ in range(3):
         groups["other"].append(build_job(rng, LINK_DL, 40, 432, rntis[0], snr=REWRITE_SNR,
                                          tail_en=1, tail_idx=REWRITE_OTHER))
@@ -1942,8 +1942,8 @@ def case_tail_segmented(case, rng, paths):
         assert block_code(*code) == block_code(LINK_UL, half_a, half_e)
         job = make_job(case, rng, LINK_UL, half_a, half_e, snr=snr + 3.0, tail_en=1,
                        tail_idx=index)
-        job.note = tail_note(job, case.registers, snr + 3.0) + ", one block of the code of A=%d E=%d" % (
-            code[1], code[2])
+        job.note = tail_note(job, case.registers, snr + 3.0) + (
+            ", one block of the code of A=%d E=%d" % (code[1], code[2]))
     assert_segmented(case, lambda job: "one block" not in job.note)
     results = [decode_job(job, case.registers, paths, fast=case.fast) for job in case.jobs]
     failed = sum(result.status == ST_CRC_FAIL for result in results)
