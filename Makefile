@@ -13,7 +13,7 @@ CASE_L      := 8
 CASE_JOBS   ?= 4
 PYTHON      ?= python3
 
-.PHONY: all lint test elab model cases mutants coverage formal budget fer fer-rtl tailsearch synth synth-units clean
+.PHONY: all lint test elab model cases mutants coverage formal budget fer fer-rtl tailsearch crosscheck synth synth-units clean
 
 all: lint test elab
 
@@ -46,6 +46,20 @@ fer:
 tailsearch:
 	$(PYTHON) dv/model/tailsearch.py --frames 4000 --seed 7
 	$(PYTHON) dv/model/tailsearch.py --rules whole --frames 16000 --seed 7 --chunk 2000
+
+# CROSS-CHECK WITH SIONNA, outside CI
+CROSSCHECK_VENV := build/crosscheck-venv
+CROSSCHECK_PY   := $(CROSSCHECK_VENV)/bin/python
+
+$(CROSSCHECK_VENV)/installed: dv/crosscheck/requirements.txt
+	@mkdir -p build
+	test -x $(CROSSCHECK_PY) || $(PYTHON) -m venv $(CROSSCHECK_VENV)
+	$(CROSSCHECK_PY) -m pip install --quiet --disable-pip-version-check -r dv/crosscheck/requirements.txt
+	touch $@
+
+crosscheck: $(CROSSCHECK_VENV)/installed
+	OMP_NUM_THREADS=1 $(CROSSCHECK_PY) dv/crosscheck/compare_encoder.py --codes 3000 --payloads 4 --seed 1
+	OMP_NUM_THREADS=1 $(CROSSCHECK_PY) dv/crosscheck/compare_fer.py --frames 20000 --seed 1 --workers 4
 
 # RTL FRAME-ERROR RATE, outside CI
 FER_DIR     := build/fer
