@@ -5,7 +5,10 @@ The reference model is a bit-accurate NumPy model of the decoder, the encoder
 and the job-level behaviour seen at the ports. It is written from the interface
 specification and TS 38.212, and it produces the expected values of every
 testbench case. py3gpp checks its CRC, encoder and rate matching where py3gpp
-implements them. The model lives in ``dv/model``.
+implements them. sionna checks the unsegmented encoder and the rate recovery
+outside CI, and its list decoder gives a second frame-error figure
+(``make crosscheck``, see ``doc/verification.rst``). The model lives in
+``dv/model``.
 
 Organization
 ------------

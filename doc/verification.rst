@@ -6,9 +6,10 @@ The block is verified against one bit-accurate NumPy model, written from
 a case file per test (registers, descriptors, LLRs, faults and the expected
 completion and payload), and the SystemVerilog testbench runs the case
 through ``cfec_top`` and compares. py3gpp checks the model's CRC, encoder and
-rate matching where py3gpp implements them, and the model's floating-point
-CA-SCL decoder is the reference for frame-error figures. The hardest units
-have benches of their own.
+rate matching where py3gpp implements them, and sionna checks the whole
+encoder of unsegmented codes outside CI (see Cross-check with sionna). The
+model's floating-point CA-SCL decoder is the reference for frame-error
+figures. The hardest units have benches of their own.
 
 Every check runs in CI through ``.ci/run``, which calls ``make lint``,
 ``make model``, ``make test``, ``make elab``, ``make mutants`` and
@@ -352,6 +353,112 @@ backpressure and error paths are not part of this measurement and are
 covered by ``make test``. The run takes about 42 minutes on three processes
 after a build of about 14 minutes.
 
+Cross-check with sionna
+-----------------------
+
+``make crosscheck`` compares the model with sionna 2.2.0 (the package
+sionna-no-rt), a second implementation of the 5G polar encoder, rate matching
+and list decoder, outside CI. On its first run the target creates a virtual
+environment in ``build/crosscheck-venv`` and installs the pinned packages of
+``dv/crosscheck/requirements.txt``. sionna 2.2 runs on PyTorch. PyPI serves
+torch for Linux x86-64 only as the CUDA build, so the environment takes about
+6 GB, most of it CUDA libraries that the CPU run never uses. The scripts run
+one thread per process, at most four processes. The whole target takes about
+25 minutes on the shared machine.
+
+Encoder
+~~~~~~~
+
+``dv/crosscheck/compare_encoder.py`` encodes every code with four random
+payloads and random RNTIs in the model and through sionna, and compares the
+codewords bit for bit. The codes are 536 on and next to the thresholds of N,
+the rate-matching mode and the puncture pre-freeze (including both target
+codes), and 3,000 random ones (seed 1). sionna limits them to unsegmented
+codes with E up to 576 on the downlink and 1,088 on the uplink. The script
+fails on any difference it cannot explain and when a group below has no code.
+
+sionna's Polar5GEncoder leaves out the leading ones and RNTI scrambling of
+the DCI CRC, the PC bits and segmentation, so the script builds the
+reference from sionna's parts:
+
+* the downlink CRC is sionna's CRC24C over 24 ones and the payload, with the
+  RNTI added to the last 16 bits in the script (clause 7.3.2), because
+  sionna's DCI has neither;
+* uplink codes with A from 12 to 19 get their K + 3 information and PC
+  positions from a sionna encoder of the same K + 3 (uplink A + 3, or
+  downlink A - 15), where that code has the same N and mode;
+* PC positions and values are written in the script from clause 5.3.1.2 on
+  sionna's reliability order, because sionna has no PC bits.
+
+Input interleaving, the frozen set, the polar transform, sub-block
+interleaving, bit selection and the channel interleaver are sionna's. For the
+codes without PC bits the script also checks that these steps, fed with
+sionna's own CRC, give sionna's own encoder output.
+
+The same codes check the model's rate recovery. Random LLRs from -31 to 31
+go through the model's ``recover``, and every entry of the N-entry buffer is
+compared with sionna's map from rate-matched index to codeword position.
+Repeated LLRs are added in arrival order and saturated at each addition, and
+unfilled positions hold 0 (punctured) or +31 (shortened), as section "Rate
+recovery" of ``doc/interface.rst`` requires.
+
+======== ========== ======== =========== ======== ========== =========
+Link     Puncture   Shorten  Repetition  With PC  PC bit by  Codewords
+                                         bits     row weight
+======== ========== ======== =========== ======== ========== =========
+Downlink 975        526      433                             7,736
+Uplink   390        588      624         499      348        6,408
+======== ========== ======== =========== ======== ========== =========
+
+All 14,144 codewords and recovered buffers of the 3,536 codes matched. In 18
+puncturing codes sionna's frozen set differs from the model's, and there the
+model follows clause 5.3.1.2, which freezes ``J(0)`` to ``J(N-E-1)`` and indices 0 to
+``ceil(3N/4 - E/2) - 1`` (or ``ceil(9N/16 - E/4) - 1`` for E below 3N/4),
+with ``J`` the sub-block pattern of length N from clause 5.4.1.1. sionna
+deviates in two ways:
+
+* it ends the run of frozen low indices one index early, which changes the
+  frozen set in 16 codes (for example DL A = 40, E = 192 leaves u index 95
+  unfrozen);
+* it takes ``J`` from a sub-block pattern of length ``32 ceil((N-E)/32)``
+  instead of N, which changes it in 2 codes (DL A = 100, E = 289 freezes u
+  index 222 and leaves 372 unfrozen).
+
+The script accepts a difference only when the clause's reading gives the
+model's set and sionna's reading gives sionna's. The other steps of those
+codes are compared on the model's frozen set. For 92 of the 499 codes with PC
+bits no sionna code of the same K + 3, N and mode exists, and their frozen
+set is the model's, so only the PC bits and later steps are checked there.
+
+Frame-error rate
+~~~~~~~~~~~~~~~~
+
+``dv/crosscheck/compare_fer.py`` runs the model's floating-point CA-SCL
+through ``dv/model/fer.py`` and sionna's Polar5GDecoder (SCL, L = 8, CRC-aided)
+on the same frames: BPSK over AWGN, seed 1, 20,000 frames per point on a
+0.25 dB grid. sionna reads the frames that ``fer.py`` draws for each chunk,
+and the script first checks that it reproduces them. A downlink frame is
+handed to sionna with its LLR signs flipped on the fixed codeword by which
+the model's codeword (CRC with leading ones and RNTI) differs from sionna's,
+which leaves the noise unchanged. A sionna frame counts as an error when its
+CRC fails or its payload differs.
+
+Es/N0 at FER 1e-2:
+
+====== ================== ========== =======
+Code   Model float CA-SCL sionna SCL Gap
+====== ================== ========== =======
+DCI    -7.31 dB           -7.28 dB   0.02 dB
+UCI    -6.01 dB           -5.99 dB   0.02 dB
+====== ================== ========== =======
+
+The gap is taken before rounding. sionna has slightly more frame errors at every point (for example 208 against
+190 of 20,000 for UCI at -6.0 dB). Its decoder is not the same algorithm: it
+decodes Rate-1 nodes with one flip per path instead of an exact list step,
+and it clips LLRs at 30. The specification sets no limit on this gap. The
+model's float figures differ from those of ``make fer`` (-7.29 dB and
+-6.05 dB) by about the noise of a 4,000-frame crossing.
+
 Known issues
 ------------
 
@@ -417,10 +524,15 @@ built.
        points in Verilator.
    * - Independent check of puncturing, shortening, channel interleaving and
        PC bits
-     - py3gpp lacks these steps, so the encoder and decoder are checked
-       against the model's own code there. The served package sionna
-       implements 5G polar rate matching with the channel interleaver, but it
-       needs PyTorch and has not been tried.
+     - Partly open. sionna matches the model's encoder and rate recovery
+       on 3,536 unsegmented codes, puncturing, shortening and channel
+       interleaving included (``make crosscheck``, outside CI, about 6 GB of
+       packages). sionna has no PC bits, so they are checked only against the
+       cross-check script's own reading of TS 38.212 clause 5.3.1.2, and for
+       92 of the 499 PC codes the frozen set is the model's. Segmentation has
+       no independent check. sionna 2.2.0 builds the puncture frozen set
+       differently from clause 5.3.1.2 in 18 of the codes (see Cross-check
+       with sionna), and the script accepts only that difference.
    * - Blind descriptor word 3 and the odd trailing codeword bit
      - The specification does not say whether word 3 of a blind descriptor is
        reserved, or which value the trailing bit of a segmented codeword with

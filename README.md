@@ -110,12 +110,16 @@ The test command is `make lint model test elab mutants formal`, which
 | `make synth`, `make synth-units` | whole-top and unit synthesis at 3,125 ps (outside CI) |
 | `make fer-rtl` | frame-error rate of the RTL in Verilator (outside CI) |
 | `make budget`, `make fer`, `make tailsearch` | the model's figures (outside CI) |
+| `make crosscheck` | the model's encoder and rate recovery against sionna, and both frame-error rates, in a virtual environment of its own (outside CI) |
 
 py3gpp cross-checks the model's CRC attach, input interleaving, polar
 transform and frozen set where its construction applies, sub-block
-interleaving and repetition (`make model`, `unit_encoder`). py3gpp has no
-list decoder, puncturing, shortening, channel interleaver or PC bits, so the
-model's own code stands alone there, and its floating-point CA-SCL decoder is
-the reference for frame-error figures. The served package sionna implements
-5G polar rate matching with the channel interleaver and a list decoder, but
-it needs PyTorch and is not used yet (known-issues list).
+interleaving and repetition (`make model`, `unit_encoder`). sionna 2.2.0
+covers the rest of the unsegmented encoder outside CI (`make crosscheck`).
+On 3,536 codes it matches the model's codewords and rate recovery bit for
+bit, puncturing, shortening and the channel interleaver included, and its
+CA-SCL decoder reaches FER 1e-2 within 0.02 dB of the model's floating-point
+CA-SCL on both target codes. sionna has no PC bits, so the cross-check
+script compares them with its own reading of TS 38.212, and segmentation has
+no independent check (known-issues list). The model's floating-point CA-SCL
+decoder stays the reference for frame-error figures.
