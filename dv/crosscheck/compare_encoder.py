@@ -307,17 +307,17 @@ def pc_frozen_set(link, a, e, params, tally, name):
     """
     target = params.k + params.n_pc
     if a + 3 < 20:
-        helper = sionna_encoder(LINK_UL, a + 3, e)
+        sibling = sionna_encoder(LINK_UL, a + 3, e)
     elif e <= E_MAX[LINK_DL] and e >= E_MIN[LINK_DL]:
-        helper = sionna_encoder(LINK_DL, target - 24, e)
+        sibling = sionna_encoder(LINK_DL, target - 24, e)
     else:
         tally.counts[("UL", "PC frozen set from model")] += 1
         return None
     same_mode = (16 * params.k <= 7 * e) == (16 * target <= 7 * e)
-    if helper.n_polar != params.n or helper.k_polar != target or not same_mode:
+    if sibling.n_polar != params.n or sibling.k_polar != target or not same_mode:
         tally.counts[("UL", "PC frozen set from model")] += 1
         return None
-    return np.sort(helper.frozen_pos)
+    return np.sort(sibling.frozen_pos)
 
 
 def main():
