@@ -6,10 +6,10 @@ The block is verified against one bit-accurate NumPy model, written from
 a case file per test (registers, descriptors, LLRs, faults and the expected
 completion and payload), and the SystemVerilog testbench runs the case
 through ``cfec_top`` and compares. py3gpp checks the model's CRC, encoder and
-rate matching where py3gpp implements them, and sionna checks the whole
-encoder of unsegmented codes outside CI (see Cross-check with sionna). The
-model's floating-point CA-SCL decoder is the reference for frame-error
-figures. The hardest units have benches of their own.
+rate matching where py3gpp implements them, and sionna checks the encoder
+and rate recovery of unsegmented codes outside CI (see Cross-check with
+sionna). The model's floating-point CA-SCL decoder is the reference for
+frame-error figures. The hardest units have benches of their own.
 
 Every check runs in CI through ``.ci/run``, which calls ``make lint``,
 ``make model``, ``make test``, ``make elab``, ``make mutants`` and
