@@ -355,7 +355,9 @@ as data rows (``--control 0``), so that the table holds 25 control and 25
 data rows. Both decision rows fell in the select stage. A further draw
 (M59 to M61) took its lines from the tail and cap marks of the code context,
 the fork cap of the metric unit and the tail unit only, through the line
-ranges that the script accepts (``FILE@FIRST-LAST``).
+ranges that the script accepts (``FILE@FIRST-LAST``). The last draw (M62
+and M63, seed ``colonsay``) took one control and one data row from the
+decision unit's check stage.
 
 Rows leave the table only when their line is gone or the mutant does not
 build, and eight have. The lines of M11, M18, M28, M29, M41 and M42 are gone.
@@ -364,7 +366,7 @@ two-client write side and do not build, so two more arbiter rows were drawn
 in their place with the same seed.
 
 Each row of the table gives the line, its old text, the new text and the test.
-Of the 53 rows, 44 are killed and 2 are waived in ``dv/mutants/waivers.txt``
+Of the 55 rows, 46 are killed and 2 are waived in ``dv/mutants/waivers.txt``
 with their reasons. The other seven survive their tests and are listed with
 their reasons in ``dv/mutants/equivalent.txt``.
 ``dv/mutants/prove_equivalent.sh`` proves each of them equal to the original
