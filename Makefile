@@ -37,15 +37,21 @@ model:
 budget:
 	$(PYTHON) dv/model/budget.py --L 8
 
+# entries found by make tailsearch
+TAIL_CHECK := \
+  --tail whole:dl:40:108:32: --tail whole:dl:40:216:28:232,240 --tail whole:dl:40:432:24:496 \
+  --tail whole:dl:60:864:16: --tail whole:ul:16:216:8: --tail whole:ul:64:256:16: \
+  --tail whole:ul:100:576:0: --tail whole:ul:200:1024:48: \
+  --tail split-s:dl:40:108:32: --tail split-s:dl:40:216:28:232,240 --tail split-s:dl:40:432:24:496 \
+  --tail split-s:dl:60:864:24:488 --tail split-s:ul:16:216:8: --tail split-s:ul:64:256:24:232 \
+  --tail split-s:ul:100:576:0: --tail split-s:ul:200:1024:48:
+
 fer:
 	$(PYTHON) dv/model/fer.py --float --frames 4000 --seed 1
-	$(PYTHON) dv/model/fer.py --frames 4000 --seed 1
-	$(PYTHON) dv/model/fer.py --frames 4000 --seed 1 --tail dl:40:216:16 --tail dl:60:864:16 \
-	  --tail ul:200:1024:92:936,944,962,964
+	$(PYTHON) dv/model/tailsearch.py --check --built --frames 60000 --seed 3 --workers 4 $(TAIL_CHECK)
 
 tailsearch:
-	$(PYTHON) dv/model/tailsearch.py --frames 4000 --seed 7
-	$(PYTHON) dv/model/tailsearch.py --rules whole --frames 16000 --seed 7 --chunk 2000
+	$(PYTHON) dv/model/tailsearch.py --frames 30000 --seed 7 --workers 4
 
 # RTL FRAME-ERROR RATE, outside CI
 FER_DIR     := build/fer
