@@ -37,7 +37,7 @@ model:
 budget:
 	$(PYTHON) dv/model/budget.py --L 8
 
-# entries found by make tailsearch
+# entries of make tailsearch, with those that failed the seed 1 check stepped back
 TAIL_CHECK := \
   --tail whole:dl:40:108:32: --tail whole:dl:40:216:28:232,240 --tail whole:dl:40:432:24:496 \
   --tail whole:dl:60:864:16: --tail whole:ul:16:216:8: --tail whole:ul:64:256:16: \

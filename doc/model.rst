@@ -112,7 +112,8 @@ Command                                         Result
 ``python3 dv/model/budget.py``                  leaf schedules and predicted cycles
 ``python3 dv/model/fer.py [--float]``           tail-mode loss on the code set, or float
                                                 against fixed point on the target codes
-``python3 dv/model/tailsearch.py``              greedy T and S search on the code set
+``python3 dv/model/tailsearch.py [--check]``    greedy T and S search on the code set, or
+                                                a paired check of given tail entries
 =============================================== ==========================================
 
 The generator takes ``--case NAME`` (repeatable), ``--seed`` and ``--job J``.
@@ -289,106 +290,199 @@ With 4,000 frames the crossing carries about 40 errors, so each figure is
 uncertain by several hundredths of a decibel. At FER 2e-2 the DCI gap is
 close to 0.1 dB.
 
-Tail mode (``make tailsearch``, seed 7, fast-node mode, L = 8). T and S were
-searched on every code of the configured code set of the interface
-specification under each of two leaf rules:
+Tail mode (``make tailsearch`` and ``make fer``, fast-node mode, L = 8). T
+and S are searched on every code of the configured code set of the interface
+specification under two leaf rules:
 
-* split: a fast leaf that crosses ``N - T`` or holds an index of S together
-  with other indices is split until every leaf is wholly list or wholly tail;
-* whole leaf: such a leaf is decoded whole in list mode, so the schedule is
-  the one without tail mode.
+* whole leaf (built): a leaf is in tail mode when it starts at ``N - T`` or
+  later and holds no index of S, and every other leaf is decoded whole in
+  list mode, so the schedule is the one without tail mode;
+* split for S: from ``N - T`` on, an index of S is decoded alone in list
+  mode, and the rest of the region is cut into the largest aligned fast
+  leaves of up to 64 bits that hold no index of S, all in tail mode. A leaf
+  that crosses ``N - T`` stays whole in list mode. Without S the schedule is
+  that of the whole-leaf rule.
 
-The search is Algorithm 2 of the tailored CA-SCL paper with a fixed
-acceptance rule:
+``schedule.py`` does not yet hold the split-for-S rule, so ``tailsearch.py``
+builds that schedule itself (``split_s_schedule``) and hands it to the
+decoder.
 
-* the operating point is the Es/N0, on a 0.05 dB grid, where the tail-off
-  FER crosses 1e-2, interpolated from 1,000-frame runs;
-* a trial (T, S) is accepted when its frame errors at the operating point are
-  no more than those of tail off on the same frames at 0.1 dB less;
-* T grows one decided index at a time under the split rule and one leaf at a
-  time under the whole-leaf rule, and frozen indices and Rate-0 leaves join
-  the tail with the next step;
-* a failing step is retried with its index in S, and the search ends when the
-  retry fails or S already holds four entries;
-* an S entry that only keeps the first tail step in list mode is dropped at
-  the end, and T goes back to the step before it, which gives the same
-  schedule.
+We judge the loss on paired frames. Tail off and tail on decode the same
+frames, and we count the frames that only tail mode loses (b) and those that
+only tail off loses (c). Frames that both lose do not enter the test.
 
-Both rules were searched with 4,000 frames per trial. Nothing was cut from
-the search, which takes about 40 minutes on two processes. The decode cycles
-are priced with the budget table (``make budget``), in which a tail leaf
-costs 3 cycles like a Rate-0 leaf.
+* The operating point is the Es/N0, on a 0.05 dB grid, where the fixed-point
+  tail-off FER crosses 1e-2, interpolated from 4,000-frame runs.
+* The allowed excess of a code is the FER increase that a loss of 0.1 dB
+  causes, FER(Es/N0 - 0.1 dB) - FER(Es/N0) of tail off, measured on the
+  same frames as the trials. A seed gives the same payloads and the same
+  noise shape at every Es/N0, so this difference carries little noise.
+* A (T, S) is accepted when the upper one-sided 95% bound of (b - c) / n over
+  n frames is at most the allowed excess. The bound is the normal
+  approximation of the paired difference,
+  ``((b - c) + 1.645 sqrt(b + c - (b - c)^2 / n)) / n``.
 
-============ ==== ================== =============== ======== ==== ================== =============== ========
-Code (A/E)   Split rule                                        Whole-leaf rule
------------- ------------------------------------------------ ------------------------------------------------
-\            T    S                  Decode cycles   Saving   T    S                  Decode cycles   Saving
-============ ==== ================== =============== ======== ==== ================== =============== ========
-DL 40/108    53   76, 81             423 to 381      9.9%     32   none               423 to 363      14.2%
-DL 40/216    25   232                499 to 465      6.8%     16   none               499 to 464      7.0%
-DL 40/432    26   496                628 to 587      6.5%     24   496                628 to 588      6.4%
-DL 60/864    41   472, 482, 484, 488 766 to 733      4.3%     16   none               766 to 731      4.6%
-UL 16/216    10   none               373 to 333      10.7%    8    none               373 to 341      8.6%
-UL 64/256    42   216, 226, 228, 232 622 to 577      7.2%     16   none               622 to 587      5.6%
-UL 100/576   45   468                804 to 790      1.7%     32   none               804 to 764      5.0%
-UL 200/1024  93   936, 944, 962, 964 1,627 to 1,528  6.1%     92   936, 944, 962, 964 1,627 to 1,502  7.7%
-Average                                              6.7%                                             7.4%
-============ ==== ================== =============== ======== ==== ================== =============== ========
+At 30,000 frames a trial fails only when b is above about 75, where the
+normal approximation is close. A trial with few discordant frames passes by
+a wide margin, so the weakness of the approximation at small counts does not
+enter the decisions.
 
-The whole-leaf rule saves 7.4% on average and the split rule 6.7%, so the
-whole-leaf rule is the one built. Both are short of the 10% target. The split
-rule reaches a larger T on every code, but the nodes that it splits around
-``N - T`` and around every S index add internal steps and small list leaves.
-On UL 64/256, for example, its entry adds 10 internal nodes to the 28 of the
-schedule without tail mode.
+The search is the greedy Algorithm 2 of the tailored CA-SCL paper
+(section 4):
 
-The whole-leaf table above was then checked with ``make fer`` on an
-independent frame set (seed 1) and lost up to 0.28 dB at FER 1e-2. With 4,000 frames the
-allowed margin is 10 to 40 frame errors, which is close to the noise of the
-counts, and the search makes many trials on the same frames. We therefore
-repeated the whole-leaf search with 16,000 frames per trial (about
-30 minutes), and the tail table of ``budget.py`` holds the result. The
-operating points are those of the 4,000-frame run.
+* T grows one leaf of the tail-off schedule at a time under both rules, and
+  frozen indices and Rate-0 leaves join the tail with the next step;
+* a failing step is retried with the first decided index of its leaf in S,
+  which lists the whole leaf under the whole-leaf rule and only that index
+  under split for S;
+* the search ends when the retry fails too or S already holds eight entries;
+* of the states that passed, the one of fewest decode cycles is kept, the
+  later one on a tie. Under split for S a split leaf adds internal steps, so
+  a larger T can cost more cycles;
+* under the whole-leaf rule an S entry that only keeps the first tail step
+  in list mode is dropped at the end, and T goes back to the step before it,
+  which is the state that passed before the retry.
 
-============ ========= ======= ======= ==== ================== =============== ========
-Code (A/E)   Es/N0     Errors  Errors  T    S                  Decode cycles   Saving
-                       tail    allowed
-                       off
-============ ========= ======= ======= ==== ================== =============== ========
-DL 40/108    0.05 dB   189     254     32   none               423 to 363      14.2%
-DL 40/216    -4.00 dB  257     347     32   232, 240           499 to 477      4.4%
-DL 40/432    -7.20 dB  138     188     24   496                628 to 588      6.4%
-DL 60/864    -9.15 dB  202     271     44   472, 482, 484, 488 766 to 711      7.2%
-UL 16/216    -9.10 dB  313     371     8    none               373 to 341      8.6%
-UL 64/256    -4.10 dB  186     254     16   none               622 to 587      5.6%
-UL 100/576   -6.20 dB  300     393     32   none               804 to 764      5.0%
-UL 200/1024  -6.05 dB  226     330     56   none               1,627 to 1,522  6.5%
-Average                                                                        7.2%
-============ ========= ======= ======= ==== ================== =============== ========
+The search runs 30,000 frames per trial with seed 7, and every trial of a
+code decodes the same frames. It took 29 minutes (1,759 s, 128 runs of
+30,000 frames) on four processes of a shared machine. The decode cycles are
+priced with the budget table (``make budget``).
 
-The frame-error loss of both whole-leaf tables was measured with ``make
-fer`` (seed 1, 4,000 frames per point, a 0.25 dB grid from 0.5 dB below the
-operating point, tail off and on on the same frames):
+Whole-leaf rule, search (seed 7, 30,000 frames per trial):
 
-============ ================== ================== ==================
-Code (A/E)   Tail off, Es/N0    Loss, 4,000-frame  Loss, 16,000-frame
-             at FER 1e-2        table              table (built)
-============ ================== ================== ==================
-DL 40/108    0.05 dB            0.02 dB            0.02 dB
-DL 40/216    -3.85 dB           0.28 dB            0.14 dB
-DL 40/432    -7.27 dB           0.04 dB            0.04 dB
-DL 60/864    -9.16 dB           0.01 dB            0.11 dB
-UL 16/216    -8.79 dB           0.03 dB            0.03 dB
-UL 64/256    -4.05 dB           0.10 dB            0.10 dB
-UL 100/576   -6.11 dB           0.13 dB            0.13 dB
-UL 200/1024  -5.96 dB           0.15 dB            0.11 dB
-============ ================== ================== ==================
+=========== ======== ====== ======= == ======== === = ======= ============== ======
+Code (A/E)  Es/N0    FER    Allowed T  S        b   c Bound   Decode cycles  Saving
+=========== ======== ====== ======= == ======== === = ======= ============== ======
+DL 40/108   0.05 dB  0.0106 0.00327 32 none     45  0 0.00187 423 to 363     14.2%
+DL 40/216   -3.90 dB 0.0112 0.00370 28 232, 240 63  3 0.00245 499 to 479     4.0%
+DL 40/432   -7.20 dB 0.0090 0.00307 24 496      30  3 0.00121 628 to 588     6.4%
+DL 60/864   -9.05 dB 0.0078 0.00437 16 none     46  3 0.00182 766 to 731     4.6%
+UL 16/216   -8.90 dB 0.0125 0.00337 8  none     62  5 0.00235 373 to 341     8.6%
+UL 64/256   -4.05 dB 0.0102 0.00407 16 none     80  5 0.00300 622 to 587     5.6%
+UL 100/576  -6.10 dB 0.0118 0.00567 32 none     130 7 0.00474 804 to 764     5.0%
+UL 200/1024 -6.05 dB 0.0126 0.00753 56 none     196 7 0.00708 1,627 to 1,522 6.5%
+Average                                                                      6.8%
+=========== ======== ====== ======= == ======== === = ======= ============== ======
 
-The built table saves 7.2% of the decode cycles on average and loses up to
-0.14 dB, so tail mode misses both targets (a 10% saving with at most 0.1 dB
-of loss). Four codes lose more than 0.1 dB, by 0.01 to 0.04 dB, which is
-within the uncertainty of a 4,000-frame crossing but not a pass. The
-acceptance rule stops the search where the loss reaches 0.1 dB at the
-operating point, so an independent frame set lands on either side of the
-target. A search that must hold 0.1 dB on every code needs a margin below
-0.1 dB in its acceptance rule, and that will lower the saving further.
+Split-for-S rule, search (seed 7, 30,000 frames per trial):
+
+=========== ======== ====== ======= == ================== === = ======= ============== ======
+Code (A/E)  Es/N0    FER    Allowed T  S                  b   c Bound   Decode cycles  Saving
+=========== ======== ====== ======= == ================== === = ======= ============== ======
+DL 40/108   0.05 dB  0.0106 0.00327 32 none               45  0 0.00187 423 to 363     14.2%
+DL 40/216   -3.90 dB 0.0112 0.00370 28 232, 240           68  3 0.00263 499 to 483     3.2%
+DL 40/432   -7.20 dB 0.0090 0.00307 24 496                36  3 0.00144 628 to 595     5.3%
+DL 60/864   -9.05 dB 0.0078 0.00437 44 472, 482, 484, 488 115 3 0.00433 766 to 709     7.4%
+UL 16/216   -8.90 dB 0.0125 0.00337 8  none               62  5 0.00235 373 to 341     8.6%
+UL 64/256   -4.05 dB 0.0102 0.00407 24 232                80  5 0.00300 622 to 584     6.1%
+UL 100/576  -6.10 dB 0.0118 0.00567 32 none               130 7 0.00474 804 to 764     5.0%
+UL 200/1024 -6.05 dB 0.0126 0.00753 56 none               196 7 0.00708 1,627 to 1,522 6.5%
+Average                                                                                7.0%
+=========== ======== ====== ======= == ================== === = ======= ============== ======
+
+FER is that of tail off at the operating point, and Allowed is the allowed
+excess, both on the search frames. b and c are the frames lost by tail mode
+only and by tail off only, and Bound is the upper 95% bound of the excess.
+
+The searches with S up to eight entries return the same tables as with S up
+to four. On five codes the whole-leaf search went on to eight entries, but
+each of those entries lists the leaf that it adds, so the states of more
+entries cost as many cycles and the drop at the end returns to fewer
+entries. Under split for S every search ended on a failed retry before a
+fifth entry was accepted. A table of more than four entries would not fit
+the tail table, which holds four S entries per entry.
+
+A search with many trials on one frame set picks its last step where the
+frames happen to favour it, so we checked both tables on frames of their
+own (seed 1, 60,000 frames, operating point and allowed excess found again
+on those frames), next to the whole-leaf table of ``budget.py``, which the
+interface specification lists:
+
+=========== ======== ====== ======= ====== ============ ====== ============ ====== ============
+Code (A/E)                          Whole leaf          Split for S         Built table
+----------------------------------- ------------------- ------------------- -------------------
+\           Es/N0    FER    Allowed b/c    Bound        b/c    Bound        b/c    Bound
+=========== ======== ====== ======= ====== ============ ====== ============ ====== ============
+DL 40/108   0.00 dB  0.0127 0.00403 93/7   0.00171      93/7   0.00171      93/7   0.00171
+DL 40/216   -3.90 dB 0.0105 0.00428 120/8  0.00218      125/8  0.00227      287/14 0.00502 fail
+DL 40/432   -7.30 dB 0.0115 0.00373 91/3   0.00173      98/3   0.00186      91/3   0.00173
+DL 60/864   -9.15 dB 0.0118 0.00485 126/4  0.00235      319/12 0.00561 fail 333/16 0.00579 fail
+UL 16/216   -8.85 dB 0.0122 0.00248 136/12 0.00240      136/12 0.00240      136/12 0.00240
+UL 64/256   -4.05 dB 0.0103 0.00377 181/14 0.00317      183/14 0.00320      181/14 0.00317
+UL 100/576  -6.10 dB 0.0125 0.00458 291/8  0.00519 fail 291/8  0.00519 fail 291/8  0.00519 fail
+UL 200/1024 -6.00 dB 0.0099 0.00575 345/9  0.00611 fail 345/9  0.00611 fail 345/9  0.00611 fail
+=========== ======== ====== ======= ====== ============ ====== ============ ====== ============
+
+Five entries fail on the new frames. On UL 100/576 even the point estimate
+of the excess is above the allowed excess, and on UL 200/1024 it is just
+below, so both entries lose about 0.1 dB and passed the search because its
+frames favoured them. The split-for-S entry of DL 60/864 passed the search
+by 0.00004. The built table fails on four codes, which agrees with the loss
+of up to 0.14 dB that ``fer.py`` found for it from FER curves.
+
+Each failing entry was replaced by the next state that the search had
+accepted, in order of decode cycles:
+
+* UL 100/576, both rules: T = 0, because the first step already takes the
+  32-bit leaf at 480 and the search accepted no other state;
+* UL 200/1024, both rules: T = 48;
+* DL 60/864, split for S: T = 24 with S = 488 (728 cycles).
+
+The resulting tables were checked once more on a third frame set (seed 3,
+60,000 frames, ``make fer``), which played no part in choosing them:
+
+Whole-leaf rule, seed 3:
+
+=========== ======== ====== ======= == ======== === == ======= ============== ======
+Code (A/E)  Es/N0    FER    Allowed T  S        b   c  Bound   Decode cycles  Saving
+=========== ======== ====== ======= == ======== === == ======= ============== ======
+DL 40/108   0.05 dB  0.0105 0.00312 32 none     85  6  0.00158 423 to 363     14.2%
+DL 40/216   -3.85 dB 0.0094 0.00370 28 232, 240 81  3  0.00155 499 to 479     4.0%
+DL 40/432   -7.25 dB 0.0098 0.00312 24 496      59  3  0.00115 628 to 588     6.4%
+DL 60/864   -9.10 dB 0.0105 0.00433 16 none     110 14 0.00191 766 to 731     4.6%
+UL 16/216   -8.85 dB 0.0123 0.00265 8  none     126 11 0.00224 373 to 341     8.6%
+UL 64/256   -4.00 dB 0.0087 0.00333 16 none     159 8  0.00287 622 to 587     5.6%
+UL 100/576  -6.05 dB 0.0095 0.00417 0  none     0   0  0.00000 804 to 804     0.0%
+UL 200/1024 -6.00 dB 0.0106 0.00617 48 none     130 5  0.00240 1,627 to 1,557 4.3%
+Average                                                                       6.0%
+=========== ======== ====== ======= == ======== === == ======= ============== ======
+
+Split-for-S rule, seed 3:
+
+=========== ======== ====== ======= == ======== === == ======= ============== ======
+Code (A/E)  Es/N0    FER    Allowed T  S        b   c  Bound   Decode cycles  Saving
+=========== ======== ====== ======= == ======== === == ======= ============== ======
+DL 40/108   0.05 dB  0.0105 0.00312 32 none     85  6  0.00158 423 to 363     14.2%
+DL 40/216   -3.85 dB 0.0094 0.00370 28 232, 240 99  5  0.00185 499 to 483     3.2%
+DL 40/432   -7.25 dB 0.0098 0.00312 24 496      62  3  0.00120 628 to 595     5.3%
+DL 60/864   -9.10 dB 0.0105 0.00433 24 488      111 14 0.00192 766 to 728     5.0%
+UL 16/216   -8.85 dB 0.0123 0.00265 8  none     126 11 0.00224 373 to 341     8.6%
+UL 64/256   -4.00 dB 0.0087 0.00333 24 232      160 8  0.00289 622 to 584     6.1%
+UL 100/576  -6.05 dB 0.0095 0.00417 0  none     0   0  0.00000 804 to 804     0.0%
+UL 200/1024 -6.00 dB 0.0106 0.00617 48 none     130 5  0.00240 1,627 to 1,557 4.3%
+Average                                                                       5.8%
+=========== ======== ====== ======= == ======== === == ======= ============== ======
+
+Both tables hold the bound on every code of these frames. The built table
+fails again on DL 40/216, DL 60/864 and UL 100/576, and passes on UL
+200/1024 (0.00584 against 0.00617).
+
+With the loss held to 0.1 dB, the whole-leaf table saves 6.0% of the decode
+cycles on average and the split-for-S table 5.8%, so tail mode misses the
+10% target under both rules. Three things limit the saving:
+
+* tail mode takes at most the last 48 indices of a code (one to four
+  leaves), and the first step that failed in each whole-leaf search lost
+  1.1 to 3.4 times the allowed excess;
+* a Rate-0 leaf in the tail updates no metric, so a whole-leaf retry that
+  keeps the failing leaf in list mode can still fail on the Rate-0 leaves
+  that join the tail with it (UL 64/256 at T = 40 with four S entries, 139
+  frames against 122 allowed);
+* split for S pays for every split leaf with internal steps and short
+  leaves. It saves more than the whole-leaf rule only where it lets T grow
+  past a leaf that must otherwise stay in list mode (DL 60/864 and UL
+  64/256), and less where both rules reach the same T and S (5.3% against
+  6.4% on DL 40/432).
+
+The search took 29 minutes (1,759 s) and each check about 15 minutes (954 s
+for seed 1 and 855 s for seed 3), all on four processes of a shared machine.

@@ -234,7 +234,7 @@ def judged(trials, t, s, rule):
                 saving=1 - tailed / plain, passed=outcome["bound"] <= trials.allowed)
 
 
-def outcome_text(row, frames):
+def outcome_text(row):
     return ("T=%d S=%s, tail only %d, off only %d, bound %.5f, cycles %d to %d (%.1f%%)"
             % (row["t"], s_text(row["s"]), row["tail_only"], row["off_only"], row["bound"],
                row["cycles_off"], row["cycles_on"], 100 * row["saving"]))
@@ -288,14 +288,14 @@ def run_search(pool, options, log):
             full = dict(base, **judged(trials, t, s, rule), trials=len(trail),
                         seconds=time.time() - ruled)
             results[rule]["full"].append(full)
-            log("  %-7s %s, %d trials, %.0f s" % (rule, outcome_text(full, options.frames),
+            log("  %-7s %s, %d trials, %.0f s" % (rule, outcome_text(full),
                                                   len(trail), full["seconds"]))
             if options.s_max > S_REGISTERS:
                 t, s, trail = search(trials, rule, S_REGISTERS)
                 registers = dict(base, **judged(trials, t, s, rule), trials=len(trail))
                 results[rule]["registers"].append(registers)
                 log("  %-7s S up to %d: %s" % (rule, S_REGISTERS,
-                                               outcome_text(registers, options.frames)))
+                                               outcome_text(registers)))
         log("  %d runs, %.0f s" % (trials.runs, time.time() - started))
         with open(path, "w") as handle:
             json.dump(results, handle, indent=1)
@@ -343,7 +343,7 @@ def run_check(pool, options, log):
             rule = TAIL_RULE if name == "built" else name
             row = dict(base, **judged(trials, *table[code], rule))
             rows[name].append(row)
-            log("  %-7s %s, %s" % (name, outcome_text(row, options.frames),
+            log("  %-7s %s, %s" % (name, outcome_text(row),
                                    "pass" if row["passed"] else "FAIL"))
         log("  %d runs, %.0f s" % (trials.runs, time.time() - started))
 
