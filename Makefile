@@ -55,6 +55,8 @@ tailcap:
 	  --workers 4 --out build/tailcap
 	$(PYTHON) dv/model/tailsearch.py --rules whole --caps 1 2 --tail-timing d-lite --frames 30000 \
 	  --seed 7 --workers 4 --out build/tailcap
+	$(PYTHON) dv/model/tailsearch.py --check --capped --tail-timing d-lite --frames 40000 --seed 3 \
+	  --workers 4 --out build/tailcap/capped
 
 # RTL FRAME-ERROR RATE, outside CI
 FER_DIR     := build/fer

@@ -540,6 +540,16 @@ We priced each candidate change of the tail path with the same replay:
   moves no reference count.
 * e3, every S leaf priced as a tail leaf. No rule reaches this, so it bounds
   what any cheaper S leaf can gain.
+* d-lite, a tail leaf whose decision needs no reduction over the leaf
+  (Rate-0, information bit, Rate-1, parity-check bit) is updated in the cycle
+  after its issue. Repetition and SPC tail leaves keep their 3 cycles.
+* f1, f2 and f3, S leaves with at most C = 1, 2 or 3 fork steps. A Rate-1 or
+  SPC leaf that starts at or past N - T and holds an index of S is decoded in
+  list mode with min(C, f) fork steps on its least reliable bits, so it takes
+  6 + 3 min(C, f) cycles (Rate-1) or 7 + 3 min(C, f) (SPC). The capped decode
+  is exactly the first C fork steps of the full one. C would be a new field
+  of the tail entry, and C = 0 keeps the full list decode. A leaf that
+  crosses N - T is decoded as today.
 
 The first table gives the saving at the T and S of the interface
 specification. The second gives, per code, the smallest T (at a leaf
@@ -562,6 +572,16 @@ b, c, d    16.4%  8.6%   7.0%   12.0%  11.6%  5.9%   4.7%    6.7%     9.1%
 d, e1      15.3%  5.2%   6.1%   7.4%   11.6%  5.9%   4.7%    6.7%     7.9%
 e3         13.9%  18.1%  11.0%  19.8%  8.9%   5.5%   4.4%    6.2%     11.0%
 d, e3      16.4%  20.1%  11.9%  22.1%  11.6%  5.9%   4.7%    6.7%     12.4%
+d-lite     15.7%  4.3%   5.6%   7.4%   11.6%  5.9%   4.4%    6.7%     7.7%
+f1         13.9%  14.6%  9.7%   15.4%  8.9%   5.5%   4.4%    6.2%     9.8%
+f2         13.9%  12.9%  9.0%   13.2%  8.9%   5.5%   4.4%    6.2%     9.2%
+f3         13.9%  11.2%  8.3%   11.6%  8.9%   5.5%   4.4%    6.2%     8.7%
+f1, d-lite 15.7%  14.6%  9.7%   16.2%  11.6%  5.9%   4.4%    6.7%     10.6%
+f2, d-lite 15.7%  12.9%  9.0%   14.0%  11.6%  5.9%   4.4%    6.7%     10.0%
+f3, d-lite 15.7%  11.2%  8.3%   12.3%  11.6%  5.9%   4.4%    6.7%     9.5%
+f1, d      16.4%  15.5%  10.1%  16.5%  11.6%  5.9%   4.7%    6.7%     10.9%
+f2, d      16.4%  13.8%  9.4%   14.3%  11.6%  5.9%   4.7%    6.7%     10.4%
+f3, d      16.4%  12.0%  8.8%   12.7%  11.6%  5.9%   4.7%    6.7%     9.9%
 ========== ====== ====== ====== ====== ====== ====== ======= ======== =====
 
 ========== ====== ====== ====== ====== ====== ====== ======= ========
@@ -575,6 +595,16 @@ d          32     40     32     52     6      24     52      80
 b, d       32     40     28     44     6      24     52      80
 e3         32     24     24     28     12     24     52      80
 d, e3      32     24     24     28     6      24     52      80
+d-lite     32     40     40     52     6      24     52      80
+f1         32     24     28     40     12     24     52      80
+f2         32     28     28     40     12     24     52      80
+f3         32     28     28     44     12     24     52      80
+f1, d-lite 32     24     28     30     6      24     52      80
+f2, d-lite 32     28     28     40     6      24     52      80
+f3, d-lite 32     28     28     44     6      24     52      80
+f1, d      32     24     24     30     6      24     52      80
+f2, d      32     28     28     40     6      24     52      80
+f3, d      32     28     28     44     6      24     52      80
 ========== ====== ====== ====== ====== ====== ====== ======= ========
 
 No change of the tail path alone reaches 10% at the T of the table. Change c
@@ -588,6 +618,24 @@ leaves are the largest single loss (e3), so b with d is the cheapest rule
 change that recovers part of it. The three uplink codes without S need a
 larger T on every rule, from 24 to 80, and their frame-error loss at that T
 must come from ``make tailsearch``.
+
+The cap recovers most of what e3 bounds. At the T and S of the table, f1
+saves 9.8% and f1 with d-lite 10.6%, against 11.0% for e3 and 12.4% for d
+with e3. Only the three downlink codes whose entry holds S gain from the
+cap, and the other five gain only from d-lite, which alone brings the mean
+from 6.9% to 7.7% (8.0% for d). On the mean, d-lite comes within 0.3 to 0.4
+points of d, alone and with each cap, and the difference is the repetition
+and SPC tail leaves that keep their 3 cycles. With f2 and d-lite the mean is
+10.0%, and f3 falls short.
+
+The model document gives the frame-error loss of the cap (``make
+tailcap``). At the table's T and S, C = 1 changes the frame errors of tail
+mode by at most two in 40,000 on each code. The greedy search with the cap,
+C = 1 or 2 per code, finds larger T and more S entries, and its table is
+predicted to save 15.7% with d-lite tail leaves (15.0% with at most four S
+entries, ``make budget``). That table meets the loss target on the frames of
+the search but not on every code of an independent frame set, so it is not
+yet one that software can program.
 
 Synthesis
 ---------

@@ -50,6 +50,17 @@ leaves. Tail mode applies to both.
 For cycle counting, the SPC step 0 counts as a fork step, so an SPC leaf
 takes ``min(L, S)`` steps and a Rate-1 leaf ``min(L - 1, S)``.
 
+The model also carries a fork-step cap C for the S leaves of tail mode, which
+is not in the specification or the RTL yet (``fork_cap`` of
+``build_schedule`` and ``FixedDecoder``). A Rate-1 or SPC leaf that starts at
+or past ``N - T`` and holds an index of S is decoded in list mode with at
+most C fork steps, taken on its least reliable bits in the usual order. An
+SPC leaf keeps its one-candidate parity step. The capped decode is therefore
+exactly the first C fork steps of the full one. C = 0 means no cap, so a
+table without C keeps its meaning, and a leaf that crosses ``N - T`` is
+decoded in full. ``test_fork_cap.py`` checks the cap on hand-computed leaves
+and against the fork trace of the full decode.
+
 Three invariants are asserted inside the decoder while it runs (``check``
 on, which is the default except in the frame-error runs):
 
@@ -114,6 +125,14 @@ Command                                         Result
                                                 against fixed point on the target codes
 ``python3 dv/model/tailsearch.py``              greedy T and S search on the code set
 =============================================== ==========================================
+
+``budget.py --cap C`` prices the tail tables with S leaves capped at C fork
+steps, and ``--tail-timing`` picks the tail-leaf latency (``rtl``, ``d-lite``
+or ``d``). ``tailsearch.py --caps C1 C2`` searches the whole-leaf rule once
+per cap, or with ``--check --built`` checks the table of the interface
+specification once per cap. Its decode cycles come from the sequencer replay
+unless ``--pricing architecture`` is given, and ``--tail-timing`` sets the
+latency by which it picks the cheapest accepted state.
 
 The generator takes ``--case NAME`` (repeatable), ``--seed`` and ``--job J``.
 ``--leaves single`` writes the expected values of single-bit mode instead of
@@ -392,3 +411,126 @@ acceptance rule stops the search where the loss reaches 0.1 dB at the
 operating point, so an independent frame set lands on either side of the
 target. A search that must hold 0.1 dB on every code needs a margin below
 0.1 dB in its acceptance rule, and that will lower the saving further.
+
+Capped S leaves
+~~~~~~~~~~~~~~~
+
+The fork-step cap was judged with ``make tailcap`` (L = 8, fast-node mode,
+whole-leaf rule, four processes). Each tail entry is judged on paired frames.
+At the operating point (tail-off FER 1e-2, found as above from 4,000-frame
+runs), tail off and tail on decode the same frames, and b counts the frames
+lost with tail mode only and c those lost without it only. The allowed FER
+excess is the rise of the tail-off FER on the same frames at 0.1 dB less. An
+entry passes when the one-sided 95% upper bound of the excess over n frames,
+``(b - c + 1.645 sqrt(b + c - (b - c)^2 / n)) / n``, is at most the allowed
+excess.
+
+The first run checks the T and S of the interface specification with C = 0,
+1 and 2 (seed 3, 40,000 frames per trial, 703 s). Only the three codes whose
+entry holds S have capped leaves, and on the other five the capped schedule
+is the uncapped one, so their counts are shared. The savings are those of
+the sequencer replay with d-lite tail leaves (``make budget CAP=C
+TAIL_TIMING=d-lite``).
+
+============ ======== ======= ========== ========== ========== ====== ====== ======
+Code (A/E)   Es/N0    Allowed b/c, C = 0 b/c, C = 1 b/c, C = 2 Saving Saving Saving
+                      excess                                   C = 0  C = 1  C = 2
+============ ======== ======= ========== ========== ========== ====== ====== ======
+DL 40/108    0.05 dB  0.00325 54/2       54/2       54/2       15.7%  15.7%  15.7%
+DL 40/216    -3.85 dB 0.00352 172/10     173/9      171/10     4.3%   14.6%  12.9%
+DL 40/432    -7.25 dB 0.00323 41/2       43/2       41/2       5.6%   9.7%   9.0%
+DL 60/864    -9.10 dB 0.00380 183/14     182/14     183/14     7.4%   16.2%  14.0%
+UL 16/216    -8.85 dB 0.00265 85/10      85/10      85/10      11.6%  11.6%  11.6%
+UL 64/256    -4.00 dB 0.00335 110/5      110/5      110/5      5.9%   5.9%   5.9%
+UL 100/576   -6.05 dB 0.00438 166/4      166/4      166/4      4.4%   4.4%   4.4%
+UL 200/1024  -6.00 dB 0.00605 218/7      218/7      218/7      6.7%   6.7%   6.7%
+Mean                                                           7.7%   10.6%  10.0%
+============ ======== ======= ========== ========== ========== ====== ====== ======
+
+The cap costs almost no frames. On the three codes with S, the frame errors
+with tail mode change by at most two in 40,000 between C = 0 and C = 1 (545
+to 547, 433 to 435 and 594 to 593), and C = 2 stays within one. The entry
+itself fails the check on DL 40/216, DL 60/864 and UL 100/576 at every C,
+with bounds of 0.00460, 0.00480 and 0.00459. These are three of the four
+codes that ``make fer`` put above 0.1 dB, so the loss comes from the tail
+leaves of the table and not from the cap.
+
+The second run is the greedy search of the whole-leaf rule with C = 1 and
+with C = 2 (seed 7, 30,000 frames per trial, S up to 8, 2,383 s). A step that
+fails in tail mode is retried with its S entry, which makes its leaf a capped
+list leaf, so the retry can fail where it would pass without the cap. Of the
+accepted states, the one of fewest decode cycles with d-lite tail leaves is
+kept. The table gives, per code, the cap of the larger saving, with the
+saving of the other cap for comparison.
+
+============ ======== ======= == ==== ========================== ======= ======= ====== =========
+Code (A/E)   Es/N0    Allowed C  T    S                          b/c     Bound   Saving Other cap
+                      excess
+============ ======== ======= == ==== ========================== ======= ======= ====== =========
+DL 40/108    0.05 dB  0.00327 2  60   69, 73, 81                 80/8    0.00291 27.2%  22.0%
+DL 40/216    -3.90 dB 0.00370 1  44   213, 217, 227, 232, 240    76/6    0.00283 20.9%  18.3%
+DL 40/432    -7.20 dB 0.00307 1  44   469, 473, 483, 485, 496    71/4    0.00271 16.4%  14.4%
+DL 60/864    -9.05 dB 0.00437 1  52   461, 467, 472, 482, 484,   116/3   0.00436 17.2%  12.7%
+                                      488
+UL 16/216    -8.90 dB 0.00337 2  36   221, 231, 235, 237, 243,   84/13   0.00291 15.1%  14.0%
+                                      245
+UL 64/256    -4.05 dB 0.00407 1  30   226, 228, 232              91/5    0.00340 12.8%  10.7%
+UL 100/576   -6.10 dB 0.00567 2  54   458, 460, 465              141/7   0.00513 8.1%   4.4%
+UL 200/1024  -6.05 dB 0.00753 1  62   962, 964                   202/8   0.00726 7.7%   7.2%
+Mean                                                                             15.7%
+============ ======== ======= == ==== ========================== ======= ======= ====== =========
+
+The savings are those of ``make budget`` with d-lite tail leaves (table
+"capped table, S up to 8"). The same table saves 14.9% with today's tail
+leaves and 16.0% with one-cycle tail leaves of every kind. With one cap for
+every code, the mean is 14.4% for C = 1 and 14.2% for C = 2. C = 1 stops
+the search of UL 100/576 at T = 32 (the table's T), because the trial at
+T = 48 with S entry 465 loses 193 frames with C = 1 against 141 with C = 2,
+and fails.
+
+A tail entry has four S registers, so the search also reports its best state
+with at most four S entries. Where that differs from the table above, it is:
+
+============ == ==== ====================== ======= ======= ======
+Code (A/E)   C  T    S                      b/c     Bound   Saving
+============ == ==== ====================== ======= ======= ======
+DL 40/216    1  40   217, 227, 232, 240     72/3    0.00277 19.2%
+DL 40/432    1  40   473, 483, 485, 496     46/3    0.00182 15.1%
+DL 60/864    1  44   472, 482, 484, 488     115/3   0.00433 16.2%
+UL 16/216    1  12   245                    66/4    0.00252 14.0%
+============ == ==== ====================== ======= ======= ======
+
+With four S entries the mean saving is 15.0% with d-lite tail leaves and
+14.2% without (``make budget``, "capped table, S up to 4"). For UL 16/216,
+C = 2 at T = 20 with S = 237, 243, 245 gives the same 14.0%.
+
+The search judges every trial on the frames that pick it, so its tables were
+checked again on the frame set of the first run (seed 3, 40,000 frames, 422 s).
+
+============ ======= ======= ======= ====== ======= ======= ======
+Code (A/E)   Allowed S up to 8               S up to 4
+             excess
+------------ ------- ---------------------- ----------------------
+\                    b/c     Bound   Result b/c     Bound   Result
+============ ======= ======= ======= ====== ======= ======= ======
+DL 40/108    0.00325 78/10   0.00209 pass   78/10   0.00209 pass
+DL 40/216    0.00352 85/8    0.00232 pass   72/4    0.00206 pass
+DL 40/432    0.00323 79/6    0.00220 pass   56/7    0.00155 pass
+DL 60/864    0.00380 183/14  0.00480 fail   182/14  0.00477 fail
+UL 16/216    0.00265 121/18  0.00306 fail   91/11   0.00241 pass
+UL 64/256    0.00335 126/8   0.00343 fail   126/8   0.00343 fail
+UL 100/576   0.00438 180/5   0.00493 fail   180/5   0.00493 fail
+UL 200/1024  0.00605 226/6   0.00612 fail   226/6   0.00612 fail
+============ ======= ======= ======= ====== ======= ======= ======
+
+Five codes fail with S up to 8 and four with S up to 4, against three for the
+table of the interface specification on the same frames. On DL 60/864 the
+capped tables have the counts of that table (183/14 and 182/14), so the
+failure most likely comes from tail leaves that all three share. The search stops where the bound on
+its own frames reaches the allowed excess (DL 60/864 passed there with 0.00436
+against 0.00437), and on another frame set such an entry lands on either side.
+The capped tables therefore predict a mean saving of 15.0% to 15.7% with
+d-lite tail leaves, but they do not yet meet the loss target on every code. A
+search that must hold on independent frames needs a margin in its acceptance
+rule, or a second frame set that every accepted step must also pass, and
+either will lower T on the codes that fail here.

@@ -66,6 +66,30 @@ TAIL_TABLES = {
 }
 TAIL_TABLE = TAIL_TABLES[TAIL_RULE]
 
+# T, S and C per code from tailsearch.py --caps 1 2, whole-leaf rule, S up to 8 and up to 4
+CAPPED_TABLES = {
+    8: {
+        (LINK_DL, 40, 108): (60, (69, 73, 81), 2),
+        (LINK_DL, 40, 216): (44, (213, 217, 227, 232, 240), 1),
+        (LINK_DL, 40, 432): (44, (469, 473, 483, 485, 496), 1),
+        (LINK_DL, 60, 864): (52, (461, 467, 472, 482, 484, 488), 1),
+        (LINK_UL, 16, 216): (36, (221, 231, 235, 237, 243, 245), 2),
+        (LINK_UL, 64, 256): (30, (226, 228, 232), 1),
+        (LINK_UL, 100, 576): (54, (458, 460, 465), 2),
+        (LINK_UL, 200, 1024): (62, (962, 964), 1),
+    },
+    4: {
+        (LINK_DL, 40, 108): (60, (69, 73, 81), 2),
+        (LINK_DL, 40, 216): (40, (217, 227, 232, 240), 1),
+        (LINK_DL, 40, 432): (40, (473, 483, 485, 496), 1),
+        (LINK_DL, 60, 864): (44, (472, 482, 484, 488), 1),
+        (LINK_UL, 16, 216): (12, (245,), 1),
+        (LINK_UL, 64, 256): (30, (226, 228, 232), 1),
+        (LINK_UL, 100, 576): (54, (458, 460, 465), 2),
+        (LINK_UL, 200, 1024): (62, (962, 964), 1),
+    },
+}
+
 
 def step_cycles(stage, log2n):
     cycles = max(1, (1 << (stage - 1)) // PE_PER_PATH)
@@ -333,6 +357,24 @@ def main():
               % (100 * sum(row[-1] for row in rows) / len(rows)))
 
     if options.pricing == PRICING_RTL:
+        for s_max, table in CAPPED_TABLES.items():
+            print()
+            print("capped table, S up to %d, whole-leaf rule" % s_max)
+            print("%-11s %4s %-28s %2s %8s " % ("code", "T", "S", "C", "no tail") +
+                  " ".join("%15s" % timing for timing in TAIL_TIMINGS))
+            rows = {timing: tail_savings(table, TAIL_WHOLE, options.L, timing=TAIL_TIMINGS[timing])
+                    for timing in TAIL_TIMINGS}
+            for index, code in enumerate(table):
+                t, s, cap = table[code]
+                print("%-11s %4d %-28s %2d %8d " % (code_name(code), t, ",".join(map(str, s)),
+                                                    cap, rows["rtl"][index][4]) +
+                      " ".join("%7d (%4.1f%%)" % (rows[timing][index][5],
+                                                  100 * rows[timing][index][6])
+                               for timing in TAIL_TIMINGS))
+            print("mean saving: " + ", ".join(
+                "%s %.1f%%" % (timing, 100 * sum(row[6] for row in rows[timing]) / len(table))
+                for timing in TAIL_TIMINGS))
+
         print()
         print_breakdown(tables[TAIL_WHOLE], options.L)
         print_predictions(tables[TAIL_WHOLE], options.L)

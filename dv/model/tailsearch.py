@@ -15,8 +15,8 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from budget import (CODE_SET, PRICING_ARCH, PRICING_RTL, PRICINGS, TAIL_TABLE, TAIL_TIMINGS,
-                    decode_cycles)
+from budget import (CAPPED_TABLES, CODE_SET, PRICING_ARCH, PRICING_RTL, PRICINGS, TAIL_TABLE,
+                    TAIL_TIMINGS, decode_cycles)
 from cfec_model.code import FROZEN, LINK_DL, code_params, construct
 from cfec_model.schedule import (LEAF_RATE0, MAX_FAST_LOG2, TAIL_RULE, TAIL_RULES, TAIL_SPLIT,
                                  TAIL_WHOLE, Leaf, build_schedule, node_kind)
@@ -370,34 +370,41 @@ def parse_entry(text):
 def run_check(pool, options, log):
     tables = {}
     for text in options.tail:
+        name, _, text = text.rpartition("=")
         rule, code, t, s, cap = parse_entry(text)
-        tables.setdefault(variant_name(rule, cap), (rule, cap, {}))[2][code] = (t, s)
+        name = name or variant_name(rule, cap)
+        if tables.setdefault(name, (rule, {}))[0] != rule:
+            raise ValueError("table %s mixes rules" % name)
+        tables[name][1][code] = (t, s, cap)
     if options.built:
         for cap in options.caps:
-            name = variant_name("built", cap)
-            tables.setdefault(name, (TAIL_RULE, cap, {}))[2].update(TAIL_TABLE)
+            tables[variant_name("built", cap)] = (TAIL_RULE, {
+                code: (t, s, cap) for code, (t, s) in TAIL_TABLE.items()})
+    if options.capped:
+        for s_max, table in CAPPED_TABLES.items():
+            tables["capped-s%d" % s_max] = (TAIL_WHOLE, dict(table))
     if not tables:
         log("no tail entries to check")
         return 1
 
     rows = {name: [] for name in tables}
-    codes = [code for code in CODE_SET if any(code in table for _, _, table in tables.values())]
-    codes += [code for _, _, table in tables.values() for code in table if code not in codes]
+    codes = [code for code in CODE_SET if any(code in table for _, table in tables.values())]
+    codes += [code for _, table in tables.values() for code in table if code not in codes]
     for code in codes:
         started = time.time()
         trials, base = start_code(pool, code, options, log)
-        for name, (rule, cap, table) in tables.items():
+        for name, (rule, table) in tables.items():
             if code not in table:
                 continue
-            row = dict(base, **judged(trials, *table[code], rule, cap, options))
+            row = dict(base, **judged(trials, *table[code][:2], rule, table[code][2], options))
             rows[name].append(row)
             log("  %-10s %s, %s" % (name, outcome_text(row, options.frames),
                                     "pass" if row["passed"] else "FAIL"))
         log("  %d runs, %.0f s" % (trials.runs, time.time() - started))
 
-    for name, (rule, cap, _) in tables.items():
-        summary(log, rows[name], options.frames, "paired check, %s (rule %s, C %d), seed %d" % (
-            name, rule, cap, options.seed), options)
+    for name, (rule, _) in tables.items():
+        summary(log, rows[name], options.frames, "paired check, %s (rule %s), seed %d" % (
+            name, rule, options.seed), options)
     with open(os.path.join(options.out, "check_seed%d.json" % options.seed), "w") as handle:
         json.dump(rows, handle, indent=1)
     return 0 if all(row["passed"] for name in rows for row in rows[name]) else 1
@@ -426,9 +433,12 @@ def main():
     parser.add_argument("--check", action="store_true",
                         help="judge tail entries on one frame set instead of searching")
     parser.add_argument("--tail", action="append", default=[],
-                        help="RULE:link:A:E:T:S1,S2[:C] entry of --check")
+                        help="[NAME=]RULE:link:A:E:T:S1,S2[:C] entry of --check, grouped by "
+                             "NAME or by rule and cap")
     parser.add_argument("--built", action="store_true",
                         help="add the tail table of budget.py to --check, once per cap")
+    parser.add_argument("--capped", action="store_true",
+                        help="add the capped tables of budget.py to --check")
     options = parser.parse_args()
     if options.pricing == PRICING_ARCH and options.tail_timing != "rtl":
         parser.error("--tail-timing needs the sequencer replay")

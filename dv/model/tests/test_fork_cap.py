@@ -3,12 +3,13 @@ from types import SimpleNamespace
 import numpy as np
 import pytest
 
-from budget import CODE_SET, TAIL_TABLES, code_budget
+from budget import CAPPED_TABLES, CODE_SET, TAIL_TABLES, code_budget
 from cfec_model.code import FROZEN, INFO, LINK_DL, code_params, construct
 from cfec_model.decoder import FixedDecoder
 from cfec_model.schedule import (LEAF_INFO, LEAF_RATE0, LEAF_RATE1, LEAF_REP, LEAF_SPC,
                                  TAIL_WHOLE, Leaf, build_schedule)
 from cfec_model.timing import NO_REDUCTION, Timing, leaf_phases
+from fer import run_chunk
 from tailsearch import entry_text, parse_entry, schedule_cycles, search
 from test_tail_rules import noisy_channel
 
@@ -210,3 +211,18 @@ def test_entry_text():
     assert parse_entry("whole:dl:40:432:24:496:1") == ("whole", code, 24, (496,), 1)
     assert parse_entry("whole:dl:40:432:24:496") == ("whole", code, 24, (496,), 0)
     assert parse_entry(entry_text("whole", code, 16, ())) == ("whole", code, 16, (), 0)
+
+
+@pytest.mark.parametrize("s_max", sorted(CAPPED_TABLES))
+def test_capped_tables(s_max):
+    table = CAPPED_TABLES[s_max]
+    assert set(table) == set(CODE_SET)
+    for code, (t, s, cap) in table.items():
+        n = code_params(*code).n
+        assert 0 < t <= n and cap in (1, 2)
+        assert len(s) <= s_max
+        assert all(n - t <= x < n for x in s)
+        schedule = build_schedule(construct(code_params(*code)).kinds, tail_t=t, tail_s=s,
+                                  fork_cap=cap)
+        errors = run_chunk((code, "fixed", 6.0, 40, 3, 4.0, 0, (), TAIL_WHOLE, True, 8, schedule))
+        assert not errors.any()
