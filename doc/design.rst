@@ -661,6 +661,23 @@ splits off now update in one cycle. The S leaves are the largest single loss
 three uplink codes without S need a larger T on every rule, from 24 to 80, and
 their frame-error loss at that T must come from ``make tailsearch``.
 
+The cap recovers most of what e3 bounds. At the T and S of the table, FORKS
+of 1 brings the built design from 7.7% to 10.6%, against 12.4% for d with
+e3. Only the three downlink codes whose entry holds S gain from the cap. The
+one-cycle tail leaf that is built (Rate-0, information, Rate-1 and
+parity-check tail leaves) comes within 0.3 points of a one-cycle leaf of
+every kind (d), and the difference is the repetition and SPC tail leaves that
+keep their 3 cycles.
+
+The model document gives the frame-error loss of the cap (``make
+tailcap``). At the table's T and S, C = 1 changes the frame errors of tail
+mode by at most two in 40,000 on each code. The greedy search with the cap,
+C = 1 or 2 per code, finds larger T and more S entries, and its table is
+predicted to save 15.7% with d-lite tail leaves (15.0% with at most four S
+entries, ``make budget``). That table meets the loss target on the frames of
+the search but not on every code of an independent frame set, so it is not
+yet one that software can program.
+
 Synthesis
 ---------
 
