@@ -209,7 +209,8 @@ the one-cycle tail leaf) was read the same way, which added rows T8 to T14.
      - The model prices every variant with the cycle replay and judges its
        loss on paired frames before the rule is kept. The configured code
        set carries T, S and FORKS from that search.
-     - ``make budget``, ``make tailsearch``, ``top_tail_saving``.
+     - ``make budget``, ``make tailcap`` (search and confirmation on
+       independent frames), ``top_tail_saving``.
    * - T9
      - FORKS = 0 with an S leaf in the tail: a fork counter loaded with
        min(FORKS, f) gives a Rate-1 leaf no fork step, and so would every
@@ -240,8 +241,9 @@ the one-cycle tail leaf) was read the same way, which added rows T8 to T14.
    * - T12
      - Nothing chose FORKS, so its frame-error cost went unmeasured.
      - medium
-     - The search picks T, S and FORKS per code under the paired-frame bound.
-     - ``make tailsearch``.
+     - The search picks T, S and FORKS per code under the paired-frame bound,
+       and every entry is confirmed on an independent frame set.
+     - ``make tailcap``.
    * - T13
      - A driver built for the 16-byte stride writes entry 1's T at 0x310,
        which is now TAIL_S67(0).
