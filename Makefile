@@ -57,12 +57,10 @@ tailsearch:
 	$(PYTHON) dv/model/tailsearch.py --frames 30000 --seed 7 --workers 4
 
 tailcap:
-	$(PYTHON) dv/model/tailsearch.py --check --built --caps 0 1 2 --frames 40000 --seed 3 \
-	  --workers 4 --out build/tailcap
 	$(PYTHON) dv/model/tailsearch.py --rules whole --caps 1 2 --tail-timing d-lite --frames 30000 \
 	  --seed 7 --workers 4 --out build/tailcap
-	$(PYTHON) dv/model/tailsearch.py --check --capped --tail-timing d-lite --frames 40000 --seed 3 \
-	  --workers 4 --out build/tailcap/capped
+	$(PYTHON) dv/model/tailsearch.py --confirm 7 --rules whole --tail-timing d-lite --frames 60000 \
+	  --seed 3 --workers 4 --out build/tailcap
 
 # CROSS-CHECK WITH SIONNA, outside CI
 CROSSCHECK_VENV := build/crosscheck-venv

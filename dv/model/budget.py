@@ -10,6 +10,7 @@ from cfec_model.schedule import (LEAF_INFO, LEAF_NAMES, LEAF_PC, LEAF_RATE0, LEA
                                  LEAF_REP, TAIL_RULE, TAIL_RULES, TAIL_SPLIT, TAIL_SPLIT_S, TAIL_WHOLE,
                                  build_schedule, schedule_summary)
 from cfec_model import timing as rtl_timing
+from code_set import CODE_SET, TAIL_TABLE
 from cfec_model.timing import NO_REDUCTION, RTL, Timing, decode_timing
 
 # Pricing of the leaf schedule: a replay of the RTL sequencer with the RTL's leaf latencies
@@ -30,18 +31,8 @@ WRITE_BACK = 60
 DECISION = {LINK_DL: 60, LINK_UL: 150}
 LIMIT = {LINK_DL: 1200, LINK_UL: 3500}
 
-CODE_SET = [
-    (LINK_DL, 40, 108),
-    (LINK_DL, 40, 216),
-    (LINK_DL, 40, 432),
-    (LINK_DL, 60, 864),
-    (LINK_UL, 16, 216),
-    (LINK_UL, 64, 256),
-    (LINK_UL, 100, 576),
-    (LINK_UL, 200, 1024),
-]
-
-# T and S per code from tailsearch.py
+# Split-rule entries of an earlier search, kept to compare the rules. The whole-leaf entries
+# are the configured table.
 TAIL_TABLES = {
     TAIL_SPLIT: {
         (LINK_DL, 40, 108): (53, (76, 81)),
@@ -53,41 +44,7 @@ TAIL_TABLES = {
         (LINK_UL, 100, 576): (45, (468,)),
         (LINK_UL, 200, 1024): (93, (936, 944, 962, 964)),
     },
-    TAIL_WHOLE: {
-        (LINK_DL, 40, 108): (32, ()),
-        (LINK_DL, 40, 216): (32, (232, 240)),
-        (LINK_DL, 40, 432): (24, (496,)),
-        (LINK_DL, 60, 864): (44, (472, 482, 484, 488)),
-        (LINK_UL, 16, 216): (8, ()),
-        (LINK_UL, 64, 256): (16, ()),
-        (LINK_UL, 100, 576): (32, ()),
-        (LINK_UL, 200, 1024): (56, ()),
-    },
-}
-TAIL_TABLE = TAIL_TABLES[TAIL_RULE]
-
-# T, S and C per code from tailsearch.py --caps 1 2, whole-leaf rule, S up to 8 and up to 4
-CAPPED_TABLES = {
-    8: {
-        (LINK_DL, 40, 108): (60, (69, 73, 81), 2),
-        (LINK_DL, 40, 216): (44, (213, 217, 227, 232, 240), 1),
-        (LINK_DL, 40, 432): (44, (469, 473, 483, 485, 496), 1),
-        (LINK_DL, 60, 864): (52, (461, 467, 472, 482, 484, 488), 1),
-        (LINK_UL, 16, 216): (36, (221, 231, 235, 237, 243, 245), 2),
-        (LINK_UL, 64, 256): (30, (226, 228, 232), 1),
-        (LINK_UL, 100, 576): (54, (458, 460, 465), 2),
-        (LINK_UL, 200, 1024): (62, (962, 964), 1),
-    },
-    4: {
-        (LINK_DL, 40, 108): (60, (69, 73, 81), 2),
-        (LINK_DL, 40, 216): (40, (217, 227, 232, 240), 1),
-        (LINK_DL, 40, 432): (40, (473, 483, 485, 496), 1),
-        (LINK_DL, 60, 864): (44, (472, 482, 484, 488), 1),
-        (LINK_UL, 16, 216): (12, (245,), 1),
-        (LINK_UL, 64, 256): (30, (226, 228, 232), 1),
-        (LINK_UL, 100, 576): (54, (458, 460, 465), 2),
-        (LINK_UL, 200, 1024): (62, (962, 964), 1),
-    },
+    TAIL_WHOLE: TAIL_TABLE,
 }
 
 
@@ -357,23 +314,23 @@ def main():
               % (100 * sum(row[-1] for row in rows) / len(rows)))
 
     if options.pricing == PRICING_RTL:
-        for s_max, table in CAPPED_TABLES.items():
-            print()
-            print("capped table, S up to %d, whole-leaf rule" % s_max)
-            print("%-11s %4s %-28s %2s %8s " % ("code", "T", "S", "C", "no tail") +
-                  " ".join("%15s" % timing for timing in TAIL_TIMINGS))
-            rows = {timing: tail_savings(table, TAIL_WHOLE, options.L, timing=TAIL_TIMINGS[timing])
-                    for timing in TAIL_TIMINGS}
-            for index, code in enumerate(table):
-                t, s, cap = table[code]
-                print("%-11s %4d %-28s %2d %8d " % (code_name(code), t, ",".join(map(str, s)),
-                                                    cap, rows["rtl"][index][4]) +
-                      " ".join("%7d (%4.1f%%)" % (rows[timing][index][5],
-                                                  100 * rows[timing][index][6])
-                               for timing in TAIL_TIMINGS))
-            print("mean saving: " + ", ".join(
-                "%s %.1f%%" % (timing, 100 * sum(row[6] for row in rows[timing]) / len(table))
-                for timing in TAIL_TIMINGS))
+        table = TAIL_TABLE
+        print()
+        print("configured table, whole-leaf rule")
+        print("%-11s %4s %-28s %2s %8s " % ("code", "T", "S", "C", "no tail") +
+              " ".join("%15s" % timing for timing in TAIL_TIMINGS))
+        rows = {timing: tail_savings(table, TAIL_WHOLE, options.L, timing=TAIL_TIMINGS[timing])
+                for timing in TAIL_TIMINGS}
+        for index, code in enumerate(table):
+            t, s, cap = table[code]
+            print("%-11s %4d %-28s %2d %8d " % (code_name(code), t, ",".join(map(str, s)),
+                                                cap, rows["rtl"][index][4]) +
+                  " ".join("%7d (%4.1f%%)" % (rows[timing][index][5],
+                                              100 * rows[timing][index][6])
+                           for timing in TAIL_TIMINGS))
+        print("mean saving: " + ", ".join(
+            "%s %.1f%%" % (timing, 100 * sum(row[6] for row in rows[timing]) / len(table))
+            for timing in TAIL_TIMINGS))
 
         print()
         print_breakdown(tables[TAIL_WHOLE], options.L)

@@ -21,7 +21,7 @@ from cfec_model.decoder import FixedDecoder
 from cfec_model.float_scl import FloatListDecoder
 from cfec_model.ratematch import (arrival_positions, interleave_channel, recover, scale_llrs,
                                   select_bits)
-from cfec_model.schedule import TAIL_RULE, TAIL_RULES
+from cfec_model.schedule import TAIL_RULE, TAIL_RULES, build_schedule
 
 RNTI = 0x5A3C
 TARGETS = {"dci": (LINK_DL, 40, 432), "uci": (LINK_UL, 200, 1024)}
@@ -208,10 +208,15 @@ def tail_run(pool, options, table, rule):
     losses = []
     print("rule %s, %d frames per point, seed %d, LLR step %.2f"
           % (rule, options.frames, options.seed, options.step))
-    for code, (t, s) in table.items():
+    for code, entry in table.items():
+        t, s = entry[:2]
+        cap = entry[2] if len(entry) > 2 else 0
+        kinds = construct(code_params(*code)).kinds
+        schedule = build_schedule(kinds, fast=True, tail_t=t, tail_s=s, tail_rule=rule,
+                                  fork_cap=cap)
         centre = operating_point(pool, code, options.seed)
         curves = {"off": [], "on": []}
-        print("%s T=%d S=%s" % (code_name(code), t, ",".join(map(str, s)) or "-"))
+        print("%s T=%d S=%s C=%d" % (code_name(code), t, ",".join(map(str, s)) or "-", cap))
         print("%8s %10s %10s" % ("Es/N0", "tail off", "tail on"))
         es_n0 = centre - 0.5
         point = 0
@@ -220,7 +225,7 @@ def tail_run(pool, options, table, rule):
             off = measure(pool, code, "fixed", es_n0, options.frames, seed, options.step,
                           chunk=options.chunk).mean()
             on = measure(pool, code, "fixed", es_n0, options.frames, seed, options.step,
-                         t, s, chunk=options.chunk, tail_rule=rule).mean()
+                         t, s, chunk=options.chunk, tail_rule=rule, schedule=schedule).mean()
             curves["off"].append((es_n0, off))
             curves["on"].append((es_n0, on))
             print("%8.2f %10.4f %10.4f" % (es_n0, off, on))

@@ -21,6 +21,7 @@ from cfec_model.ratematch import scale_llrs
 from cfec_model.schedule import (LEAF_INFO, LEAF_NAMES, LEAF_PC, LEAF_RATE0, LEAF_RATE1, LEAF_REP,
                                  LEAF_SPC, build_schedule)
 from cfec_model.stream import stream_outcomes
+from code_set import CODE_SET, TAIL_TABLE
 
 REG_LLR_SCALE = 0x010
 REG_STREAM_TIMEOUT = 0x014
@@ -1211,17 +1212,7 @@ def tail_slots(t, slots, forks=0):
                      slots=slots)
 
 
-# Configured code set with its T and S (interface specification, tail mode)
-TAIL_CODE_SET = (
-    (LINK_DL, 40, 108, 32, ()),
-    (LINK_DL, 40, 216, 32, (232, 240)),
-    (LINK_DL, 40, 432, 24, (496,)),
-    (LINK_DL, 60, 864, 44, (472, 482, 484, 488)),
-    (LINK_UL, 16, 216, 8, ()),
-    (LINK_UL, 64, 256, 16, ()),
-    (LINK_UL, 100, 576, 32, ()),
-    (LINK_UL, 200, 1024, 56, ()),
-)
+TAIL_CODE_SET = tuple(code + TAIL_TABLE[code] for code in CODE_SET)
 
 
 def tail_schedule(job, registers):
@@ -1440,8 +1431,8 @@ def case_tail_code_set(case, rng, paths):
     rntis = dl_table(case, rng, 2)
     case.registers.scale_shift = 2
     levels = (0.0, -3.0, -5.0, -6.0, -1.0, -1.0, -3.0, -3.0)
-    for entry, (link, a, e, t, s) in enumerate(TAIL_CODE_SET):
-        case.registers.tail[entry] = TailEntry(t=t, s=s)
+    for entry, (link, a, e, t, s, forks) in enumerate(TAIL_CODE_SET):
+        case.registers.tail[entry] = TailEntry(t=t, s=s, forks=forks)
         snr = levels[entry]
         job = make_job(case, rng, link, a, e, rntis[entry % 2], snr=snr)
         job.note = tail_note(job, case.registers, snr)

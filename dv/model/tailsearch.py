@@ -7,6 +7,7 @@ for variable in ("OMP_NUM_THREADS", "OPENBLAS_NUM_THREADS", "MKL_NUM_THREADS"):
 import argparse
 import json
 import math
+import re
 import sys
 import time
 from concurrent.futures import ProcessPoolExecutor
@@ -15,12 +16,12 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from budget import (CAPPED_TABLES, CODE_SET, PRICING_ARCH, PRICING_RTL, PRICINGS, TAIL_TABLE,
-                    TAIL_TIMINGS, decode_cycles)
+from budget import PRICING_ARCH, PRICING_RTL, PRICINGS, TAIL_TIMINGS, decode_cycles
 from cfec_model.code import FROZEN, LINK_DL, code_params, construct
 from cfec_model.schedule import (LEAF_RATE0, MAX_FAST_LOG2, TAIL_RULE, TAIL_RULES, TAIL_SPLIT,
                                  TAIL_WHOLE, Leaf, build_schedule, node_kind)
 from cfec_model.timing import RTL, decode_timing
+from code_set import CODE_SET, TAIL_TABLE
 from fer import WORKERS, code_name, measure, operating_point, parse_code
 
 TAIL_SPLIT_S = "split-s"
@@ -331,7 +332,8 @@ def run_search(pool, options, log):
             ruled = time.time()
             t, s, trail = search(trials, rule, options.s_max, cap, price)
             full = dict(base, **judged(trials, t, s, rule, cap, options), trials=len(trail),
-                        seconds=time.time() - ruled)
+                        seconds=time.time() - ruled,
+                        trail=[[trial, list(entries), passed] for trial, entries, passed in trail])
             results[name]["full"].append(full)
             log("  %-10s %s, %d trials, %.0f s" % (name, outcome_text(full, options.frames),
                                                    len(trail), full["seconds"]))
@@ -377,12 +379,7 @@ def run_check(pool, options, log):
             raise ValueError("table %s mixes rules" % name)
         tables[name][1][code] = (t, s, cap)
     if options.built:
-        for cap in options.caps:
-            tables[variant_name("built", cap)] = (TAIL_RULE, {
-                code: (t, s, cap) for code, (t, s) in TAIL_TABLE.items()})
-    if options.capped:
-        for s_max, table in CAPPED_TABLES.items():
-            tables["capped-s%d" % s_max] = (TAIL_WHOLE, dict(table))
+        tables["configured"] = (TAIL_RULE, dict(TAIL_TABLE))
     if not tables:
         log("no tail entries to check")
         return 1
@@ -410,6 +407,135 @@ def run_check(pool, options, log):
     return 0 if all(row["passed"] for name in rows for row in rows[name]) else 1
 
 
+# CONFIRMATION ON OWN FRAMES
+
+TRIAL_LINE = re.compile(r"^    (\S+)\s+T=(\d+) S=([\d,]+|-): (\d+)/(\d+), bound ([\d.]+), (pass|fail)")
+
+
+class LoggedTrials:
+    """Search outcomes read back from a search log, so that a trail can be replayed.
+
+    The log prints a trial only the first time its schedule is met, so outcomes are keyed by
+    schedule, and a state whose schedule is missing raises instead of passing.
+    """
+
+    def __init__(self, code, outcomes):
+        self.kinds = construct(code_params(*code)).kinds
+        self.plain = tuple(build_schedule(self.kinds, fast=True))
+        self.known = {}
+        for rule, cap, t, s, passed in outcomes:
+            self.known[tuple(tail_schedule(self.kinds, t, s, rule, cap))] = passed
+
+    def accepts(self, t, s, rule, cap=0):
+        key = tuple(tail_schedule(self.kinds, t, s, rule, cap))
+        if key == self.plain:
+            return True
+        if key not in self.known:
+            raise KeyError("no logged outcome for T=%d S=%s C=%d" % (t, s_text(s), cap))
+        return self.known[key]
+
+
+def logged_outcomes(path):
+    """Trial outcomes of a search log, by code name."""
+    outcomes, code = {}, None
+    with open(path) as handle:
+        for line in handle:
+            if not line.startswith(" ") and ": Es/N0 " in line:
+                code = line.split(":")[0]
+                outcomes[code] = []
+                continue
+            match = TRIAL_LINE.match(line)
+            if match:
+                name, t, s, _, _, _, result = match.groups()
+                rule, _, cap = name.partition("-c")
+                entries = tuple(int(x) for x in s.split(",")) if s != "-" else ()
+                outcomes[code].append((rule, int(cap or 0), int(t), entries, result == "pass"))
+    return outcomes
+
+
+def search_trails(path, s_max=S_MAX):
+    """Trail per code and variant of a search, from its JSON or else replayed from its log."""
+    with open(path) as handle:
+        results = json.load(handle)
+    logged = None
+    trails = {}
+    for name, rows in results.items():
+        rule, _, cap = name.partition("-c")
+        for row in rows["full"]:
+            code = tuple(row["code"])
+            if "trail" in row:
+                trail = [(t, tuple(s), passed) for t, s, passed in row["trail"]]
+            else:
+                if logged is None:
+                    logged = logged_outcomes(path[:-len(".json")] + ".txt")
+                replay = LoggedTrials(code, logged[row["code_name"]])
+                trail = search(replay, rule, s_max, int(cap or 0))[2]
+            trails.setdefault(code, []).append((rule, int(cap or 0), trail))
+    return trails
+
+
+def candidates(kinds, trails, price):
+    """States accepted by the search, best saving first, one per schedule.
+
+    States that give the same schedule keep the one of fewest S entries and lowest cap.
+    """
+    states = {(0, (), TAIL_WHOLE, 0)}
+    for rule, cap, trail in trails:
+        states.update((t, tuple(sorted(s)), rule, cap) for t, s, passed in trail if passed)
+    best = {}
+    for t, s, rule, cap in states:
+        key = tuple(tail_schedule(kinds, t, s, rule, cap))
+        rank = (len(s), cap, t)
+        if key not in best or rank < best[key][0]:
+            best[key] = (rank, (t, s, rule, cap))
+    ranked = [state for _, state in best.values()]
+    return sorted(ranked, key=lambda state: (price(kinds, *state), len(state[1]), state[3],
+                                            -state[0]))
+
+
+def step_back(states, passes):
+    """First state that passes, with every state tried on the way."""
+    tried = []
+    for state in states:
+        passed = passes(state)
+        tried.append((state, passed))
+        if passed:
+            return state, tried
+    return None, tried
+
+
+def run_confirm(pool, options, log):
+    source = os.path.join(options.out, "search_seed%d.json" % options.confirm)
+    trails = search_trails(source, options.s_max)
+    timing = TAIL_TIMINGS[options.tail_timing]
+
+    def price(kinds, t, s, rule, cap):
+        return schedule_cycles(kinds, t, s, rule, cap, options.pricing, timing)
+
+    rows = []
+    codes = [CODE_SET[i] for i in options.codes] if options.codes else CODE_SET
+    for code in codes:
+        started = time.time()
+        trials, base = start_code(pool, code, options, log)
+        states = candidates(trials.kinds, trails[code], price)
+        log("  %d accepted states from the seed %d search" % (len(states), options.confirm))
+        state, tried = step_back(states, lambda state: trials.accepts(*state))
+        t, s, rule, cap = state
+        row = dict(base, **judged(trials, t, s, rule, cap, options), stepped_back=len(tried) - 1,
+                   tried=[[t, list(s), cap, passed] for (t, s, _, cap), passed in tried])
+        rows.append(row)
+        log("  confirmed %s, %d stepped back, %.0f s" % (
+            outcome_text(row, options.frames), row["stepped_back"], time.time() - started))
+        with open(os.path.join(options.out, "confirm_seed%d.json" % options.seed), "w") as handle:
+            json.dump(rows, handle, indent=1)
+
+    summary(log, rows, options.frames, "confirmed table, search seed %d, frames seed %d" % (
+        options.confirm, options.seed), options)
+    log("entries: " + " ".join(entry_text(TAIL_WHOLE, tuple(row["code"]), row["t"], row["s"],
+                                          row["cap"]) for row in rows))
+    return 0 if all(row["passed"] for row in rows) else 1
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--frames", type=int, default=20000)
@@ -420,7 +546,7 @@ def main():
                         default=[TAIL_WHOLE, TAIL_SPLIT_S])
     parser.add_argument("--caps", type=int, nargs="*", default=[0],
                         help="fork-step caps C of the S leaves, searched under the whole-leaf "
-                             "rule and checked on the built table, 0 for none")
+                             "rule, 0 for none")
     parser.add_argument("--pricing", choices=PRICINGS, default=PRICING_RTL,
                         help="decode cycles from the sequencer replay or the architecture table")
     parser.add_argument("--tail-timing", choices=sorted(TAIL_TIMINGS), default="rtl",
@@ -436,19 +562,24 @@ def main():
                         help="[NAME=]RULE:link:A:E:T:S1,S2[:C] entry of --check, grouped by "
                              "NAME or by rule and cap")
     parser.add_argument("--built", action="store_true",
-                        help="add the tail table of budget.py to --check, once per cap")
-    parser.add_argument("--capped", action="store_true",
-                        help="add the capped tables of budget.py to --check")
+                        help="add the configured table of code_set.py to --check")
+    parser.add_argument("--confirm", type=int, metavar="SEED",
+                        help="step back the states of the seed SEED search until one passes "
+                             "on the frames of --seed")
     options = parser.parse_args()
     if options.pricing == PRICING_ARCH and options.tail_timing != "rtl":
         parser.error("--tail-timing needs the sequencer replay")
 
-    name = "check" if options.check else "search"
+    if options.confirm is not None:
+        name, run = "confirm", run_confirm
+    elif options.check:
+        name, run = "check", run_check
+    else:
+        name, run = "search", run_search
     log = Log(os.path.join(options.out, "%s_seed%d.txt" % (name, options.seed)))
     started = time.time()
     with ProcessPoolExecutor(options.workers) as pool:
-        status = run_check(pool, options, log) if options.check else run_search(pool, options,
-                                                                               log)
+        status = run(pool, options, log)
     log("total %.0f s on %d workers" % (time.time() - started, options.workers))
     return status
 

@@ -3,13 +3,14 @@ from types import SimpleNamespace
 import numpy as np
 import pytest
 
-from budget import CAPPED_TABLES, CODE_SET, TAIL_TABLES, code_budget
+from budget import TAIL_TABLES, code_budget
 from cfec_model.code import FROZEN, INFO, LINK_DL, code_params, construct
 from cfec_model.decoder import FixedDecoder
 from cfec_model.schedule import (LEAF_INFO, LEAF_RATE0, LEAF_RATE1, LEAF_REP, LEAF_SPC,
                                  TAIL_WHOLE, Leaf, build_schedule)
 from cfec_model.timing import NO_REDUCTION, Timing, leaf_phases
 from fer import run_chunk
+from code_set import CODE_SET, TAIL_TABLE
 from tailsearch import entry_text, parse_entry, schedule_cycles, search
 from test_tail_rules import noisy_channel
 
@@ -70,7 +71,7 @@ def traced(construction, schedule, channel):
 def test_cap_truncates_forks(cap):
     code = (LINK_DL, 60, 864)
     construction = construct(code_params(*code))
-    t, s = TAIL_TABLES[TAIL_WHOLE][code]
+    t, s = 44, (472, 482, 484, 488)
     plain = build_schedule(construction.kinds, tail_t=t, tail_s=s)
     capped = build_schedule(construction.kinds, tail_t=t, tail_s=s, fork_cap=cap)
     marked = [index for index, leaf in enumerate(capped) if leaf.fork_cap]
@@ -96,7 +97,7 @@ def test_cap_truncates_forks(cap):
 def test_no_cap_is_unchanged():
     code = (LINK_DL, 40, 216)
     construction = construct(code_params(*code))
-    t, s = TAIL_TABLES[TAIL_WHOLE][code]
+    t, s = TAIL_TABLE[code][:2]
     assert build_schedule(construction.kinds, tail_t=t, tail_s=s, fork_cap=0) == \
         build_schedule(construction.kinds, tail_t=t, tail_s=s)
 
@@ -151,8 +152,8 @@ def test_tail_lite_latency():
 
 def test_capped_budget():
     # DL 40/432 at T = 24, S = 496: the Rate-1 leaf of 16 bits loses 6 of its 7 fork steps
-    code = CODE_SET[2]
-    t, s = TAIL_TABLES[TAIL_WHOLE][code]
+    code = (LINK_DL, 40, 432)
+    t, s = 24, (496,)
     _, full = code_budget(*code, tail=(t, s))
     _, capped = code_budget(*code, tail=(t, s), fork_cap=1)
     assert full["cycles"] - capped["cycles"] == 3 * 6
@@ -213,14 +214,12 @@ def test_entry_text():
     assert parse_entry(entry_text("whole", code, 16, ())) == ("whole", code, 16, (), 0)
 
 
-@pytest.mark.parametrize("s_max", sorted(CAPPED_TABLES))
-def test_capped_tables(s_max):
-    table = CAPPED_TABLES[s_max]
-    assert set(table) == set(CODE_SET)
-    for code, (t, s, cap) in table.items():
+def test_configured_table():
+    assert set(TAIL_TABLE) == set(CODE_SET)
+    for code, (t, s, cap) in TAIL_TABLE.items():
         n = code_params(*code).n
-        assert 0 < t <= n and cap in (1, 2)
-        assert len(s) <= s_max
+        assert 0 <= t <= n and cap in (0, 1, 2)
+        assert len(s) <= 8
         assert all(n - t <= x < n for x in s)
         schedule = build_schedule(construct(code_params(*code)).kinds, tail_t=t, tail_s=s,
                                   fork_cap=cap)

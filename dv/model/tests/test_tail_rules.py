@@ -186,9 +186,10 @@ def test_tail_leaf_price():
 def test_table_entries(rule):
     table = TAIL_TABLES[rule]
     assert set(table) == set(CODE_SET)
-    for code, (t, s) in table.items():
+    for code, entry in table.items():
+        t, s = entry[:2]
         n = code_params(*code).n
-        assert 0 <= t <= n and len(s) <= 4
+        assert 0 <= t <= n and len(s) <= 8
         assert all(n - t <= x < n for x in s)
 
 
@@ -301,7 +302,8 @@ def test_batch_encoder_matches_model():
 
 @pytest.mark.parametrize("rule", TAIL_RULES)
 def test_table_decodes_clean_frames(rule):
-    for code, (t, s) in TAIL_TABLES[rule].items():
+    for code, entry in TAIL_TABLES[rule].items():
+        t, s = entry[:2]
         errors = run_chunk((code, "fixed", 6.0, 40, 3, 4.0, t, s, rule, True, 8))
         assert not errors.any()
 
