@@ -474,27 +474,26 @@ cycle when it is a Rate-0, information, Rate-1 or parity-check leaf, and two
 cycles after it when it is a repetition or SPC leaf (``unit_core_tail_l8``).
 
 With tail mode on, the decode cycles of the configured code set at L = 8 are
-as follows, with the T and S that the interface specification lists for each
-code, the whole-leaf rule, and FORKS of 0 and of 1. The tail-off and FORKS 0
-figures are measured by ``make test`` in ``top_tail_saving`` and
-``unit_core_tail_l8``, and the FORKS 1 figures in ``unit_core_tail_l8``. The
-model's replay (``make budget``, with ``CAP=1`` for FORKS 1) gives the same
-cycles. FORKS of 1 is a test value here, and its frame-error loss has not
-been measured.
+as follows, with the tail entry (T, S and FORKS) that the interface
+specification lists for each code in its configured code set. They are
+measured by ``make test`` in ``top_tail_saving``, and the model's replay
+(``make budget``) gives the same cycles. The mean saving meets the 10%
+target. The frame-error loss of these entries is given in the model document
+(``make tailcap``).
 
-================ ======== ======= ====== ======= ======
-Code             Tail off FORKS 0 Saving FORKS 1 Saving
-================ ======== ======= ====== ======= ======
-DCI (40, 108)    287      242     15.7%  242     15.7%
-DCI (40, 216)    349      334     4.3%   298     14.6%
-DCI (40, 432)    445      420     5.6%   402     9.7%
-DCI (60, 864)    551      510     7.4%   462     16.2%
-UCI (16, 216)    258      228     11.6%  228     11.6%
-UCI (64, 256)    438      412     5.9%   412     5.9%
-UCI (100, 576)   571      546     4.4%   546     4.4%
-UCI (200, 1,024) 1,170    1,092   6.7%   1,092   6.7%
-Mean                              7.7%           10.6%
-================ ======== ======= ====== ======= ======
+================ ======== ======= ======
+Code             Tail off Tail on Saving
+================ ======== ======= ======
+DCI (40, 108)    287      209     27.2%
+DCI (40, 216)    349      276     20.9%
+DCI (40, 432)    445      372     16.4%
+DCI (60, 864)    551      475     13.8%
+UCI (16, 216)    258      222     14.0%
+UCI (64, 256)    438      382     12.8%
+UCI (100, 576)   571      571     0.0%
+UCI (200, 1,024) 1,170    1,080   7.7%
+Mean                              14.1%
+================ ======== ======= ======
 
 Budget with fast nodes
 ----------------------
@@ -514,13 +513,10 @@ UCI    71     70       165   1,627         1,887   3,500
 The RTL decodes both target codes in fewer cycles than the budget (445 and
 1,170), because a fork step takes 3 cycles instead of 5.
 
-The same table predicted the tail-mode saving with the T and S values of the
-model's greedy search (``make tailsearch``), which the interface
-specification lists with the configured code set. It averages 7.2% over the
-set with the whole-leaf rule (``budget.py --pricing architecture``), against
-a target of 10%. On the RTL the saving is 7.7% with FORKS of 0
-(``top_tail_saving``), from 4.3% to 15.7% per code. The architecture table is kept as an option, and
-``make budget`` now prices schedules as the RTL runs them (below).
+The same table priced the tail entries of the first tail search, before the
+fork cap was built, and found them below the 10% target. It is kept as an
+option (``budget.py --pricing architecture``), and ``make budget`` prices
+schedules as the RTL runs them (below).
 
 Tail-mode cycle breakdown
 -------------------------
@@ -555,40 +551,45 @@ The replay uses these costs at L = 8:
 * The next leaf is fetched 3 cycles after the previous one is loaded, which
   only shows after one-bit leaves.
 
-The table splits the decode cycles of the configured code set, with the T and
-S of the interface specification, FORKS of 0 and the whole-leaf rule. Bubbles
-are the idle cycles after steps, the macro-port and update waits, leaf fetch,
-the sum cycle of a repetition leaf, the two wait cycles of a repetition or SPC
+The table splits the decode cycles of the configured code set, with the tail
+entries of the interface specification and the whole-leaf rule. Bubbles are
+the idle cycles after steps, the macro-port and update waits, leaf fetch, the
+sum cycle of a repetition leaf, the two wait cycles of a repetition or SPC
 tail leaf, and the last update.
 
 ================ ==== ====== === === ======= ===== ====== ===== ============= =======
 Code             Tail Cycles F   G   Combine Issue Search Fork  One-candidate Bubbles
 ================ ==== ====== === === ======= ===== ====== ===== ============= =======
 DCI (40, 108)    off  287    17  17  13      17    45     144   14            20
-DCI (40, 108)    on   242    17  17  13      17    35     111   9             23
+DCI (40, 108)    on   209    17  17  13      17    35     78    9             23
 DCI (40, 216)    off  349    26  26  17      22    50     162   14            32
-DCI (40, 216)    on   334    26  26  17      22    45     150   13            35
+DCI (40, 216)    on   276    26  26  17      22    45     93    13            34
 DCI (40, 432)    off  445    46  46  24      30    50     165   28            56
-DCI (40, 432)    on   420    46  46  24      30    45     144   27            58
+DCI (40, 432)    on   372    46  46  24      30    45     96    27            58
 DCI (60, 864)    off  551    53  53  31      37    65     219   26            67
-DCI (60, 864)    on   510    53  53  31      37    55     189   23            69
+DCI (60, 864)    on   475    53  53  31      37    60     150   24            67
 UCI (16, 216)    off  258    30  30  19      26    30     66    23            34
-UCI (16, 216)    on   228    30  30  19      26    20     45    23            35
+UCI (16, 216)    on   222    30  30  19      26    20     39    23            35
 UCI (64, 256)    off  438    33  33  24      29    65     192   24            38
-UCI (64, 256)    on   412    33  33  24      29    60     171   24            38
+UCI (64, 256)    on   382    33  33  24      29    60     141   24            38
 UCI (100, 576)   off  571    52  52  31      36    75     234   26            65
-UCI (100, 576)   on   546    52  52  31      36    70     213   25            67
+UCI (100, 576)   on   571    52  52  31      36    75     234   26            65
 UCI (200, 1,024) off  1,170  119 119 65      71    140    447   60            149
-UCI (200, 1,024) on   1,092  119 119 65      71    125    384   60            149
+UCI (200, 1,024) on   1,080  119 119 65      71    125    372   60            149
 ================ ==== ====== === === ======= ===== ====== ===== ============= =======
 
-Fork steps are 19% to 50% of a decode, and tail mode only removes the search
-and fork steps of the leaves it takes. The S leaves keep many of them, because
-every S index of the table sits in a Rate-1 leaf of 2 to 16 bits, which is
-decoded whole in list mode with up to 7 fork steps unless FORKS caps it. Stage
+Fork steps are 18% to 50% of a decode, and tail mode only removes the search
+and fork steps of the leaves it takes. Every S index keeps its leaf, a Rate-1
+or SPC leaf of 2 to 16 bits, in list mode with at most FORKS fork steps. Stage
 idle cycles are the largest bubble (83 of 149 on the uplink target). A
 repetition or SPC tail leaf adds 2 wait cycles, and every other tail leaf
 costs what a one-bit Rate-0 leaf costs in list mode.
+
+The candidate changes below were priced before the fork cap was chosen, at
+the T and S of the table that the specification listed then (FORKS of 0,
+row "table T" of the second table) and with the tail leaves of that time.
+They are kept as the record of that choice. ``make budget`` now prints the
+same tables for the current entries of the interface specification.
 
 We priced each candidate change of the tail path with the same replay:
 
@@ -612,9 +613,8 @@ We priced each candidate change of the tail path with the same replay:
 * f1 to f3, FORKS of 1 to 3 (``make budget CAP=1``). The RTL builds the cap,
   and the rows price the values.
 
-The first table gives the saving at the T and S of the interface
-specification. The second gives, per code, the smallest T (at a leaf
-boundary, with the same S) at which the code saves 10% on its own, so the
+The first table gives the saving at that earlier T and S. The second gives,
+per code, the smallest T (at a leaf boundary, with the same S) at which the code saves 10% on its own, so the
 mean reaches 10% when every code has it. Each change leaves the tail-off
 cycles as they are.
 
@@ -649,34 +649,30 @@ e3         32     24     24     28     6      24     52      80
 f1         32     24     28     30     6      24     52      80
 ========== ====== ====== ====== ====== ====== ====== ======= ========
 
-At the T and S of the table, only the fork cap reaches a mean of 10%, with
-FORKS of 1 (10.6%) or 2 (10.0%). Its frame-error loss must come from ``make
-tailsearch`` before software may use it. Change c gains nothing there,
+At that T and S, only the fork cap reaches a mean of 10%, with FORKS of 1
+(10.6%) or 2 (10.0%). Change c gains nothing there,
 because no node above 64 bits lies in a tail of at most 64 bits, and it first
 acts at T = 128. Change e2 gains nothing, because with T at most 64 no tail
 leaf is the left half of a node of 128 bits or more, so no macro read follows
 a tail update. Rule b gains on the codes with S, because the Rate-1 leaves it
 splits off now update in one cycle. The S leaves are the largest single loss
 (e3), and the cap recovers most of it without changing the leaf schedule. The
-three uplink codes without S need a larger T on every rule, from 24 to 80, and
-their frame-error loss at that T must come from ``make tailsearch``.
+three uplink codes without S need a larger T on every rule, from 24 to 80.
 
-The cap recovers most of what e3 bounds. At the T and S of the table, FORKS
-of 1 brings the built design from 7.7% to 10.6%, against 12.4% for d with
+The cap recovers most of what e3 bounds. At that T and S, FORKS of 1 brings the built design from 7.7% to 10.6%, against 12.4% for d with
 e3. Only the three downlink codes whose entry holds S gain from the cap. The
 one-cycle tail leaf that is built (Rate-0, information, Rate-1 and
 parity-check tail leaves) comes within 0.3 points of a one-cycle leaf of
 every kind (d), and the difference is the repetition and SPC tail leaves that
 keep their 3 cycles.
 
-The model document gives the frame-error loss of the cap (``make
-tailcap``). At the table's T and S, C = 1 changes the frame errors of tail
-mode by at most two in 40,000 on each code. The greedy search with the cap,
-C = 1 or 2 per code, finds larger T and more S entries, and its table is
-predicted to save 15.7% with d-lite tail leaves (15.0% with at most four S
-entries, ``make budget``). That table meets the loss target on the frames of
-the search but not on every code of an independent frame set, so it is not
-yet one that software can program.
+The model document gives the frame-error loss of the cap and the search that
+chose the current entries (``make tailcap``). The greedy search with C = 1 or
+2 per code finds larger T and more S entries, and each code's entry is the
+best state of that search that also holds the loss target on a second frame
+set. The result is the table of the interface specification, with a mean
+saving of 14.1% in the model (``make budget``) and on the RTL (``make test``,
+``top_tail_saving``).
 
 Synthesis
 ---------

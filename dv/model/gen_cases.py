@@ -1438,7 +1438,8 @@ def case_tail_code_set(case, rng, paths):
         job.note = tail_note(job, case.registers, snr)
         twin = add_job(case, replace(job, tag=0, tail_en=1, tail_idx=entry), case.payloads[-1])
         twin.note = tail_note(twin, case.registers, snr)
-    require_cover(case, ("link DL", "link UL", "S leaf inside the tail", "tail rep"))
+    require_cover(case, ("link DL", "link UL", "S leaf inside the tail", "capped rate1 16",
+                         "capped spc 16"))
 
 
 def case_tail_reset(case, rng, paths):
