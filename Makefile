@@ -61,6 +61,8 @@ tailcap:
 	  --seed 7 --workers 4 --out build/tailcap
 	$(PYTHON) dv/model/tailsearch.py --confirm 7 --rules whole --tail-timing d-lite --frames 60000 \
 	  --seed 3 --workers 4 --out build/tailcap
+	$(PYTHON) dv/model/tailsearch.py --check --built --tail-timing d-lite --frames 60000 --seed 11 \
+	  --workers 4 --out build/tailcap/fresh
 
 # CROSS-CHECK WITH SIONNA, outside CI
 CROSSCHECK_VENV := build/crosscheck-venv

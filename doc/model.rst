@@ -392,11 +392,34 @@ Five codes keep the search's best state. Three were stepped back:
   keeps tail mode off. Its first tail step already takes a 32-bit leaf.
 
 UL 64/256 and UL 200/1024 pass with little margin (0.00316 against 0.00333,
-and 0.00606 against 0.00617), so they sit at the edge of the target on these
-frames too. The seed 3 frames also chose among the states, and the first
-40,000 of them are the frames of the earlier check below, so a check on
-frames that took no part in the choice is the fair measure of the table
-(``tailsearch.py --check --built`` with another seed).
+and 0.00606 against 0.00617). The seed 3 frames also chose among the states,
+and their first 40,000 are the frames of the earlier check below, so the
+table was checked once more on frames that took no part in the choice (seed
+11, 60,000 frames, ``make tailcap``, 359 s):
+
+============ ======== ======= ====== ======= ======
+Code (A/E)   Es/N0    Allowed b/c    Bound   Result
+                      excess
+============ ======== ======= ====== ======= ======
+DL 40/108    0.05 dB  0.00380 138/21 0.00230 pass
+DL 40/216    -3.85 dB 0.00345 94/11  0.00166 pass
+DL 40/432    -7.20 dB 0.00317 115/9  0.00207 pass
+DL 60/864    -9.20 dB 0.00545 226/21 0.00385 pass
+UL 16/216    -8.70 dB 0.00215 123/12 0.00217 fail
+UL 64/256    -4.15 dB 0.00473 208/20 0.00355 pass
+UL 100/576   -6.05 dB 0.00505 0/0    0       pass
+UL 200/1024  -6.00 dB 0.00593 340/10 0.00601 fail
+============ ======== ======= ====== ======= ======
+
+UL 16/216 and UL 200/1024 fail by about 1% of the allowed excess, and their
+point estimates of the excess (0.00185 and 0.00550) are below it. One check
+of a state at the edge of the target passes or fails by chance, so the
+confirmation lowers the failures but does not remove them. Holding the bound
+on any frame set needs a margin in the acceptance rule, which will cost
+saving on the codes that sit at the edge. In the order of the confirmation,
+the next state of UL 16/216 is T = 20 with S = 237, 243, 245 and FORKS of 2
+(14.0%), and that of UL 200/1024 is T = 60 with S = 964 and FORKS of 1
+(7.4%).
 
 Earlier tables
 ~~~~~~~~~~~~~~

@@ -576,13 +576,14 @@ built.
    * - Item
      - Reason
    * - Tail-mode frame-error loss of 0.1 dB
-     - Met in the model, not yet measured on the RTL. With the entries of the
-       configured code set, every code holds the paired 95% bound at FER
-       1e-2 on 60,000 frames (``make tailcap``). UL 64/256 and UL 200/1024
-       pass with little margin (bounds 0.00316 and 0.00606 against allowed
-       excesses of 0.00333 and 0.00617), and those frames also chose among
-       the search's states. The RTL's loss in tail mode comes from ``make
-       fer-rtl``, which has not been run with these entries.
+     - Not met on every code. With the entries of the configured code set,
+       every code holds the paired 95% bound at FER 1e-2 on the 60,000 frames
+       of the confirmation (seed 3, ``make tailcap``). On a further 60,000
+       frames (seed 11, ``make tailcap``) UL 16/216 and UL 200/1024 fail by
+       about 1% of the allowed excess (bounds 0.00217 and 0.00601 against
+       0.00215 and 0.00593), while the other six codes pass. The RTL's loss in
+       tail mode comes from ``make fer-rtl``, which has not been run with
+       these entries.
    * - Encoder throughput
      - One encode job runs at a time, and the next payload read waits for
        the previous write. At the top a DCI job takes 117 cycles and a UCI job
