@@ -363,21 +363,20 @@ the search log, and the stage does not rerun the search. It took 6 minutes
 Confirmed table (``make tailcap``, seed 3, 60,000 frames, savings from the
 sequencer replay with d-lite tail leaves):
 
-============ ======== ======= == ======================= ===== ====== ======= ========== ======
-Code (A/E)   Es/N0    Allowed T  S                       FORKS b/c    Bound   Cycles     Saving
+============ ======== ======= == ======================= ===== ====== ======= ============== ======
+Code (A/E)   Es/N0    Allowed T  S                       FORKS b/c    Bound   Cycles         Saving
                       excess
-============ ======== ======= == ======================= ===== ====== ======= ========== ======
-DL 40/108    0.05 dB  0.00312 60 69, 73, 81              2     131/19 0.00220 287 to 209 27.2%
-DL 40/216    -3.85 dB 0.00370 44 213, 217, 227, 232, 240 1     121/10 0.00216 349 to 276 20.9%
-DL 40/432    -7.25 dB 0.00312 44 469, 473, 483, 485, 496 1     121/10 0.00216 445 to 372 16.4%
-DL 60/864    -9.10 dB 0.00433 40 472, 482, 484, 488      1     204/16 0.00354 551 to 475 13.8%
-UL 16/216    -8.85 dB 0.00265 12 245                     1     135/13 0.00237 258 to 222 14.0%
-UL 64/256    -4.00 dB 0.00333 30 226, 228, 232           1     179/12 0.00316 438 to 382 12.8%
-UL 100/576   -6.05 dB 0.00417 0  none                    0     0/0    0       571 to 571 0.0%
-UL 200/1024  -6.00 dB 0.00617 62 962, 964                1     341/8  0.00606 1,170 to   7.7%
-                                                                              1,080
-Mean                                                                                     14.1%
-============ ======== ======= == ======================= ===== ====== ======= ========== ======
+============ ======== ======= == ======================= ===== ====== ======= ============== ======
+DL 40/108    0.05 dB  0.00312 60 69, 73, 81              2     131/19 0.00220 287 to 209     27.2%
+DL 40/216    -3.85 dB 0.00370 44 213, 217, 227, 232, 240 1     121/10 0.00216 349 to 276     20.9%
+DL 40/432    -7.25 dB 0.00312 44 469, 473, 483, 485, 496 1     121/10 0.00216 445 to 372     16.4%
+DL 60/864    -9.10 dB 0.00433 40 472, 482, 484, 488      1     204/16 0.00354 551 to 475     13.8%
+UL 16/216    -8.85 dB 0.00265 12 245                     1     135/13 0.00237 258 to 222     14.0%
+UL 64/256    -4.00 dB 0.00333 30 226, 228, 232           1     179/12 0.00316 438 to 382     12.8%
+UL 100/576   -6.05 dB 0.00417 0  none                    0     0/0    0       571 to 571     0.0%
+UL 200/1024  -6.00 dB 0.00617 62 962, 964                1     341/8  0.00606 1,170 to 1,080 7.7%
+Mean                                                                                         14.1%
+============ ======== ======= == ======================= ===== ====== ======= ============== ======
 
 Every code holds the bound on these frames, and the mean saving is 14.1%.
 Five codes keep the search's best state. Three were stepped back:
