@@ -171,6 +171,13 @@ the weight-matched bit. ``cfec_codecon_walk`` then marks one 64-bit row per
 cycle. The tables of TS 38.212 are in ``cfec_codecon_tables_pkg``, generated
 by ``rtl/gen/cfec_codecon_tables.py``.
 
+The exclusion does not change while a code is walked, so the walk loads the
+terms that depend only on the code size and the cut when it starts: the
+one-hot block shift, the block flags, and per column the in-code, split-offset
+and low-limit compares. The block flags move down by one row's worth of blocks
+per row. A row's usable bits are then a short AND-OR of registers, which
+adds no cycle to construction.
+
 The context keeps the information and parity-check rows rather than a list of
 leaves. A leaf is aligned and at most 64 bits long, so the leaf that starts at
 a given index depends only on the row that holds the index. The read port
@@ -692,9 +699,9 @@ at a unit input are pessimistic there.
 ============================== ======== ========= ========== ==========================
 Run                            Cells    Registers Slack      Measured by
 ============================== ======== ========= ========== ==========================
-whole top, default, L = 8      697,787  102,014   +178 ps    ``make synth``
-whole top, decoder-only, L = 8 613,274  89,857    +11 ps     ``make synth``
-whole top, no tail mode, L = 8 667,983  98,504    +68 ps     ``make synth``
+whole top, default, L = 8      706,974  103,880   +183 ps    ``make synth``
+whole top, decoder-only, L = 8 618,848  91,726    +138 ps    ``make synth``
+whole top, no tail mode, L = 8 669,275  99,501    +205 ps    ``make synth``
 ``cfec_dec_core``, L = 8       387,344  43,397    +77 ps     ``make synth-units``
 ``cfec_metric``, L = 8         175,196  14,448    +77 ps     ``make synth-units``
 ``cfec_decision``, L = 8       39,373   7,792     +400 ps    ``make synth-units``
@@ -706,13 +713,14 @@ whole top, no tail mode, L = 8 667,983  98,504    +68 ps     ``make synth``
 ``cfec_jobq``                  16,356   4,426     +266 ps    ``make synth-units``
 ============================== ======== ========= ========== ==========================
 
-The decoder-only and no-tail figures come from the run before the last
-change to the ingress walk, which shortened a path of the default build. The
-whole-top and unit rows other than ``cfec_dec_core`` come from before the
-eight-entry tail table, the fork cap and the one-cycle tail leaf, and have
-not been run again since. The
-default build holds 18 ``fakeram7_64x256`` (16 for
-the path LLRs, 2 for the DMA's LLR read buffer) and 8 ``fakeregfile_128x64``.
+The whole-top rows come from the current RTL. The worst path of every
+build is in the decoder core (the path-metric sort in the default and
+no-tail builds, the sorter into the decoder memory in the decoder-only build).
+The unit rows other than ``cfec_dec_core`` come from before the eight-entry
+tail table, the fork cap, the one-cycle tail leaf and the walk's start-loaded
+exclusion terms, and have not been run again since. The default build holds
+18 ``fakeram7_64x256`` (16 for the path LLRs, 2 for the DMA's LLR read buffer)
+and 8 ``fakeregfile_128x64``.
 Whole-top synthesis takes about 8 minutes and 2.4 GB per build on 4 threads.
 
 Elaboration size

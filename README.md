@@ -78,7 +78,7 @@ At L = 8 with tail mode off, unless stated.
 | RTL frame-error gap to float CA-SCL at FER 1e-2 | 0.02 dB | 0.00 dB | 0.25 dB | `make fer-rtl` (outside CI) |
 | Tail-mode saving, mean over the configured code set | 7.7% (RTL and model) | | 10% (missed) | `make test` (`top_tail_saving`), `make budget` |
 | Blind search, cycles per DCI candidate | 452 (445 decode) | | | `make test` (`top_blind_throughput`) |
-| Whole top at 3,125 ps, ASAP7 slow corner, default build | 697,787 cells, +178 ps | | no negative slack | `make synth` |
+| Whole top at 3,125 ps, ASAP7 slow corner, default build | 706,974 cells, +183 ps | | no negative slack | `make synth` |
 
 ## Layout
 
