@@ -612,11 +612,13 @@ built.
        clears.
    * - Whole-top synthesis margin
      - All three builds meet 3,125 ps at L = 8 (``make synth``): the default
-       build by 178 ps and, in the run before the last ingress change, the
-       decoder-only build by 11 ps and the build without tail mode by 68 ps.
-       Runs of the same design have differed by about 80 ps, and paths within
-       that margin remain in the decoder dispatch, the ingress walk and the
-       metric unit. The reset is left untimed in synthesis (``syn/cfec.sdc``).
+       build by 183 ps, the decoder-only build by 138 ps and the build without
+       tail mode by 205 ps. An earlier run of the same RTL before the
+       code-construction walk was changed missed by 35 ps and 122 ps in the
+       two smaller builds, on the walk, so runs of one design can differ by
+       that much. The worst paths now run through the metric unit and the
+       sorter into the decision memory. The reset is left untimed in synthesis
+       (``syn/cfec.sdc``) until its buffer tree is built at placement.
    * - Layout and equivalence
      - ``make pnr`` (placement, routing, both corners, hold) and the
        equivalence check of routed netlists are not run, and no synthesized
