@@ -69,19 +69,28 @@ Bench          What it checks
                block split of segmented jobs inside a beat
 ``codecon``    information and PC maps, the interleaver and every leaf read
                against the model's fast-leaf schedule for random codes of
-               every N, mode and link, tail marks, the encoder's context port
+               every N, mode and link, the tail and cap marks of random tail
+               entries (0 to 8 valid S slots, unused slots, every FORKS
+               class), the encoder's context port
 ``array``      f/g and lazy copy against an eager-copy model with random
                forks and kills
 ``metric``     every leaf kind and size from 1 to 64 at L = 2, 4 and 8
                against the model's own leaf code: survivor parents, codeword
                bits, live flags and metrics; the least-reliable search alone;
-               repetition ties, SPC parity flips and saturated Rate-0 leaves
+               repetition ties, SPC parity flips and saturated Rate-0 leaves;
+               capped Rate-1 and SPC leaves with every cap from 1 to L - 2;
+               the latency of every leaf against the model's
 ``decmem``     the polar transform of multi-bit leaves into u rows, the PC
                register over whole leaves, and the G operand of the partial
                sums, against the model's functions
 ``core``       decided bits, metrics and live flags of every path at decode
                end against the model's fast-node decoder at L = 2, 4 and 8,
-               in list and tail mode with random tail entries
+               in list and tail mode with random tail entries (S tables of 0
+               to 8, FORKS of 0, 1, 2, 3, 7 and 15), capped Rate-1 and SPC
+               leaves of 2 to 64 bits, one-cycle tail leaves before G steps,
+               combines, list leaves and repetition or SPC tail leaves, and
+               the decode cycles of every case against the model's replay of
+               the sequencer
 ``encoder``    every output bit against the model for random K, E, links and
                segmentation, CRC, interleaving, transform, sub-block
                interleaving and repetition against py3gpp, read and write
@@ -286,7 +295,10 @@ limit is not a kill.
 
 The first draw gave 30 rows, and later draws added rows for the metric unit,
 the partial sums and decision memory, the encoder, the blind-search table
-reader and the tail unit. The latest draw, with seed ``colonsay``, added two
+reader and the tail unit. A draw for the tail rework (M59 to M61) took its
+lines from the tail and cap marks of the code context, the fork cap of the
+metric unit and the tail unit only, through the line ranges that the script
+accepts (``PATH@FIRST-LAST``). The latest draw, with seed ``colonsay``, added two
 rows each for the DMA arbiter and address register, the interrupt unit, the
 encoder's rate matching and the decision unit's check and select stages, and
 four for segmentation. The segmentation rows come from the lines of
@@ -302,8 +314,8 @@ M49 and M50 narrowed a cast in ``cfec_dma_addr`` to zero bits on the
 two-client write side and do not build, so two more arbiter rows were drawn
 in their place with the same seed.
 
-Of the 50 rows, 42 are killed and 2 are waived in ``dv/mutants/waivers.txt``
-with their reasons. The other six survive their tests and are listed with
+Of the 53 rows, 44 are killed and 2 are waived in ``dv/mutants/waivers.txt``
+with their reasons. The other seven survive their tests and are listed with
 their reasons in ``dv/mutants/equivalent.txt``.
 ``dv/mutants/prove_equivalent.sh`` proves each of them equal to the original
 module every time the mutants run:
@@ -317,6 +329,8 @@ module every time the mutants run:
   start with every flop at zero and take any inputs, reset included. The
   index walk, stream input and channel buffer are cut out, so their outputs
   are free inputs shared by both copies. The proof takes about two minutes.
+* M59 changes ``>=`` to ``>`` in the N - T compare of the code context. Both
+  branches give 0 when T equals N.
 
 .. list-table::
    :header-rows: 1
@@ -329,7 +343,7 @@ module every time the mutants run:
      - Test
      - Result
    * - M01
-     - ``cfec_regs.sv:191``
+     - ``cfec_regs.sv:196``
      - ``assign live = run_r && i_rst_n;``
      - ``assign live = run_r || i_rst_n;``
      - ``unit_regs``
@@ -347,31 +361,31 @@ module every time the mutants run:
      - ``unit_regs``
      - killed
    * - M04
-     - ``cfec_regs.sv:510``
+     - ``cfec_regs.sv:526``
      - ``if (read_ring == 2'(r)) begin``
      - ``if (read_ring != 2'(r)) begin``
      - ``unit_regs``
      - killed
    * - M05
-     - ``cfec_jobq_cpl.sv:492``
+     - ``cfec_jobq_cpl.sv:166``
      - ``assign pay_done = i_wr_done_valid && (order_head.kind == KIND_PAYLOAD);``
      - ``assign pay_done = i_wr_done_valid && (order_head.kind != KIND_PAYLOAD);``
      - ``unit_jobq``
      - killed
    * - M06
-     - ``cfec_jobq.sv:233``
+     - ``cfec_jobq.sv:359``
      - ``assign dec_res_fire = i_dec_res_valid && o_dec_res_ready;``
      - ``assign dec_res_fire = i_dec_res_valid || o_dec_res_ready;``
      - ``unit_jobq``
      - killed
    * - M07
-     - ``cfec_jobq_cpl.sv:432``
+     - ``cfec_jobq_cpl.sv:106``
      - ``if (rec_issue || pay_issue) begin``
      - ``if (rec_issue && pay_issue) begin``
      - ``unit_jobq``
      - killed
    * - M08
-     - ``cfec_jobq_cpl.sv:447``
+     - ``cfec_jobq_cpl.sv:121``
      - ``wr_req_addr_r  <= i_cfg.ring_base[RING_CPL] + (AXI_ADDR_W'(prod_r) << CPL_SHIFT);``
      - ``wr_req_addr_r  <= i_cfg.ring_base[RING_CPL] - (AXI_ADDR_W'(prod_r) << CPL_SHIFT);``
      - ``unit_jobq``
@@ -443,7 +457,7 @@ module every time the mutants run:
      - ``unit_core``
      - killed
    * - M22
-     - ``cfec_seq.sv:192``
+     - ``cfec_seq.sv:196``
      - ``buf_valid_r     <= 1'b0;``
      - ``buf_valid_r     <= 1'b1;``
      - ``unit_core``
@@ -491,13 +505,13 @@ module every time the mutants run:
      - ``unit_dma``
      - killed
    * - M32
-     - ``cfec_codecon.sv:78``
+     - ``cfec_codecon.sv:132``
      - ``ready_r <= 1'b0;``
      - ``ready_r <= 1'b1;``
      - ``unit_codecon``
      - killed
    * - M33
-     - ``cfec_metric.sv:97``
+     - ``cfec_metric.sv:102``
      - ``assign sum_leaf    = leaf_start && ((i_leaf_kind == LEAF_REP) ||``
      - ``assign sum_leaf    = leaf_start && ((i_leaf_kind != LEAF_REP) ||``
      - ``unit_metric_l8``
@@ -545,13 +559,13 @@ module every time the mutants run:
      - ``unit_blind``
      - killed
    * - M43
-     - ``cfec_tail.sv:137``
+     - ``cfec_tail.sv:141``
      - ``stage_valid_r <= 1'b0;``
      - ``stage_valid_r <= 1'b1;``
      - ``unit_core_tail_l8``
      - killed
    * - M44
-     - ``cfec_tail.sv:99``
+     - ``cfec_tail.sv:103``
      - ``for (int group = 0; group < GROUPS; group++) begin``
      - ``for (int group = 0; group <= GROUPS; group++) begin``
      - ``unit_core_tail_l8``
@@ -628,6 +642,24 @@ module every time the mutants run:
      - ``for (genvar client = 0; client <= CLIENTS; client++) begin : g_take``
      - ``unit_dma``
      - equivalent
+   * - M59
+     - ``cfec_codecon.sv:423``
+     - ``boundary_r[slot] <= (start.tail.t >= code_length) ? '0 : code_length - start.tail.t;``
+     - ``boundary_r[slot] <= (start.tail.t > code_length) ? '0 : code_length - start.tail.t;``
+     - ``unit_codecon``
+     - equivalent
+   * - M60
+     - ``cfec_metric.sv:256``
+     - ``if (i_leaf_capped && ((i_leaf_kind == LEAF_RATE1) || (i_leaf_kind == LEAF_SPC)) &&``
+     - ``if (i_leaf_capped && ((i_leaf_kind != LEAF_RATE1) || (i_leaf_kind == LEAF_SPC)) &&``
+     - ``unit_metric_l8``
+     - killed
+   * - M61
+     - ``cfec_tail.sv:248``
+     - ``reduce_valid_r <= 1'b0;``
+     - ``reduce_valid_r <= 1'b1;``
+     - ``unit_core_tail_l8``
+     - killed
 
 Coverage
 --------
@@ -710,10 +742,11 @@ built.
    * - Item
      - Reason
    * - Tail-mode saving of 10% (``top_tail_saving``)
-     - Missed. The RTL saves 6.9% on average over the configured code set
-       at L = 8 (``make test``, ``top_tail_saving``, listed in
-       ``dv/tests/known_failures.txt``). The model's budget predicts 7.2%
-       (``make budget``). The whole-leaf rule saves more than splitting fast
+     - Missed. The RTL saves 7.7% on average over the configured code set
+       at L = 8 with FORKS of 0 (``make test``, ``top_tail_saving``, listed in
+       ``dv/tests/known_failures.txt``), as the model's replay predicts
+       (``make budget``). FORKS of 1 gives 10.6% in decode cycles
+       (``unit_core_tail_l8``), but its frame-error loss is not measured. The whole-leaf rule saves more than splitting fast
        nodes (7.4% against 6.7% in the model search, ``make tailsearch``), and
        neither reaches 10% on this code set.
    * - Tail-mode frame-error loss of 0.1 dB

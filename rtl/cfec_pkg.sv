@@ -108,7 +108,8 @@ package cfec_pkg;
   localparam int unsigned CAND_COUNT_W = CAND_IDX_W + 1;
   localparam int unsigned RNTI_ENTRIES = 8;
   localparam int unsigned TAIL_ENTRIES = 16;
-  localparam int unsigned TAIL_S_MAX = 4;
+  localparam int unsigned TAIL_S_MAX = 8;
+  localparam int unsigned TAIL_FORKS_W = 4;
   localparam int unsigned PREFETCH_DEPTH = 2;
 
   // Index mask of a ring of 2^log2_size entries, SIZE above the largest ring
@@ -224,6 +225,7 @@ package cfec_pkg;
   typedef struct packed {
     logic [TAIL_S_MAX-1:0]            s_valid;
     logic [TAIL_S_MAX-1:0][IDX_W-1:0] s;
+    logic [TAIL_FORKS_W-1:0]          forks;    // fork-step cap of S leaves in the tail, 0 off
     logic [IDX_W:0]                   t;
   } tail_entry_t;
 
@@ -408,6 +410,13 @@ package cfec_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // SORTER AND SURVIVOR MAP
+  // ---------------------------------------------------------------------------
+  localparam int unsigned L_MAX = 8;
+  localparam int unsigned SLOT_W = 3;
+  localparam int unsigned SORT_LAT = 2;  // sorter pipeline stages
+
+  // ---------------------------------------------------------------------------
   // LEAF SCHEDULE
   // ---------------------------------------------------------------------------
   typedef enum logic [2:0] {
@@ -424,14 +433,9 @@ package cfec_pkg;
     logic [LOG2_W-1:0] log2size;
     logic [IDX_W-1:0]  first;     // index of the first bit of the leaf
     logic              tail;      // decided in tail mode
+    logic              capped;    // list leaf in the tail, fork steps capped at forks
+    logic [SLOT_W-1:0] forks;     // 1 to L - 2 when capped
   } leaf_t;
-
-  // ---------------------------------------------------------------------------
-  // SORTER AND SURVIVOR MAP
-  // ---------------------------------------------------------------------------
-  localparam int unsigned L_MAX = 8;
-  localparam int unsigned SLOT_W = 3;
-  localparam int unsigned SORT_LAT = 2;  // sorter pipeline stages
 
   // ---------------------------------------------------------------------------
   // FAST LEAVES
