@@ -61,7 +61,7 @@ $(FER_HARNESS): $(shell cat $(RTL_LIST)) $(MACRO_MODELS) dv/fer/harness.cpp
 
 fer-rtl: $(FER_HARNESS)
 	$(PYTHON) dv/fer/fer_rtl.py --harness $(FER_HARNESS) --work $(FER_DIR)/work --frames 4000 --seed 1 \
-	  --first dci:-7.75 --first uci:-6.5
+	  --first dci:-7.75 --first uci:-6.5 --table budget.TAIL_TABLE --progress $(FER_DIR)/progress.txt
 
 cases:
 	@mkdir -p $(CASE_DIR)

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import importlib
 import os
 import subprocess
 import sys
@@ -13,136 +14,281 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 import fer
 from cfec_model.code import code_params, construct
+from cfec_model.decision import check_paths, select_path
+from cfec_model.decoder import FixedDecoder
+from cfec_model.ratematch import recover, scale_llrs
+from cfec_model.schedule import TAIL_WHOLE
 
 FER_TARGET = 1e-2
 GAP_LIMIT = 0.25
+LOSS_LIMIT = 0.1
 STATUS_OK = 0
+STATUS_CRC_FAIL = 1
 CHUNK = 250
+PATHS = 8
+GRIDS = {"dci": np.arange(-8.5, -5.4, 0.25), "uci": np.arange(-7.25, -4.9, 0.25)}
+CASES_SHOWN = 20
+
+log_file = None
+
+
+def report(text=""):
+    print(text)
+    sys.stdout.flush()
+    if log_file:
+        log_file.write(text + "\n")
+        log_file.flush()
+
+
+def chunk_frames(name, es_n0_db, count, seed, step):
+    """Payloads, float LLRs and the quantized input LLRs of one chunk, as in make fer."""
+    params = code_params(*fer.TARGETS[name])
+    construction = construct(params)
+    payloads, llr = fer.frames(params, construction, count, es_n0_db, seed)
+    raw = np.clip(np.round(llr * step), -128, 127)
+    return params, construction, payloads, llr, raw
 
 
 def rtl_chunk(job):
-    """Frame errors of one chunk decoded by the RTL, judged against the sent payloads."""
-    (harness, folder, name, es_n0_db, count, seed, step) = job
+    """Status, cycles and written payload of every frame of one chunk, decoded by the RTL."""
+    (harness, folder, name, es_n0_db, count, seed, step, tail) = job
+    params, _, payloads, _, raw = chunk_frames(name, es_n0_db, count, seed, step)
     link, a, e = fer.TARGETS[name]
-    params = code_params(link, a, e)
-    construction = construct(params)
-    payloads, llr = fer.frames(params, construction, count, es_n0_db, seed)
-    raw = np.clip(np.round(llr * step), -128, 127).astype(np.int8)
 
     with tempfile.NamedTemporaryFile(dir=folder, suffix=".llr") as handle:
-        handle.write(raw.tobytes())
+        handle.write(raw.astype(np.int8).tobytes())
         handle.flush()
         command = [harness, str(link), str(a), str(e), hex(fer.RNTI), handle.name]
+        if tail is not None:
+            t, s, forks = tail
+            command += [str(t), str(forks), ",".join(map(str, s)) or "-"]
         result = subprocess.run(command, capture_output=True, text=True)
     if result.returncode != 0:
         raise RuntimeError("harness failed (exit %d): %s" % (result.returncode,
                                                             result.stderr.strip()))
 
-    errors = np.ones(count, dtype=bool)
+    status = np.full(count, -1, dtype=np.int64)
     cycles = np.zeros(count, dtype=np.int64)
-    seen = np.zeros(count, dtype=bool)
+    bits = np.zeros((count, a), dtype=np.int64)
     for line in result.stdout.splitlines():
         words = line.split()
-        if not words or words[0] != "frame":
+        if not words or words[0] == "cycles":
             continue
-        frame, status, decode_cycles = int(words[1]), int(words[3]), int(words[5])
-        if seen[frame]:
+        if len(words) != 8 or words[0] != "frame":
+            raise RuntimeError("harness line not understood: %s" % line)
+        frame = int(words[1])
+        if status[frame] >= 0:
             raise RuntimeError("frame %d reported twice" % frame)
-        seen[frame] = True
+        status[frame], cycles[frame] = int(words[3]), int(words[5])
         written = np.frombuffer(bytes.fromhex(words[7]), dtype=np.uint8)
-        bits = np.unpackbits(written, bitorder="little")[:a]
-        errors[frame] = status != STATUS_OK or np.any(bits != payloads[frame])
-        cycles[frame] = decode_cycles
-    if not seen.all():
-        raise RuntimeError("%d of %d frames have no record" % (count - seen.sum(), count))
-    return errors, cycles
+        bits[frame] = np.unpackbits(written, bitorder="little")[:a]
+    if np.any(status < 0):
+        raise RuntimeError("%d of %d frames have no record" % (np.sum(status < 0), count))
+    errors = (status != STATUS_OK) | np.any(bits != payloads, axis=1)
+    return errors, status, bits, cycles
 
 
-def model_job(name, decoder, es_n0_db, count, seed, step):
-    return (name, decoder, es_n0_db, count, seed, step, 0, (), True, 8)
+def model_chunk(job):
+    """Pass flag and chosen payload of every frame of one chunk, from the fixed-point model."""
+    (name, es_n0_db, count, seed, step, tail) = job
+    params, construction, payloads, _, raw = chunk_frames(name, es_n0_db, count, seed, step)
+    channel = recover(scale_llrs(raw), params.n, params.mode, params.link)
+    t, s, forks = tail if tail is not None else (0, (), 0)
+    decoder = FixedDecoder(construction, PATHS, fast=True, tail_t=t, tail_s=s,
+                           tail_rule=TAIL_WHOLE, fork_cap=forks, check=False)
+    result = decoder.decode(channel)
+
+    table = [(fer.RNTI, True)] if params.link == fer.LINK_DL else None
+    passed, _, _, decoded = check_paths(construction, result["u"], table)
+    choice = select_path(passed, result["live"], result["metric"])
+    chosen = decoded[np.arange(count), np.maximum(choice, 0)].astype(np.int64)
+    found = choice >= 0
+    errors = ~found | np.any(chosen != payloads, axis=1)
+    return errors, found, chosen
 
 
-def measure_point(pool, options, name, es_n0_db, seed):
-    """Float, fixed-point and RTL errors of one point on the same frames."""
+def float_chunk(job):
+    (name, es_n0_db, count, seed) = job
+    return fer.run_chunk((fer.TARGETS[name], "float", es_n0_db, count, seed, 0, 0, (),
+                          TAIL_WHOLE, True, PATHS))
+
+
+def payload_text(bits):
+    return np.packbits(bits.astype(np.uint8), bitorder="little").tobytes().hex()
+
+
+def disagreements(name, es_n0_db, seed_of, model, rtl, mode):
+    """Frames where the RTL's status or payload is not the model's decision."""
+    cases = []
+    for chunk, ((_, found, chosen), (_, status, bits, _)) in enumerate(zip(model, rtl)):
+        agree = np.where(found, (status == STATUS_OK) & np.all(bits == chosen, axis=1),
+                         status == STATUS_CRC_FAIL)
+        for frame in np.flatnonzero(~agree):
+            expected = "OK %s" % payload_text(chosen[frame]) if found[frame] else "CRC_FAIL"
+            got = "status %d %s" % (status[frame], payload_text(bits[frame]))
+            cases.append("  %s %s Es/N0 %.2f dB seed %d chunk %d frame %d: model %s, RTL %s"
+                         % (name, mode, es_n0_db, seed_of[chunk], chunk, frame, expected, got))
+    return cases
+
+
+def measure_point(pool, options, name, es_n0_db, seed, tail):
+    """Float, fixed-point and RTL results of one point, tail off and on, on the same frames."""
     chunks = []
     for index, start in enumerate(range(0, options.frames, CHUNK)):
         chunks.append((min(CHUNK, options.frames - start), seed * 100003 + index))
+    modes = {"off": None, "on": tail}
 
-    # The long RTL chunks go first, so the model chunks fill the tail
-    rtl = [pool.submit(rtl_chunk, (options.harness, options.work, name, es_n0_db, count,
-                                   chunk_seed, options.step)) for count, chunk_seed in chunks]
-    model = {decoder: [pool.submit(fer.run_chunk, model_job(name, decoder, es_n0_db, count,
-                                                            chunk_seed, options.step))
-                       for count, chunk_seed in chunks] for decoder in ("float", "fixed")}
+    # The long RTL chunks go first, so the model chunks fill the end of the point
+    rtl = {mode: [pool.submit(rtl_chunk, (options.harness, options.work, name, es_n0_db, count,
+                                          chunk_seed, options.step, entry))
+                  for count, chunk_seed in chunks] for mode, entry in modes.items()}
+    model = {mode: [pool.submit(model_chunk, (name, es_n0_db, count, chunk_seed, options.step,
+                                              entry))
+                    for count, chunk_seed in chunks] for mode, entry in modes.items()}
+    floats = [pool.submit(float_chunk, (name, es_n0_db, count, chunk_seed))
+              for count, chunk_seed in chunks]
 
-    rtl = [future.result() for future in rtl]
-    result = {decoder: np.concatenate([future.result() for future in futures])
-              for decoder, futures in model.items()}
-    result["rtl"] = np.concatenate([errors for errors, _ in rtl])
-    result["cycles"] = np.concatenate([cycles for _, cycles in rtl])
+    seed_of = [chunk_seed for _, chunk_seed in chunks]
+    result = {"float": np.concatenate([future.result() for future in floats]), "cases": []}
+    for mode in modes:
+        rtl_parts = [future.result() for future in rtl[mode]]
+        model_parts = [future.result() for future in model[mode]]
+        result["rtl_" + mode] = np.concatenate([part[0] for part in rtl_parts])
+        result["fixed_" + mode] = np.concatenate([part[0] for part in model_parts])
+        result["cycles_" + mode] = np.concatenate([part[3] for part in rtl_parts])
+        result["cases"] += disagreements(name, es_n0_db, seed_of, model_parts, rtl_parts, mode)
     return result
 
 
-def run_code(pool, options, name):
+def run_code(pool, options, name, tail):
     link, a, e = fer.TARGETS[name]
-    print("%s: A=%d E=%d, %d frames per point, seed %d, LLR step %.2f, L=8, tail off"
-          % (name.upper(), a, e, options.frames, options.seed, options.step))
-    print("%8s %8s %8s %8s %8s %8s %8s" % ("Es/N0", "Eb/N0", "float", "fixed", "RTL",
-                                           "differ", "cycles"))
-    curves = {"float": [], "fixed": [], "rtl": []}
-    for point, es_n0 in enumerate(fer.GRIDS[name]):
+    t, s, forks = tail
+    report("%s: A=%d E=%d, %d frames per point, seed %d, LLR step %.2f, L=%d"
+           % (name.upper(), a, e, options.frames, options.seed, options.step, PATHS))
+    report("tail entry: T=%d FORKS=%d S=%s" % (t, forks, ",".join(map(str, s)) or "none"))
+    report("%7s %7s | %7s %7s %7s | %7s %7s | %5s %5s | %6s %6s %6s"
+           % ("Es/N0", "Eb/N0", "float", "fixed", "RTL", "fixed", "RTL", "b", "c",
+              "differ", "cycles", "cycles"))
+    report("%7s %7s | %23s | %15s | %11s | %6s %6s %6s"
+           % ("", "", "tail off", "tail on", "paired", "", "off", "on"))
+    keys = ("float", "fixed_off", "rtl_off", "fixed_on", "rtl_on")
+    curves = {key: [] for key in keys}
+    cases = []
+    paired = []
+    cycles = {"off": [], "on": []}
+    frames = 0
+    for point, es_n0 in enumerate(GRIDS[name]):
         if es_n0 < options.first.get(name, -np.inf) - 1e-9:
             continue
         started = time.time()
-        result = measure_point(pool, options, name, es_n0, options.seed * 1000 + point)
-        for key in curves:
+        seed = options.seed * 1000 + point
+        result = measure_point(pool, options, name, es_n0, seed, tail)
+        for key in keys:
             curves[key].append((es_n0, result[key].mean()))
-        differ = int(np.sum(result["fixed"] != result["rtl"]))
+        only_on = int(np.sum(result["rtl_on"] & ~result["rtl_off"]))
+        only_off = int(np.sum(result["rtl_off"] & ~result["rtl_on"]))
+        paired.append((es_n0, seed, only_on, only_off))
+        cases += result["cases"]
+        frames += 2 * options.frames
+        for mode in cycles:
+            cycles[mode].append(result["cycles_" + mode])
         eb_n0 = es_n0 - 10 * np.log10(a / e)
-        print("%8.2f %8.2f %8.4f %8.4f %8.4f %8d %8.1f   (%.0f s)" % (
-            es_n0, eb_n0, result["float"].mean(), result["fixed"].mean(), result["rtl"].mean(),
-            differ, result["cycles"].mean(), time.time() - started))
-        sys.stdout.flush()
+        report("%7.2f %7.2f | %7.4f %7.4f %7.4f | %7.4f %7.4f | %5d %5d | %6d %6.0f %6.0f   "
+               "(seed %d, %.0f s)"
+               % (es_n0, eb_n0, result["float"].mean(), result["fixed_off"].mean(),
+                  result["rtl_off"].mean(), result["fixed_on"].mean(), result["rtl_on"].mean(),
+                  only_on, only_off, len(result["cases"]), result["cycles_off"].mean(),
+                  result["cycles_on"].mean(), seed, time.time() - started))
         # Points past the first one below the target leave every crossing as it is
-        if all(result[key].mean() < FER_TARGET for key in curves):
+        if all(result[key].mean() < FER_TARGET for key in keys):
             break
 
     at = {key: fer.crossing(curve, FER_TARGET) for key, curve in curves.items()}
-    gap = at["rtl"] - at["float"]
-    passed = bool(np.isfinite(gap) and gap <= GAP_LIMIT)
-    print("Es/N0 at FER 1e-2: float %.2f dB, fixed %.2f dB, RTL %.2f dB"
-          % (at["float"], at["fixed"], at["rtl"]))
-    print("RTL gap to float CA-SCL: %.2f dB (limit %.2f dB) %s"
-          % (round(gap, 2) + 0.0, GAP_LIMIT, "PASS" if passed else "FAIL"))
-    print()
-    return passed
+    gap = at["rtl_off"] - at["float"]
+    loss = at["rtl_on"] - at["rtl_off"]
+    off_cycles, on_cycles = (np.concatenate(cycles[mode]).mean() for mode in ("off", "on"))
+    checks = {"gap": bool(np.isfinite(gap) and gap <= GAP_LIMIT),
+              "tail_loss": bool(np.isfinite(loss) and loss <= LOSS_LIMIT),
+              "match": not cases}
+    report("Es/N0 at FER 1e-2, tail off: float %.2f dB, fixed %.2f dB, RTL %.2f dB"
+           % (at["float"], at["fixed_off"], at["rtl_off"]))
+    report("Es/N0 at FER 1e-2, tail on: fixed %.2f dB, RTL %.2f dB"
+           % (at["fixed_on"], at["rtl_on"]))
+    report("RTL gap to float CA-SCL, tail off: %.2f dB (limit %.2f dB) %s"
+           % (round(gap, 2) + 0.0, GAP_LIMIT, "PASS" if checks["gap"] else "FAIL"))
+    report("RTL tail-mode loss: %.2f dB (limit %.2f dB) %s"
+           % (round(loss, 2) + 0.0, LOSS_LIMIT, "PASS" if checks["tail_loss"] else "FAIL"))
+    report("paired frames, all points: %d lost only in tail mode, %d lost only with tail off"
+           % (sum(p[2] for p in paired), sum(p[3] for p in paired)))
+    report("decode cycles: %.0f tail off, %.0f tail on (%.1f%% saving)"
+           % (off_cycles, on_cycles, 100 * (1 - on_cycles / off_cycles)))
+    report("frames that differ from the model: %d of %d" % (len(cases), frames))
+    for case in cases[:CASES_SHOWN]:
+        report(case)
+    if len(cases) > CASES_SHOWN:
+        report("  and %d more" % (len(cases) - CASES_SHOWN))
+    report()
+    return checks
+
+
+def tail_entries(options):
+    """T, S and FORKS per target code, from the named model table or from --tail."""
+    module, _, attribute = options.table.rpartition(".")
+    table = getattr(importlib.import_module(module), attribute)
+    entries = {}
+    for name in options.targets:
+        entry = table[fer.TARGETS[name]]
+        t, s, forks = (tuple(entry) + (0,))[:3]
+        entries[name] = (int(t), tuple(int(x) for x in s), int(forks))
+    for text in options.tail:
+        name, t, forks, s = (text.split(":") + [""])[:4]
+        entries[name] = (int(t), tuple(int(x) for x in s.split(",") if x), int(forks))
+    for name, (t, s, forks) in entries.items():
+        if len(s) > 8 or not 0 <= forks <= 15:
+            raise SystemExit("tail entry of %s does not fit the registers: %r" % (name, entries[name]))
+    return entries
 
 
 def main():
+    global log_file
     parser = argparse.ArgumentParser()
     parser.add_argument("--harness", required=True, help="simulator binary of cfec_top")
     parser.add_argument("--work", required=True, help="folder for the frame files")
     parser.add_argument("--frames", type=int, default=4000)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--step", type=float, default=4.0, help="input LLR quantization step")
+    parser.add_argument("--step", type=float, default=fer.LLR_STEP,
+                        help="input LLR quantization step")
     parser.add_argument("--targets", nargs="*", default=["dci", "uci"])
     parser.add_argument("--first", action="append", default=[],
                         help="name:Es/N0 starts that code's grid at this point")
+    parser.add_argument("--table", default="budget.TAIL_TABLE",
+                        help="module.name of the model's tail table, entries (T, S) or (T, S, FORKS)")
+    parser.add_argument("--tail", action="append", default=[],
+                        help="name:T:FORKS:S1,S2 replaces that code's table entry")
+    parser.add_argument("--progress", help="file that receives a copy of the report")
     parser.add_argument("--workers", type=int, default=3)
     options = parser.parse_args()
     options.first = {entry.split(":")[0]: float(entry.split(":")[1]) for entry in options.first}
     options.harness = os.path.abspath(options.harness)
     os.makedirs(options.work, exist_ok=True)
+    entries = tail_entries(options)
+    if options.progress:
+        log_file = open(options.progress, "w")
+        report("table %s%s" % (options.table, "".join(" --tail " + x for x in options.tail)))
 
     started = time.time()
     results = {}
     with ProcessPoolExecutor(options.workers) as pool:
         for name in options.targets:
-            results[name] = run_code(pool, options, name)
-    print("run time %.0f s" % (time.time() - started))
-    for name, passed in results.items():
-        print("TEST fer_rtl_%s %s" % (name, "PASSED" if passed else "FAILED"))
-    return 0 if all(results.values()) else 1
+            code_started = time.time()
+            results[name] = run_code(pool, options, name, entries[name])
+            report("%s run time %.0f s" % (name.upper(), time.time() - code_started))
+            report()
+    report("run time %.0f s" % (time.time() - started))
+    for name, checks in results.items():
+        for check, passed in checks.items():
+            report("TEST fer_rtl_%s_%s %s" % (name, check, "PASSED" if passed else "FAILED"))
+    return 0 if all(all(checks.values()) for checks in results.values()) else 1
 
 
 if __name__ == "__main__":

@@ -14,6 +14,7 @@ namespace {
 
 // REGISTERS
 constexpr uint32_t REG_ID = 0x000;
+constexpr uint32_t REG_CAP = 0x004;
 constexpr uint32_t REG_CTRL = 0x008;
 constexpr uint32_t REG_LLR_SCALE = 0x010;
 constexpr uint32_t REG_STAT_JOBS = 0x060;
@@ -26,12 +27,21 @@ constexpr uint32_t REG_CPL_BASE_HI = 0x164;
 constexpr uint32_t REG_CPL_SIZE = 0x168;
 constexpr uint32_t REG_CPL_CONS = 0x170;
 constexpr uint32_t REG_RNTI0 = 0x200;
+constexpr uint32_t REG_TAIL = 0x300;
+constexpr uint32_t TAIL_STRIDE = 32;
 constexpr uint32_t CTRL_DEC_EN = 0x1;
 constexpr uint32_t CTRL_CPL_EN = 0x8;
 constexpr uint32_t RNTI_ENABLE = 1u << 16;
 constexpr uint32_t RNTI_MASK_ENTRY0 = 0x1;
 constexpr uint32_t ID_VALUE = 0xCFEC0100;
 constexpr uint32_t UNIT_SCALE = 0x001;  // FACTOR 1, SHIFT 0
+constexpr uint32_t CAP_TAIL = 0x8;
+constexpr uint32_t DESC_TAIL_EN = 1u << 26;
+constexpr int TAIL_S_MAX = 8;
+
+// Entry 5 rather than 0, so that a wrong entry stride reads an empty entry and
+// the frames disagree with the model.
+constexpr int TAIL_ENTRY = 5;
 
 // MEMORY LAYOUT
 constexpr uint64_t MEMORY_BYTES = 4u << 20;
@@ -81,9 +91,17 @@ struct LiteAccess {
   uint32_t data;
 };
 
+struct TailEntry {
+  bool enabled = false;
+  int t = 0;
+  int forks = 0;
+  std::vector<int> s;
+};
+
 class Bench {
  public:
-  Bench(int link, int a, int e, int rnti) : link_(link), a_(a), e_(e), rnti_(rnti) {
+  Bench(int link, int a, int e, int rnti, const TailEntry& tail)
+      : link_(link), a_(a), e_(e), rnti_(rnti), tail_(tail) {
     memory_.assign(MEMORY_BYTES, 0);
     top_ = std::make_unique<Vcfec_top>();
     idle_inputs();
@@ -109,6 +127,7 @@ class Bench {
     lite_write(REG_CPL_BASE_LO, static_cast<uint32_t>(CPL_RING));
     lite_write(REG_CPL_BASE_HI, 0);
     lite_write(REG_CPL_SIZE, CPL_LOG2);
+    if (tail_.enabled) program_tail();
     lite_write(REG_CTRL, CTRL_DEC_EN | CTRL_CPL_EN);
   }
 
@@ -170,6 +189,25 @@ class Bench {
 
  private:
   // SOFTWARE
+  void program_tail() {
+    uint32_t cap = lite_read(REG_CAP);
+    if (!(cap & CAP_TAIL)) fatal("CAP reads " + hex(cap) + ", no tail mode in this build");
+
+    uint32_t word[5] = {};
+    word[0] = (static_cast<uint32_t>(tail_.t) & 0x7FF) | ((static_cast<uint32_t>(tail_.forks) & 0xF) << 12);
+    for (size_t slot = 0; slot < tail_.s.size(); slot++) {
+      uint32_t field = (static_cast<uint32_t>(tail_.s[slot]) & 0x3FF) | 0x8000;
+      word[1 + slot / 2] |= field << (16 * (slot % 2));
+    }
+
+    uint32_t base = REG_TAIL + TAIL_STRIDE * TAIL_ENTRY;
+    for (int i = 0; i < 5; i++) lite_write(base + 4 * i, word[i]);
+    for (int i = 0; i < 5; i++) {
+      uint32_t value = lite_read(base + 4 * i);
+      if (value != word[i]) fatal("tail register " + hex(base + 4 * i) + " reads " + hex(value) + ", written " + hex(word[i]));
+    }
+  }
+
   void post(int slot, int frame, const int8_t* llr) {
     uint64_t llr_address = LLR_BUFFERS + LLR_STRIDE * slot;
     uint64_t out_address = OUT_BUFFERS + OUT_STRIDE * slot;
@@ -178,6 +216,7 @@ class Bench {
 
     uint32_t word[8] = {};
     word[0] = (static_cast<uint32_t>(frame) & 0xFFFF) | (static_cast<uint32_t>(link_) << 25);
+    if (tail_.enabled) word[0] |= DESC_TAIL_EN | (static_cast<uint32_t>(TAIL_ENTRY) << 28);
     word[1] = (static_cast<uint32_t>(a_) & 0x7FF) | ((static_cast<uint32_t>(e_) & 0x3FFF) << 16);
     word[2] = link_ == 0 ? RNTI_MASK_ENTRY0 : 0;
     word[4] = static_cast<uint32_t>(llr_address);
@@ -400,6 +439,7 @@ class Bench {
   int a_;
   int e_;
   int rnti_;
+  TailEntry tail_;
   uint64_t cycle_ = 0;
   std::unique_ptr<Vcfec_top> top_;
   std::vector<uint8_t> memory_;
@@ -433,7 +473,7 @@ class Bench {
 }  // namespace
 
 int main(int argc, char** argv) {
-  if (argc < 6) fatal("usage: harness LINK A E RNTI FRAMES_FILE");
+  if (argc != 6 && argc != 9) fatal("usage: harness LINK A E RNTI FRAMES_FILE [T FORKS S0,S1,...|-]");
   Verilated::commandArgs(argc, argv);
   int link = std::atoi(argv[1]);
   int a = std::atoi(argv[2]);
@@ -450,7 +490,28 @@ int main(int argc, char** argv) {
   if (e <= 0 || e > static_cast<int>(LLR_STRIDE) || llrs.empty() || llrs.size() % e != 0)
     fatal("frame file size " + std::to_string(llrs.size()) + " is no multiple of E");
 
-  Bench bench(link, a, e, rnti);
+  TailEntry tail;
+  if (argc == 9) {
+    tail.enabled = true;
+    tail.t = std::atoi(argv[6]);
+    tail.forks = std::atoi(argv[7]);
+    std::string list = argv[8];
+    if (list != "-") {
+      size_t start = 0;
+      while (start <= list.size()) {
+        size_t end = list.find(',', start);
+        if (end == std::string::npos) end = list.size();
+        tail.s.push_back(std::atoi(list.substr(start, end - start).c_str()));
+        start = end + 1;
+      }
+    }
+    if (tail.t < 0 || tail.t > 0x7FF || tail.forks < 0 || tail.forks > 15 || tail.s.size() > TAIL_S_MAX)
+      fatal("tail entry out of range");
+    for (int index : tail.s)
+      if (index < 0 || index > 0x3FF) fatal("tail S index " + std::to_string(index) + " out of range");
+  }
+
+  Bench bench(link, a, e, rnti, tail);
   bench.reset();
   bench.setup();
   bench.run(llrs, static_cast<int>(llrs.size() / e));
