@@ -13,7 +13,7 @@ CASE_L      := 8
 CASE_JOBS   ?= 4
 PYTHON      ?= python3
 
-.PHONY: all lint test elab model cases mutants coverage formal budget fer fer-rtl tailsearch tailcap synth synth-units clean
+.PHONY: all lint test elab model cases mutants coverage formal budget fer fer-rtl tailsearch tailcap crosscheck synth synth-units clean
 
 all: lint test elab
 
@@ -40,21 +40,43 @@ TAIL_TIMING ?= rtl
 budget:
 	$(PYTHON) dv/model/budget.py --L 8 --cap $(CAP) --tail-timing $(TAIL_TIMING)
 
+# entries of make tailsearch, with those that failed the seed 1 check stepped back
+TAIL_CHECK := \
+  --tail whole:dl:40:108:32: --tail whole:dl:40:216:28:232,240 --tail whole:dl:40:432:24:496 \
+  --tail whole:dl:60:864:16: --tail whole:ul:16:216:8: --tail whole:ul:64:256:16: \
+  --tail whole:ul:100:576:0: --tail whole:ul:200:1024:48: \
+  --tail split-s:dl:40:108:32: --tail split-s:dl:40:216:28:232,240 --tail split-s:dl:40:432:24:496 \
+  --tail split-s:dl:60:864:24:488 --tail split-s:ul:16:216:8: --tail split-s:ul:64:256:24:232 \
+  --tail split-s:ul:100:576:0: --tail split-s:ul:200:1024:48:
+
 fer:
 	$(PYTHON) dv/model/fer.py --float --frames 4000 --seed 1
-	$(PYTHON) dv/model/fer.py --frames 4000 --seed 1
-	$(PYTHON) dv/model/fer.py --frames 4000 --seed 1 --tail dl:40:216:16 --tail dl:60:864:16 \
-	  --tail ul:200:1024:92:936,944,962,964
+	$(PYTHON) dv/model/tailsearch.py --check --built --frames 60000 --seed 3 --workers 4 $(TAIL_CHECK)
 
 tailsearch:
-	$(PYTHON) dv/model/tailsearch.py --frames 4000 --seed 7
-	$(PYTHON) dv/model/tailsearch.py --rules whole --frames 16000 --seed 7 --chunk 2000
+	$(PYTHON) dv/model/tailsearch.py --frames 30000 --seed 7 --workers 4
 
 tailcap:
 	$(PYTHON) dv/model/tailsearch.py --check --built --caps 0 1 2 --frames 40000 --seed 3 \
 	  --workers 4 --out build/tailcap
 	$(PYTHON) dv/model/tailsearch.py --rules whole --caps 1 2 --tail-timing d-lite --frames 30000 \
 	  --seed 7 --workers 4 --out build/tailcap
+	$(PYTHON) dv/model/tailsearch.py --check --capped --tail-timing d-lite --frames 40000 --seed 3 \
+	  --workers 4 --out build/tailcap/capped
+
+# CROSS-CHECK WITH SIONNA, outside CI
+CROSSCHECK_VENV := build/crosscheck-venv
+CROSSCHECK_PY   := $(CROSSCHECK_VENV)/bin/python
+
+$(CROSSCHECK_VENV)/installed: dv/crosscheck/requirements.txt
+	@mkdir -p build
+	test -x $(CROSSCHECK_PY) || $(PYTHON) -m venv $(CROSSCHECK_VENV)
+	$(CROSSCHECK_PY) -m pip install --quiet --disable-pip-version-check -r dv/crosscheck/requirements.txt
+	touch $@
+
+crosscheck: $(CROSSCHECK_VENV)/installed
+	OMP_NUM_THREADS=1 $(CROSSCHECK_PY) dv/crosscheck/compare_encoder.py --codes 3000 --payloads 4 --seed 1
+	OMP_NUM_THREADS=1 $(CROSSCHECK_PY) dv/crosscheck/compare_fer.py --frames 20000 --seed 1 --workers 4
 
 # RTL FRAME-ERROR RATE, outside CI
 FER_DIR     := build/fer

@@ -6,9 +6,10 @@ The block is verified against one bit-accurate NumPy model, written from
 a case file per test (registers, descriptors, LLRs, faults and the expected
 completion and payload), and the SystemVerilog testbench runs the case
 through ``cfec_top`` and compares. py3gpp checks the model's CRC, encoder and
-rate matching where py3gpp implements them, and the model's floating-point
-CA-SCL decoder is the reference for frame-error figures. The hardest units
-have benches of their own.
+rate matching where py3gpp implements them, and sionna checks the encoder
+and rate recovery of unsegmented codes outside CI (see Cross-check with
+sionna). The model's floating-point CA-SCL decoder is the reference for
+frame-error figures. The hardest units have benches of their own.
 
 Every check runs in CI through ``.ci/run``, which calls ``make lint``,
 ``make model``, ``make test``, ``make elab``, ``make mutants`` and
@@ -161,7 +162,8 @@ enc_loop              every codeword decoded again, from memory and stream
 enc_errors            encode range, address, read and write errors
 enc_mixed             encode, decode and blind completions interleaved
 tail_random           random codes on both links with random tail entries (T
-                      up to 2,047, S in and around the tail, unused S slots)
+                      up to 2,047, up to eight S in and around the tail,
+                      unused S slots, FORKS mostly 0)
                       and AWGN, jobs with and without TAIL_EN interleaved
 tail_pc_uplink        UCI A = 16, E = 216 with its PC bits in the tail, a PC
                       leaf held in list mode by S, and noise-only frames whose
@@ -169,14 +171,44 @@ tail_pc_uplink        UCI A = 16, E = 216 with its PC bits in the tail, a PC
 tail_code_set         every code of the configured code set without and then
                       with its tail entry, back to back
 tail_blind            blind descriptors with TAIL_EN and the same candidates
-                      without it, between decode jobs
-tail_reset            tail-mode jobs only, for the reset test
+                      without it, between decode jobs, and one set of DCI
+                      candidates on two entries with S only in S45 and S67
+                      that differ in FORKS (1 and 0)
+tail_reset            tail-mode jobs only, on entries with eight S and FORKS
+                      of 1 to 3, for the reset test
 tail_rewrite          two files with the same jobs whose tail entry 5 differs
-                      in T
+                      in all five registers, with the jobs chosen so that a
+                      copy mixing the two entries in any one register shows
+tail_s_tables         the same noisy frames on S tables of 0, 1, 4, 5 and 8
+                      valid entries, on DL A = 60, E = 864 and UL A = 100,
+                      E = 576, with unused slots between valid ones, an S of
+                      N or more, an S below N - T and an S on a frozen bit of
+                      a Rate-0 leaf in the tail, plus tables of UL A = 200,
+                      E = 1,024 and two small DCI codes
+tail_forks            the same noisy frames with FORKS of 0, 1, 2, 3, 7 and
+                      15 on UL A = 300, E = 900 and DL A = 140, E = 432, whose
+                      S leaves are Rate-1 leaves of 2 to 64 bits and SPC
+                      leaves of 4 to 64, frames picked so that the cap
+                      changes some records, and FORKS with T = 0 beside the
+                      same frame without tail mode
+tail_segmented        segmented UL jobs (A = 361, 400 and 1,013) on AWGN in
+                      tail mode with FORKS, with either block failing, and a
+                      job of each block code on the same entry
 ===================== =======================================================
 
-The tail cases run in the default build and in the build with ``TAIL`` = 0,
-where every TAIL_EN descriptor must complete with UNSUPPORTED.
+tail_random and tail_blind also run in the build with ``TAIL`` = 0, where
+every TAIL_EN descriptor must complete with UNSUPPORTED.
+
+The generator refuses a tail case that does not reach what it is named for,
+and writes what it found at the head of the case file. In the files that
+``make cases`` writes, the S tables change 12 of the 42 records of
+tail_s_tables, and the cap changes 6 of the 56 tail-mode records of
+tail_forks, all of them at FORKS 1 (the generator fails below 3). FORKS of
+2 or 3 changes no record there, because in the model it rarely changes one at
+any Es/N0 near the frame-error threshold, so a design that left those values
+uncapped would still pass ``top_tail_forks``. In tail_segmented, leaving
+tail mode out of block 1 changes one record and out of block 0 none, so the
+use of the entry by both blocks is checked mainly through CYCLES.
 
 The directed top-level tests reuse these cases:
 
@@ -205,9 +237,26 @@ Test                          Check
 ``top_enc_throughput``        cycles per encode job of the two target codes,
                               printed against 32 bits per cycle
 ``top_enc_decoder_only``      encode descriptors in the decoder-only build
-``top_tail_rewrite``          TAIL_T rewritten while jobs that use the entry
-                              are queued: a queued job may show either entry,
-                              and a job posted after the rewrite the new one
+``top_tail_rewrite``          the five registers of entry 5 rewritten once
+                              CONS has passed every posted job that names it,
+                              while jobs on entry 6 may still wait for their
+                              fetch: a job posted before uses the old entry,
+                              also when it is decoded after the rewrite, and a
+                              job posted after uses the new one
+``top_tail_s_tables``,        every record against the model, and the same
+``top_tail_forks``            CYCLES for jobs of one code whose entries give
+                              one leaf schedule (same T, valid S and effective
+                              cap, T = 0 as no tail mode)
+``top_tail_segmented``        every record against the model, and CYCLES of a
+                              segmented tail job twice that of the job of its
+                              block code on the same entry
+``top_tail_registers``        reset values of the 80 tail registers, every
+                              bit of each alone, the whole table with distinct
+                              values, all 16 strobe patterns, SLVERR at +0x14
+                              to +0x1C of every entry and at 0x2FC, 0x500,
+                              0x504 and 0x520 without effect, and a second
+                              reset; also in the build without tail mode
+                              (``top_no_tail_tail_registers``)
 ``top_tail_saving``           CYCLES of every code of the configured code set
                               with tail mode off and on, failing below a 10%
                               average saving
@@ -295,10 +344,7 @@ limit is not a kill.
 
 The first draw gave 30 rows, and later draws added rows for the metric unit,
 the partial sums and decision memory, the encoder, the blind-search table
-reader and the tail unit. A draw for the tail rework (M59 to M61) took its
-lines from the tail and cap marks of the code context, the fork cap of the
-metric unit and the tail unit only, through the line ranges that the script
-accepts (``PATH@FIRST-LAST``). The latest draw, with seed ``colonsay``, added two
+reader and the tail unit. The latest draw, with seed ``colonsay``, added two
 rows each for the DMA arbiter and address register, the interrupt unit, the
 encoder's rate matching and the decision unit's check and select stages, and
 four for segmentation. The segmentation rows come from the lines of
@@ -306,7 +352,12 @@ four for segmentation. The segmentation rows come from the lines of
 ``cfec_dec_ctl.sv`` that name the block-split signals (``--match``), two from
 the ingress and two from the decoder dispatch. The decision rows were drawn
 as data rows (``--control 0``), so that the table holds 25 control and 25
-data rows. Both decision rows fell in the select stage.
+data rows. Both decision rows fell in the select stage. A further draw
+(M59 to M61) took its lines from the tail and cap marks of the code context,
+the fork cap of the metric unit and the tail unit only, through the line
+ranges that the script accepts (``FILE@FIRST-LAST``). The last draw (M62
+and M63, seed ``colonsay``) took one control and one data row from the
+decision unit's check stage.
 
 Rows leave the table only when their line is gone or the mutant does not
 build, and eight have. The lines of M11, M18, M28, M29, M41 and M42 are gone.
@@ -314,7 +365,8 @@ M49 and M50 narrowed a cast in ``cfec_dma_addr`` to zero bits on the
 two-client write side and do not build, so two more arbiter rows were drawn
 in their place with the same seed.
 
-Of the 53 rows, 44 are killed and 2 are waived in ``dv/mutants/waivers.txt``
+Each row of the table gives the line, its old text, the new text and the test.
+Of the 55 rows, 46 are killed and 2 are waived in ``dv/mutants/waivers.txt``
 with their reasons. The other seven survive their tests and are listed with
 their reasons in ``dv/mutants/equivalent.txt``.
 ``dv/mutants/prove_equivalent.sh`` proves each of them equal to the original
@@ -329,337 +381,8 @@ module every time the mutants run:
   start with every flop at zero and take any inputs, reset included. The
   index walk, stream input and channel buffer are cut out, so their outputs
   are free inputs shared by both copies. The proof takes about two minutes.
-* M59 changes ``>=`` to ``>`` in the N - T compare of the code context. Both
-  branches give 0 when T equals N.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 6 20 32 32 14 8
-
-   * - Row
-     - Line
-     - Old text
-     - New text
-     - Test
-     - Result
-   * - M01
-     - ``cfec_regs.sv:196``
-     - ``assign live = run_r && i_rst_n;``
-     - ``assign live = run_r || i_rst_n;``
-     - ``unit_regs``
-     - killed
-   * - M02
-     - ``cfec_irq.sv:38``
-     - ``assign cpl_set = count_hit || timer_hit;``
-     - ``assign cpl_set = count_hit && timer_hit;``
-     - ``unit_regs``
-     - killed
-   * - M03
-     - ``cfec_irq.sv:59``
-     - ``if (!i_rst_n) begin``
-     - ``if (i_rst_n) begin``
-     - ``unit_regs``
-     - killed
-   * - M04
-     - ``cfec_regs.sv:526``
-     - ``if (read_ring == 2'(r)) begin``
-     - ``if (read_ring != 2'(r)) begin``
-     - ``unit_regs``
-     - killed
-   * - M05
-     - ``cfec_jobq_cpl.sv:166``
-     - ``assign pay_done = i_wr_done_valid && (order_head.kind == KIND_PAYLOAD);``
-     - ``assign pay_done = i_wr_done_valid && (order_head.kind != KIND_PAYLOAD);``
-     - ``unit_jobq``
-     - killed
-   * - M06
-     - ``cfec_jobq.sv:359``
-     - ``assign dec_res_fire = i_dec_res_valid && o_dec_res_ready;``
-     - ``assign dec_res_fire = i_dec_res_valid || o_dec_res_ready;``
-     - ``unit_jobq``
-     - killed
-   * - M07
-     - ``cfec_jobq_cpl.sv:106``
-     - ``if (rec_issue || pay_issue) begin``
-     - ``if (rec_issue && pay_issue) begin``
-     - ``unit_jobq``
-     - killed
-   * - M08
-     - ``cfec_jobq_cpl.sv:121``
-     - ``wr_req_addr_r  <= i_cfg.ring_base[RING_CPL] + (AXI_ADDR_W'(prod_r) << CPL_SHIFT);``
-     - ``wr_req_addr_r  <= i_cfg.ring_base[RING_CPL] - (AXI_ADDR_W'(prod_r) << CPL_SHIFT);``
-     - ``unit_jobq``
-     - killed
-   * - M09
-     - ``cfec_dma_wr.sv:354``
-     - ``done_valid_r <= b_here && flag_head;``
-     - ``done_valid_r <= b_here || flag_head;``
-     - ``unit_dma``
-     - killed
-   * - M10
-     - ``cfec_dma_split.sv:44``
-     - ``assign o_req_ready = i_run && !queue_full;``
-     - ``assign o_req_ready = i_run || !queue_full;``
-     - ``unit_dma``
-     - killed
-   * - M12
-     - ``cfec_dma.sv:77``
-     - ``run_r <= 1'b0;``
-     - ``run_r <= 1'b1;``
-     - ``unit_dma``
-     - killed
-   * - M13
-     - ``cfec_ingress_stream.sv:80``
-     - ``if (pop) read_ptr_r <= !read_ptr_r;``
-     - ``if (pop) read_ptr_r <= read_ptr_r;``
-     - ``unit_ingress``
-     - killed
-   * - M14
-     - ``cfec_ingress.sv:83``
-     - ``assign o_load_ready = load_ready_r && i_rst_n;``
-     - ``assign o_load_ready = load_ready_r || i_rst_n;``
-     - ``unit_ingress``
-     - killed
-   * - M15
-     - ``cfec_ingress_stream.sv:121``
-     - ``lanes = lanes + (LANE_W + 1)'(head.keep[lane]);``
-     - ``lanes = lanes - (LANE_W + 1)'(head.keep[lane]);``
-     - ``unit_ingress``
-     - killed
-   * - M16
-     - ``cfec_ingress_stream.sv:120``
-     - ``for (int lane = 0; lane < LANES; lane++) begin``
-     - ``for (int lane = 0; lane <= LANES; lane++) begin``
-     - ``unit_ingress``
-     - killed
-   * - M17
-     - ``cfec_codecon_walk.sv:69``
-     - ``rank_valid_r <= 1'b0;``
-     - ``rank_valid_r <= 1'b1;``
-     - ``unit_codecon``
-     - killed
-   * - M19
-     - ``cfec_codecon_walk.sv:44``
-     - ``active_r <= 1'b0;``
-     - ``active_r <= 1'b1;``
-     - ``unit_codecon``
-     - killed
-   * - M20
-     - ``cfec_codecon_walk.sv:68``
-     - ``if (!i_rst_n) begin``
-     - ``if (i_rst_n) begin``
-     - ``unit_codecon``
-     - killed
-   * - M21
-     - ``cfec_llr_mem.sv:122``
-     - ``count_r[stage][bank] <= count_t'(bank == 0);``
-     - ``count_r[stage][bank] <= count_t'(bank != 0);``
-     - ``unit_core``
-     - killed
-   * - M22
-     - ``cfec_seq.sv:196``
-     - ``buf_valid_r     <= 1'b0;``
-     - ``buf_valid_r     <= 1'b1;``
-     - ``unit_core``
-     - killed
-   * - M23
-     - ``cfec_llr_mem.sv:103``
-     - ``for (int path = 0; path < L; path++) begin``
-     - ``for (int path = 0; path <= L; path++) begin``
-     - ``unit_core``
-     - waived
-   * - M24
-     - ``cfec_llr_mem.sv:115``
-     - ``for (int path = 0; path < L; path++) begin``
-     - ``for (int path = 0; path <= L; path++) begin``
-     - ``unit_core``
-     - waived
-   * - M25
-     - ``cfec_sorter.sv:124``
-     - ``surv_valid_r[j] <= 1'b0;``
-     - ``surv_valid_r[j] <= 1'b1;``
-     - ``unit_sorter``
-     - killed
-   * - M26
-     - ``cfec_sorter.sv:44``
-     - ``ahead[k][i] = i_cand_valid[k] ? (!i_cand_valid[i] || (i_metric[k] <= i_metric[i]))``
-     - ``ahead[k][i] = i_cand_valid[k] ? (!i_cand_valid[i] && (i_metric[k] <= i_metric[i]))``
-     - ``unit_sorter``
-     - killed
-   * - M27
-     - ``cfec_sorter.sv:47``
-     - ``ahead[i][k] = !ahead[k][i];``
-     - ``ahead[i][k] = ahead[k][i];``
-     - ``unit_sorter``
-     - killed
-   * - M30
-     - ``cfec_decision_ctl.sv:115``
-     - ``assign is_dl = (link_r == LINK_DL);``
-     - ``assign is_dl = (link_r != LINK_DL);``
-     - ``unit_decision``
-     - killed
-   * - M31
-     - ``cfec_dma_addr.sv:56``
-     - ``assign o_issue = i_run && grant_found && i_allow && (!o_axi_axvalid || i_axi_axready);``
-     - ``assign o_issue = i_run || grant_found && i_allow && (!o_axi_axvalid || i_axi_axready);``
-     - ``unit_dma``
-     - killed
-   * - M32
-     - ``cfec_codecon.sv:132``
-     - ``ready_r <= 1'b0;``
-     - ``ready_r <= 1'b1;``
-     - ``unit_codecon``
-     - killed
-   * - M33
-     - ``cfec_metric.sv:102``
-     - ``assign sum_leaf    = leaf_start && ((i_leaf_kind == LEAF_REP) ||``
-     - ``assign sum_leaf    = leaf_start && ((i_leaf_kind != LEAF_REP) ||``
-     - ``unit_metric_l8``
-     - killed
-   * - M34
-     - ``cfec_leaf_order.sv:71``
-     - ``link.partner = LEAF_OFFSET_W'(position - span);``
-     - ``link.partner = LEAF_OFFSET_W'(position + span);``
-     - ``unit_metric_l8``
-     - killed
-   * - M35
-     - ``cfec_decmem.sv:198``
-     - ``leaf_parity[path][class_index] = feed && (^(leaf_u[path] & CLASS_MASK[class_index]));``
-     - ``leaf_parity[path][class_index] = feed || (^(leaf_u[path] & CLASS_MASK[class_index]));``
-     - ``unit_decmem_l8``
-     - killed
-   * - M36
-     - ``cfec_psum.sv:229``
-     - ``for (int path = 0; path < L; path++) begin``
-     - ``for (int path = 0; path <= L; path++) begin``
-     - ``unit_decmem_l8``
-     - equivalent
-   * - M37
-     - ``cfec_encoder.sv:100``
-     - ``assign output_start = (state_r == EN_PLACE) && transform_done;``
-     - ``assign output_start = (state_r != EN_PLACE) && transform_done;``
-     - ``unit_encoder``
-     - killed
-   * - M38
-     - ``cfec_enc_transform.sv:51``
-     - ``chunk_r <= chunk_r + 1'b1;``
-     - ``chunk_r <= chunk_r - 1'b1;``
-     - ``unit_encoder``
-     - killed
-   * - M39
-     - ``cfec_jobq_table.sv:121``
-     - ``cand_job.cand_last = head_whole || cand_last;``
-     - ``cand_job.cand_last = head_whole && cand_last;``
-     - ``unit_blind``
-     - killed
-   * - M40
-     - ``cfec_jobq_table.sv:105``
-     - ``entry_bad = (entry.w2.a < A_W'(A_MIN)) || (entry.w2.a > A_W'(A_MAX_DL)) ||``
-     - ``entry_bad = (entry.w2.a < A_W'(A_MIN)) && (entry.w2.a > A_W'(A_MAX_DL)) ||``
-     - ``unit_blind``
-     - killed
-   * - M43
-     - ``cfec_tail.sv:141``
-     - ``stage_valid_r <= 1'b0;``
-     - ``stage_valid_r <= 1'b1;``
-     - ``unit_core_tail_l8``
-     - killed
-   * - M44
-     - ``cfec_tail.sv:103``
-     - ``for (int group = 0; group < GROUPS; group++) begin``
-     - ``for (int group = 0; group <= GROUPS; group++) begin``
-     - ``unit_core_tail_l8``
-     - equivalent
-   * - M45
-     - ``cfec_ingress.sv:249``
-     - ``.i_active_nxt   ((state_nxt == JOB_RUN) && from_stream && !cmd_abort_r),``
-     - ``.i_active_nxt   ((state_nxt != JOB_RUN) && from_stream && !cmd_abort_r),``
-     - ``unit_ingress``
-     - killed
-   * - M46
-     - ``cfec_ingress.sv:108``
-     - ``cmd_abort_r <= 1'b0;``
-     - ``cmd_abort_r <= 1'b1;``
-     - ``unit_ingress``
-     - equivalent
-   * - M47
-     - ``cfec_dec_ctl.sv:457``
-     - ``dm_owed_pop = i_dm_release_valid && (!dm_owed_head.pair || dm_owed_second_r);``
-     - ``dm_owed_pop = i_dm_release_valid || (!dm_owed_head.pair || dm_owed_second_r);``
-     - ``unit_jobq``
-     - killed
-   * - M48
-     - ``cfec_dec_ctl.sv:119``
-     - ``ds_second_r <= ds_split && !ds_second_r;``
-     - ``ds_second_r <= ds_split || !ds_second_r;``
-     - ``unit_jobq``
-     - killed
-   * - M51
-     - ``cfec_irq.sv:36``
-     - ``assign count_hit = (pending_sum != '0) && (pending_sum >= (COUNT_W + 1)'(threshold));``
-     - ``assign count_hit = (pending_sum == '0) && (pending_sum >= (COUNT_W + 1)'(threshold));``
-     - ``unit_regs``
-     - killed
-   * - M52
-     - ``cfec_irq.sv:79``
-     - ``status_nxt = (status_r & ~i_irq_clear) | status_set;``
-     - ``status_nxt = (status_r & i_irq_clear) | status_set;``
-     - ``unit_regs``
-     - killed
-   * - M53
-     - ``cfec_enc_ratematch.sv:250``
-     - ``lane_count = first_count + (second_goes_on ? second_room : LANE_COUNT_W'(second_length_r));``
-     - ``lane_count = first_count - (second_goes_on ? second_room : LANE_COUNT_W'(second_length_r));``
-     - ``unit_encoder``
-     - killed
-   * - M54
-     - ``cfec_enc_ratematch.sv:193``
-     - ``rows = (SIDE_W + 1)'(side_in) - column;``
-     - ``rows = (SIDE_W - 1)'(side_in) - column;``
-     - ``unit_encoder``
-     - killed
-   * - M55
-     - ``cfec_decision_select.sv:73``
-     - ``for (int p = 0; p < L; p++) begin``
-     - ``for (int p = 0; p <= L; p++) begin``
-     - ``unit_decision``
-     - equivalent
-   * - M56
-     - ``cfec_decision_select.sv:78``
-     - ``for (int level = 0; level < int'(SELECT_LEVELS); level++) begin``
-     - ``for (int level = 0; level <= int'(SELECT_LEVELS); level++) begin``
-     - ``unit_decision``
-     - equivalent
-   * - M57
-     - ``cfec_dma_addr.sv:60``
-     - ``assign o_take[client] = o_issue && (grant_client == CLIENT_W'(client));``
-     - ``assign o_take[client] = o_issue && (grant_client != CLIENT_W'(client));``
-     - ``unit_dma``
-     - killed
-   * - M58
-     - ``cfec_dma_addr.sv:59``
-     - ``for (genvar client = 0; client < CLIENTS; client++) begin : g_take``
-     - ``for (genvar client = 0; client <= CLIENTS; client++) begin : g_take``
-     - ``unit_dma``
-     - equivalent
-   * - M59
-     - ``cfec_codecon.sv:423``
-     - ``boundary_r[slot] <= (start.tail.t >= code_length) ? '0 : code_length - start.tail.t;``
-     - ``boundary_r[slot] <= (start.tail.t > code_length) ? '0 : code_length - start.tail.t;``
-     - ``unit_codecon``
-     - equivalent
-   * - M60
-     - ``cfec_metric.sv:256``
-     - ``if (i_leaf_capped && ((i_leaf_kind == LEAF_RATE1) || (i_leaf_kind == LEAF_SPC)) &&``
-     - ``if (i_leaf_capped && ((i_leaf_kind != LEAF_RATE1) || (i_leaf_kind == LEAF_SPC)) &&``
-     - ``unit_metric_l8``
-     - killed
-   * - M61
-     - ``cfec_tail.sv:248``
-     - ``reduce_valid_r <= 1'b0;``
-     - ``reduce_valid_r <= 1'b1;``
-     - ``unit_core_tail_l8``
-     - killed
+* M59 changes ``>=`` to ``>`` in the N - T compare of the code context, where
+  both branches give 0 when T equals N.
 
 Coverage
 --------
@@ -728,6 +451,112 @@ fixed-point model did. Stream input, blind search, encoding, tail mode, bus
 backpressure and error paths are not part of this measurement and are
 covered by ``make test``. The run takes about 42 minutes on three processes
 after a build of about 14 minutes.
+
+Cross-check with sionna
+-----------------------
+
+``make crosscheck`` compares the model with sionna 2.2.0 (the package
+sionna-no-rt), a second implementation of the 5G polar encoder, rate matching
+and list decoder, outside CI. On its first run the target creates a virtual
+environment in ``build/crosscheck-venv`` and installs the pinned packages of
+``dv/crosscheck/requirements.txt``. sionna 2.2 runs on PyTorch. PyPI serves
+torch for Linux x86-64 only as the CUDA build, so the environment takes about
+6 GB, most of it CUDA libraries that the CPU run never uses. The scripts run
+one thread per process, at most four processes. The whole target takes about
+25 minutes on the shared machine.
+
+Encoder
+~~~~~~~
+
+``dv/crosscheck/compare_encoder.py`` encodes every code with four random
+payloads and random RNTIs in the model and through sionna, and compares the
+codewords bit for bit. The codes are 536 on and next to the thresholds of N,
+the rate-matching mode and the puncture pre-freeze (including both target
+codes), and 3,000 random ones (seed 1). sionna limits them to unsegmented
+codes with E up to 576 on the downlink and 1,088 on the uplink. The script
+fails on any difference it cannot explain and when a group below has no code.
+
+sionna's Polar5GEncoder leaves out the leading ones and RNTI scrambling of
+the DCI CRC, the PC bits and segmentation, so the script builds the
+reference from sionna's parts:
+
+* the downlink CRC is sionna's CRC24C over 24 ones and the payload, with the
+  RNTI added to the last 16 bits in the script (clause 7.3.2), because
+  sionna's DCI has neither;
+* uplink codes with A from 12 to 19 get their K + 3 information and PC
+  positions from a sionna encoder of the same K + 3 (uplink A + 3, or
+  downlink A - 15), where that code has the same N and mode;
+* PC positions and values are written in the script from clause 5.3.1.2 on
+  sionna's reliability order, because sionna has no PC bits.
+
+Input interleaving, the frozen set, the polar transform, sub-block
+interleaving, bit selection and the channel interleaver are sionna's. For the
+codes without PC bits the script also checks that these steps, fed with
+sionna's own CRC, give sionna's own encoder output.
+
+The same codes check the model's rate recovery. Random LLRs from -31 to 31
+go through the model's ``recover``, and every entry of the N-entry buffer is
+compared with sionna's map from rate-matched index to codeword position.
+Repeated LLRs are added in arrival order and saturated at each addition, and
+unfilled positions hold 0 (punctured) or +31 (shortened), as section "Rate
+recovery" of ``doc/interface.rst`` requires.
+
+======== ========== ======== =========== ======== ========== =========
+Link     Puncture   Shorten  Repetition  With PC  PC bit by  Codewords
+                                         bits     row weight
+======== ========== ======== =========== ======== ========== =========
+Downlink 975        526      433                             7,736
+Uplink   390        588      624         499      348        6,408
+======== ========== ======== =========== ======== ========== =========
+
+All 14,144 codewords and recovered buffers of the 3,536 codes matched. In 18
+puncturing codes sionna's frozen set differs from the model's, and there the
+model follows clause 5.3.1.2, which freezes ``J(0)`` to ``J(N-E-1)`` and indices 0 to
+``ceil(3N/4 - E/2) - 1`` (or ``ceil(9N/16 - E/4) - 1`` for E below 3N/4),
+with ``J`` the sub-block pattern of length N from clause 5.4.1.1. sionna
+deviates in two ways:
+
+* it ends the run of frozen low indices one index early, which changes the
+  frozen set in 16 codes (for example DL A = 40, E = 192 leaves u index 95
+  unfrozen);
+* it takes ``J`` from a sub-block pattern of length ``32 ceil((N-E)/32)``
+  instead of N, which changes it in 2 codes (DL A = 100, E = 289 freezes u
+  index 222 and leaves 372 unfrozen).
+
+The script accepts a difference only when the clause's reading gives the
+model's set and sionna's reading gives sionna's. The other steps of those
+codes are compared on the model's frozen set. For 92 of the 499 codes with PC
+bits no sionna code of the same K + 3, N and mode exists, and their frozen
+set is the model's, so only the PC bits and later steps are checked there.
+
+Frame-error rate
+~~~~~~~~~~~~~~~~
+
+``dv/crosscheck/compare_fer.py`` runs the model's floating-point CA-SCL
+through ``dv/model/fer.py`` and sionna's Polar5GDecoder (SCL, L = 8, CRC-aided)
+on the same frames: BPSK over AWGN, seed 1, 20,000 frames per point on a
+0.25 dB grid. sionna reads the frames that ``fer.py`` draws for each chunk,
+and the script first checks that it reproduces them. A downlink frame is
+handed to sionna with its LLR signs flipped on the fixed codeword by which
+the model's codeword (CRC with leading ones and RNTI) differs from sionna's,
+which leaves the noise unchanged. A sionna frame counts as an error when its
+CRC fails or its payload differs.
+
+Es/N0 at FER 1e-2:
+
+====== ================== ========== =======
+Code   Model float CA-SCL sionna SCL Gap
+====== ================== ========== =======
+DCI    -7.31 dB           -7.28 dB   0.02 dB
+UCI    -6.01 dB           -5.99 dB   0.02 dB
+====== ================== ========== =======
+
+The gap is taken before rounding. sionna has slightly more frame errors at every point (for example 208 against
+190 of 20,000 for UCI at -6.0 dB). Its decoder is not the same algorithm: it
+decodes Rate-1 nodes with one flip per path instead of an exact list step,
+and it clips LLRs at 30. The specification sets no limit on this gap. The
+model's float figures differ from those of ``make fer`` (-7.29 dB and
+-6.05 dB) by about the noise of a 4,000-frame crossing.
 
 Known issues
 ------------
@@ -801,10 +630,15 @@ built.
        points in Verilator.
    * - Independent check of puncturing, shortening, channel interleaving and
        PC bits
-     - py3gpp lacks these steps, so the encoder and decoder are checked
-       against the model's own code there. The served package sionna
-       implements 5G polar rate matching with the channel interleaver, but it
-       needs PyTorch and has not been tried.
+     - Partly open. sionna matches the model's encoder and rate recovery
+       on 3,536 unsegmented codes, puncturing, shortening and channel
+       interleaving included (``make crosscheck``, outside CI, about 6 GB of
+       packages). sionna has no PC bits, so they are checked only against the
+       cross-check script's own reading of TS 38.212 clause 5.3.1.2, and for
+       92 of the 499 PC codes the frozen set is the model's. Segmentation has
+       no independent check. sionna 2.2.0 builds the puncture frozen set
+       differently from clause 5.3.1.2 in 18 of the codes (see Cross-check
+       with sionna), and the script accepts only that difference.
    * - Blind descriptor word 3 and the odd trailing codeword bit
      - The specification does not say whether word 3 of a blind descriptor is
        reserved, or which value the trailing bit of a segmented codeword with
