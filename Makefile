@@ -81,6 +81,7 @@ crosscheck: $(CROSSCHECK_VENV)/installed
 # RTL FRAME-ERROR RATE, outside CI
 FER_DIR     := build/fer
 FER_HARNESS := $(FER_DIR)/obj/harness
+FER_TAIL_TABLE ?= budget.CAPPED_TABLES[8]
 
 $(FER_HARNESS): $(shell cat $(RTL_LIST)) $(MACRO_MODELS) dv/fer/harness.cpp
 	verilator --cc --exe --build -j 3 --assert -GL=8 --top-module $(TOP) --Mdir $(FER_DIR)/obj -o harness \
@@ -89,7 +90,7 @@ $(FER_HARNESS): $(shell cat $(RTL_LIST)) $(MACRO_MODELS) dv/fer/harness.cpp
 
 fer-rtl: $(FER_HARNESS)
 	$(PYTHON) dv/fer/fer_rtl.py --harness $(FER_HARNESS) --work $(FER_DIR)/work --frames 4000 --seed 1 \
-	  --first dci:-7.75 --first uci:-6.5 --table budget.TAIL_TABLE --progress $(FER_DIR)/progress.txt
+	  --first dci:-7.75 --first uci:-6.5 --table '$(FER_TAIL_TABLE)' --progress $(FER_DIR)/progress.txt
 
 cases:
 	@mkdir -p $(CASE_DIR)

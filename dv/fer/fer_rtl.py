@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import ast
 import importlib
 import os
 import subprocess
@@ -233,8 +234,12 @@ def run_code(pool, options, name, tail):
 
 def tail_entries(options):
     """T, S and FORKS per target code, from the named model table or from --tail."""
-    module, _, attribute = options.table.rpartition(".")
+    path, _, keys = options.table.partition("[")
+    module, _, attribute = path.rpartition(".")
     table = getattr(importlib.import_module(module), attribute)
+    for key in keys.rstrip("]").split("]["):
+        if key:
+            table = table[ast.literal_eval(key)]
     entries = {}
     for name in options.targets:
         entry = table[fer.TARGETS[name]]
@@ -262,7 +267,8 @@ def main():
     parser.add_argument("--first", action="append", default=[],
                         help="name:Es/N0 starts that code's grid at this point")
     parser.add_argument("--table", default="budget.TAIL_TABLE",
-                        help="module.name of the model's tail table, entries (T, S) or (T, S, FORKS)")
+                        help="model tail table as module.NAME or module.NAME[KEY], "
+                        "entries (T, S) or (T, S, FORKS) per code")
     parser.add_argument("--tail", action="append", default=[],
                         help="name:T:FORKS:S1,S2 replaces that code's table entry")
     parser.add_argument("--progress", help="file that receives a copy of the report")
