@@ -81,7 +81,7 @@ crosscheck: $(CROSSCHECK_VENV)/installed
 # RTL FRAME-ERROR RATE, outside CI
 FER_DIR     := build/fer
 FER_HARNESS := $(FER_DIR)/obj/harness
-FER_TAIL_TABLE ?= budget.CAPPED_TABLES[8]
+FER_TAIL_TABLE ?= code_set.TAIL_TABLE
 
 $(FER_HARNESS): $(shell cat $(RTL_LIST)) $(MACRO_MODELS) dv/fer/harness.cpp
 	verilator --cc --exe --build -j 3 --assert -GL=8 --top-module $(TOP) --Mdir $(FER_DIR)/obj -o harness \
