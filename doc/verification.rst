@@ -433,15 +433,29 @@ Frame-error rate of the RTL
 L = 8, outside CI. Verilator builds the top with the behavioural macro
 models, and a C++ testbench in ``dv/fer`` plays the software and a memory of
 fixed latency. Every frame is posted as a decode descriptor with its LLRs in
-memory and tail mode off, and its completion record and payload are read
-back through the rings. The frames are those of ``make fer`` (same channel,
-quantization, seeds and chunks), so the floating-point CA-SCL, the model's
-fixed point and the RTL decode the same noise. A frame is correct only when
-its record holds OK and the written payload equals the transmitted one. The
-points run from one clearly above FER 1e-2 to the first point where all three
-curves are below it.
+memory, and its completion record and payload are read back through the
+rings. The frames are those of ``make fer`` (same channel, quantization,
+seeds and chunks), so the floating-point CA-SCL, the model's fixed point and
+the RTL decode the same noise. A frame is correct only when its record holds
+OK and the written payload equals the transmitted one.
 
-Es/N0 at FER 1e-2, 4,000 frames per point, seed 1:
+Each frame is decoded twice by the RTL and by the fixed-point model, with
+tail mode off and in tail mode. For the tail-mode pass the testbench writes
+one tail entry (T, FORKS and up to eight S) before it enables the rings, and
+sets TAIL_EN on every descriptor. It uses entry 5, so that a wrong entry
+stride would read an empty entry and show up against the model. The entries
+come from the configured code set in ``dv/model/code_set.py``, which
+``FER_TAIL_TABLE`` in the Makefile names. The points run from one clearly
+above FER 1e-2 to the first point where all five curves (float, and fixed
+point and RTL in both modes) are below it.
+
+The RTL must decide every frame as the model does in the same mode. A frame
+that the model decodes must come back OK with the model's payload, and any
+other frame must come back CRC_FAIL. A frame that does not is printed with
+its code, mode, Es/N0, seed, chunk, index and both results, and fails the
+run.
+
+With tail mode off, Es/N0 at FER 1e-2, 4,000 frames per point, seed 1:
 
 ====== ========= ========= ========= ======= ======
 Code   Float     Fixed     RTL       Gap     Result
@@ -451,11 +465,35 @@ UCI    -6.05 dB  -6.05 dB  -6.05 dB  0.00 dB PASS
 ====== ========= ========= ========= ======= ======
 
 The gap is taken between the RTL and the floating-point CA-SCL, and its limit
-is 0.25 dB. The RTL decided every one of the 24,000 frames exactly as the
-fixed-point model did. Stream input, blind search, encoding, tail mode, bus
-backpressure and error paths are not part of this measurement and are
-covered by ``make test``. The run takes about 42 minutes on three processes
-after a build of about 14 minutes.
+is 0.25 dB.
+
+In tail mode, on the same frames, with the configured entries:
+
+====== ==== ======================== ===== ========= ========= ======= ======
+Code   T    S                        FORKS Tail off  Tail on   Loss    Result
+====== ==== ======================== ===== ========= ========= ======= ======
+DCI    44   469, 473, 483, 485, 496  1     -7.26 dB  -7.20 dB  0.06 dB PASS
+UCI    62   962, 964                 1     -6.05 dB  -5.89 dB  0.16 dB FAIL
+====== ==== ======================== ===== ========= ========= ======= ======
+
+The loss is taken between the RTL's two curves, and its limit is 0.1 dB.
+Over the four points of each code, the RTL lost 55 frames only in tail mode
+and 7 only with tail mode off on DCI, and 125 and 4 on UCI. Tail mode cuts
+the decode cycles from 445 to 372 on DCI and from 1,170 to 1,080 on UCI.
+The model's fixed point gives the same crossings in both modes, and the RTL
+decided every one of the 64,000 frames (16,000 per code and mode) exactly as
+the model did.
+
+The entries of the earlier interface table (FORKS of 0, T = 24 and S = 496
+on DCI, T = 56 and no S on UCI) were measured by the same script on the same
+frames. They lose 0.01 dB on DCI and 0.15 dB on UCI, with 27 and 3 frames
+lost only in tail mode and only without it on DCI, and 118 and 4 on UCI.
+Every frame matched the model there as well.
+
+Stream input, blind search, encoding, bus backpressure and error paths are
+not part of this measurement and are covered by ``make test``. The run takes
+20 to 30 minutes on three processes, depending on the load of the machine,
+after a build of about 7 minutes.
 
 Cross-check with sionna
 -----------------------
@@ -576,14 +614,16 @@ built.
    * - Item
      - Reason
    * - Tail-mode frame-error loss of 0.1 dB
-     - Not met on every code. With the entries of the configured code set,
-       every code holds the paired 95% bound at FER 1e-2 on the 60,000 frames
-       of the confirmation (seed 3, ``make tailcap``). On a further 60,000
-       frames (seed 11, ``make tailcap``) UL 16/216 and UL 200/1024 fail by
-       about 1% of the allowed excess (bounds 0.00217 and 0.00601 against
-       0.00215 and 0.00593), while the other six codes pass. The RTL's loss in
-       tail mode comes from ``make fer-rtl``, which has not been run with
-       these entries.
+     - Missed on UL 200/1024. With the entries of the configured code set,
+       the RTL loses 0.16 dB at FER 1e-2 on UL A = 200, E = 1,024 and 0.06 dB
+       on DL A = 40, E = 432 (``make fer-rtl``, 4,000 frames per point), and
+       decides every frame as the model does. The other six codes are
+       measured in the model only. Every code holds the paired 95% bound at
+       FER 1e-2 on the 60,000 frames of the confirmation (seed 3,
+       ``make tailcap``). On a further 60,000 frames (seed 11,
+       ``make tailcap``) UL 16/216 and UL 200/1024 fail by about 1% of the
+       allowed excess (bounds 0.00217 and 0.00601 against 0.00215 and
+       0.00593), while the other six codes pass.
    * - Encoder throughput
      - One encode job runs at a time, and the next payload read waits for
        the previous write. At the top a DCI job takes 117 cycles and a UCI job
