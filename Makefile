@@ -52,6 +52,8 @@ TAIL_CHECK := \
 fer:
 	$(PYTHON) dv/model/fer.py --float --frames 4000 --seed 1
 	$(PYTHON) dv/model/tailsearch.py --check --built --frames 60000 --seed 3 --workers 4 $(TAIL_CHECK)
+	$(PYTHON) dv/model/tailsearch.py --crossing --trail build/tailcap/search_seed7.json --tail-timing d-lite \
+	  --frames 20000 --seeds 1 2 --workers 4 --out build/tailcap/crossing
 
 tailsearch:
 	$(PYTHON) dv/model/tailsearch.py --frames 30000 --seed 7 --workers 4

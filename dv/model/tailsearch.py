@@ -22,7 +22,7 @@ from cfec_model.schedule import (LEAF_RATE0, MAX_FAST_LOG2, TAIL_RULE, TAIL_RULE
                                  TAIL_WHOLE, Leaf, build_schedule, node_kind)
 from cfec_model.timing import RTL, decode_timing
 from code_set import CODE_SET, TAIL_TABLE
-from fer import WORKERS, code_name, measure, operating_point, parse_code
+from fer import WORKERS, code_name, crossing, measure, operating_point, parse_code
 
 TAIL_SPLIT_S = "split-s"
 SEARCH_RULES = TAIL_RULES + (TAIL_SPLIT_S,)
@@ -31,6 +31,9 @@ S_REGISTERS = 4             # S entries that one tail-table entry holds
 MARGIN_DB = 0.1
 Z_95 = 1.6448536            # one-sided 95% normal quantile
 PATHS = 8
+FER_TARGET = 1e-2
+GRID_STEP = 0.25
+GRID_POINTS = 16
 
 
 # SPLIT-FOR-S RULE
@@ -245,10 +248,15 @@ def s_text(s):
 
 def judged(trials, t, s, rule, cap, options):
     outcome = trials.outcome(t, s, rule, cap)
-    row = dict(outcome, t=t, s=list(s), cap=cap, passed=outcome["bound"] <= trials.allowed)
+    return dict(outcome, t=t, s=list(s), cap=cap, passed=outcome["bound"] <= trials.allowed,
+                **judge_cycles(trials.kinds, t, s, rule, cap, options))
+
+
+def judge_cycles(kinds, t, s, rule, cap, options):
+    row = {}
     for name, timing in pricings(options):
-        plain = schedule_cycles(trials.kinds, 0, (), rule, 0, options.pricing, timing)
-        tailed = schedule_cycles(trials.kinds, t, s, rule, cap, options.pricing, timing)
+        plain = schedule_cycles(kinds, 0, (), rule, 0, options.pricing, timing)
+        tailed = schedule_cycles(kinds, t, s, rule, cap, options.pricing, timing)
         row["cycles_" + name] = [plain, tailed]
         row["saving_" + name] = 1 - tailed / plain
     row["cycles_off"], row["cycles_on"] = row["cycles_" + options.tail_timing]
@@ -536,6 +544,156 @@ def run_confirm(pool, options, log):
     return 0 if all(row["passed"] for row in rows) else 1
 
 
+# CROSSING LOSS
+
+class CrossingTrials:
+    """FER curves against Es/N0 on one frame set per seed, tail off and on.
+
+    Every grid point has its own frames, the same for every schedule, and a curve grows
+    until each seed's FER and the pooled FER cross the target between two points.
+    """
+
+    def __init__(self, pool, code, frames, seeds, chunk, centre):
+        self.pool, self.code, self.frames = pool, code, frames
+        self.seeds, self.chunk = seeds, chunk
+        self.kinds = construct(code_params(*code)).kinds
+        self.plain = tuple(build_schedule(self.kinds, fast=True))
+        self.centre = round(centre / GRID_STEP) * GRID_STEP
+        self.runs = 0
+        self.known = {}
+
+    def _errors(self, es_n0, schedule):
+        key = (round(es_n0 / GRID_STEP), schedule)
+        if key not in self.known:
+            point_seed = 1000 * np.array(self.seeds) + round((es_n0 + 20) / GRID_STEP)
+            self.known[key] = [measure(self.pool, self.code, "fixed", es_n0, self.frames,
+                                       int(seed), chunk=self.chunk,
+                                       schedule=None if schedule == self.plain else schedule)
+                               for seed in point_seed]
+            self.runs += len(point_seed)
+        return self.known[key]
+
+    def curves(self, schedule):
+        """Points per seed and pooled, as (Es/N0, FER) lists."""
+        rates = {}
+
+        def rate(es_n0):
+            if es_n0 not in rates:
+                errors = self._errors(es_n0, schedule)
+                rates[es_n0] = [float(e.mean()) for e in errors] + [
+                    float(np.concatenate(errors).mean())]
+            return rates[es_n0]
+
+        low = high = self.centre
+        for _ in range(GRID_POINTS):
+            if min(rate(low)) < FER_TARGET:
+                low -= GRID_STEP
+            elif max(rate(high)) >= FER_TARGET:
+                high += GRID_STEP
+            else:
+                break
+        else:
+            raise RuntimeError("no FER crossing within %d points for %s"
+                               % (GRID_POINTS, code_name(self.code)))
+        grid = [x for x in sorted(rates) if low - 1e-9 <= x <= high + 1e-9]
+        return [[(x, rates[x][index]) for x in grid] for index in range(len(self.seeds) + 1)]
+
+    def crossings(self, t, s, rule, cap=0):
+        schedule = tuple(tail_schedule(self.kinds, t, s, rule, cap))
+        return [crossing(curve, FER_TARGET) for curve in self.curves(schedule)]
+
+
+def crossing_row(trials, base, state, options):
+    t, s, rule, cap = state
+    on = trials.crossings(t, s, rule, cap)
+    losses = [b - a for a, b in zip(base, on)]
+    row = dict(judge_cycles(trials.kinds, t, s, rule, cap, options), t=t, s=list(s), cap=cap,
+               off=base[-1], on=on[-1], losses=losses, loss=losses[-1])
+    row["passed"] = bool(all(np.isfinite(losses)) and max(losses) <= MARGIN_DB + 1e-9)
+    return row
+
+
+def crossing_text(row):
+    return ("T=%d S=%s C=%d, loss %s dB, pooled %.3f dB, cycles %d to %d (%.1f%%)"
+            % (row["t"], s_text(row["s"]), row["cap"],
+               " ".join("%.3f" % x for x in row["losses"][:-1]), row["loss"],
+               row["cycles_off"], row["cycles_on"], 100 * row["saving"]))
+
+
+def run_crossing(pool, options, log):
+    trails = search_trails(options.trail, options.s_max) if options.trail else {}
+    timing = TAIL_TIMINGS[options.tail_timing]
+
+    def price(kinds, t, s, rule, cap):
+        return schedule_cycles(kinds, t, s, rule, cap, options.pricing, timing)
+
+    seeds = options.seeds
+    log("crossing loss at FER %.0e, %d frames per point and seed, seeds %s, grid %.2f dB"
+        % (FER_TARGET, options.frames, " ".join(map(str, seeds)), GRID_STEP))
+    rows = []
+    codes = [CODE_SET[i] for i in options.codes] if options.codes else CODE_SET
+    for code in codes:
+        started = time.time()
+        centre = operating_point(pool, code, seeds[0], frames_total=options.point_frames,
+                                 chunk=options.chunk)
+        trials = CrossingTrials(pool, code, options.frames, seeds, options.chunk, centre)
+        base = trials.crossings(0, (), TAIL_RULE)
+        t, s, cap = TAIL_TABLE[code]
+        entry = (t, tuple(sorted(s)), TAIL_RULE, cap)
+        log("%s: tail off at FER 1e-2 %s dB, pooled %.3f dB" % (
+            code_name(code), " ".join("%.3f" % x for x in base[:-1]), base[-1]))
+
+        # step back from the configured entry, largest saving first
+        states = [entry]
+        if code in trails:
+            ranked = candidates(trials.kinds, trails[code], price)
+            key = tuple(tail_schedule(trials.kinds, *entry))
+            keys = [tuple(tail_schedule(trials.kinds, *state)) for state in ranked]
+            after = keys.index(key) + 1 if key in keys else 0
+            states += [state for state in ranked[after:]
+                       if price(trials.kinds, *state) >= price(trials.kinds, *entry)]
+        tried = []
+        for state in states:
+            row = crossing_row(trials, base, state, options)
+            tried.append(row)
+            log("    %s, %s" % (crossing_text(row), "pass" if row["passed"] else "fail"))
+            if row["passed"]:
+                break
+        row = dict(row, code=list(code), code_name=code_name(code), seeds=seeds,
+                   frames=options.frames, off_seeds=base[:-1], stepped_back=len(tried) - 1,
+                   tried=[[x["t"], x["s"], x["cap"], x["losses"]] for x in tried])
+        rows.append(row)
+        log("  %s %s, %d stepped back, %d runs, %.0f s" % (
+            "kept" if row["stepped_back"] == 0 else "stepped back to", crossing_text(row),
+            row["stepped_back"], trials.runs, time.time() - started))
+        with open(os.path.join(options.out, "crossing_seed%s.json" % "_".join(map(str, seeds))),
+                  "w") as handle:
+            json.dump(rows, handle, indent=1)
+
+    names = [name for name, _ in pricings(options)]
+    log()
+    log("crossing loss, %d frames per point and seed, seeds %s" % (
+        options.frames, " ".join(map(str, seeds))))
+    log("%-12s %5s %-28s %2s %8s %8s %s %7s %10s " % (
+        "code", "T", "S", "C", "off dB", "on dB",
+        " ".join("%6s" % ("s%d" % seed) for seed in seeds), "pooled", "cycles") +
+        " ".join("%7s" % name for name in names) + " result")
+    for row in rows:
+        log("%-12s %5d %-28s %2d %8.2f %8.2f %s %7.3f %10s " % (
+            row["code_name"], row["t"], s_text(row["s"]), row["cap"], row["off"], row["on"],
+            " ".join("%6.3f" % x for x in row["losses"][:-1]), row["loss"],
+            "%d/%d" % (row["cycles_on"], row["cycles_off"])) +
+            " ".join("%6.1f%%" % (100 * row["saving_" + name]) for name in names) +
+            " " + ("pass" if row["passed"] else "FAIL"))
+    if rows:
+        log("average saving " + ", ".join(
+            "%s %.1f%%" % (name, 100 * np.mean([row["saving_" + name] for row in rows]))
+            for name in names))
+    log("entries: " + " ".join(entry_text(TAIL_WHOLE, tuple(row["code"]), row["t"], row["s"],
+                                          row["cap"]) for row in rows))
+    return 0 if all(row["passed"] for row in rows) else 1
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--frames", type=int, default=20000)
@@ -566,17 +724,27 @@ def main():
     parser.add_argument("--confirm", type=int, metavar="SEED",
                         help="step back the states of the seed SEED search until one passes "
                              "on the frames of --seed")
+    parser.add_argument("--crossing", action="store_true",
+                        help="Es/N0 at FER 1e-2 with tail on minus tail off for the configured "
+                             "table, stepping back along the --trail search where it exceeds "
+                             "0.1 dB")
+    parser.add_argument("--seeds", type=int, nargs="*", default=[1, 2],
+                        help="frame seeds of --crossing, each with its own frames")
+    parser.add_argument("--trail", help="search_seedN.json of the search behind the table")
     options = parser.parse_args()
     if options.pricing == PRICING_ARCH and options.tail_timing != "rtl":
         parser.error("--tail-timing needs the sequencer replay")
 
-    if options.confirm is not None:
+    if options.crossing:
+        name, run = "crossing", run_crossing
+        options.seed = "_".join(map(str, options.seeds))
+    elif options.confirm is not None:
         name, run = "confirm", run_confirm
     elif options.check:
         name, run = "check", run_check
     else:
         name, run = "search", run_search
-    log = Log(os.path.join(options.out, "%s_seed%d.txt" % (name, options.seed)))
+    log = Log(os.path.join(options.out, "%s_seed%s.txt" % (name, options.seed)))
     started = time.time()
     with ProcessPoolExecutor(options.workers) as pool:
         status = run(pool, options, log)
