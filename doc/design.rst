@@ -479,7 +479,7 @@ specification lists for each code in its configured code set. They are
 measured by ``make test`` in ``top_tail_saving``, and the model's replay
 (``make budget``) gives the same cycles. The mean saving meets the 10%
 target. The frame-error loss of these entries is given in the model document
-(``make tailcap``).
+(``make tailcap`` and ``make fer``).
 
 ================ ======== ======= ======
 Code             Tail off Tail on Saving
@@ -487,12 +487,12 @@ Code             Tail off Tail on Saving
 DCI (40, 108)    287      209     27.2%
 DCI (40, 216)    349      276     20.9%
 DCI (40, 432)    445      372     16.4%
-DCI (60, 864)    551      475     13.8%
+DCI (60, 864)    551      481     12.7%
 UCI (16, 216)    258      222     14.0%
 UCI (64, 256)    438      382     12.8%
 UCI (100, 576)   571      571     0.0%
-UCI (200, 1,024) 1,170    1,080   7.7%
-Mean                              14.1%
+UCI (200, 1,024) 1,170    1,118   4.4%
+Mean                              13.5%
 ================ ======== ======= ======
 
 Budget with fast nodes
@@ -670,9 +670,10 @@ The model document gives the frame-error loss of the cap and the search that
 chose the current entries (``make tailcap``). The greedy search with C = 1 or
 2 per code finds larger T and more S entries, and each code's entry is the
 best state of that search that also holds the loss target on a second frame
-set. The result is the table of the interface specification, with a mean
-saving of 14.1% in the model (``make budget``) and on the RTL (``make test``,
-``top_tail_saving``).
+set. Two entries (DL 60/864 and UL 200/1024) were then stepped back to keep
+the loss at the FER 1e-2 crossing within 0.1 dB. The result is the table of
+the interface specification, with a mean saving of 13.5% in the model
+(``make budget``) and on the RTL (``make test``, ``top_tail_saving``).
 
 Synthesis
 ---------

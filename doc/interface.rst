@@ -749,21 +749,24 @@ and 3 allocations with QPSK. K counts the CRC bits and not the
 parity-check bits. T, S and FORKS are the tail entry that software programs
 for the code. They were found by the reference model's greedy search
 (Algorithm 2 of the tailored CA-SCL paper) and confirmed on frames that the
-search did not use. The entry of UL 100/576 leaves tail mode off, because
-no state of its search held the loss target on those frames.
+search did not use. The loss of every entry was then measured as the Es/N0
+at FER 1e-2 with tail mode on minus that with tail mode off, and an entry
+that lost more than 0.1 dB was stepped back to the next state of its search
+that did not. The entry of UL 100/576 leaves tail mode off, because no state
+of its search held the loss target on the confirmation frames.
 
-==== ===== ====== ====== ===== ======= ============================== ==== ======================== =====
-Link A     E      N      K     PC bits Configuration                  T    S                        FORKS
-==== ===== ====== ====== ===== ======= ============================== ==== ======================== =====
-DL   40    108    128    64    0       aggregation level 1            60   69, 73, 81               2
-DL   40    216    256    64    0       aggregation level 2            44   213, 217, 227, 232, 240  1
-DL   40    432    512    64    0       aggregation level 4, target    44   469, 473, 483, 485, 496  1
-DL   60    864    512    84    0       aggregation level 8            40   472, 482, 484, 488       1
-UL   16    216    256    22    3       format 3, 1 PRB, 9 symbols     12   245                      1
-UL   64    256    256    75    0       format 2, 8 PRBs, 2 symbols    30   226, 228, 232            1
-UL   100   576    512    111   0       format 3, 2 PRBs, 12 symbols   0    none                     0
-UL   200   1,024  1,024  211   0       target                         62   962, 964                 1
-==== ===== ====== ====== ===== ======= ============================== ==== ======================== =====
+==== ===== ====== ====== ===== ======= ============================== ==== ================================= =====
+Link A     E      N      K     PC bits Configuration                  T    S                                 FORKS
+==== ===== ====== ====== ===== ======= ============================== ==== ================================= =====
+DL   40    108    128    64    0       aggregation level 1            60   69, 73, 81                        2
+DL   40    216    256    64    0       aggregation level 2            44   213, 217, 227, 232, 240           1
+DL   40    432    512    64    0       aggregation level 4, target    44   469, 473, 483, 485, 496           1
+DL   60    864    512    84    0       aggregation level 8            52   461, 467, 469, 472, 482, 484, 488 2
+UL   16    216    256    22    3       format 3, 1 PRB, 9 symbols     12   245                               1
+UL   64    256    256    75    0       format 2, 8 PRBs, 2 symbols    30   226, 228, 232                     1
+UL   100   576    512    111   0       format 3, 2 PRBs, 12 symbols   0    none                              0
+UL   200   1,024  1,024  211   0       target                         48   none                              1
+==== ===== ====== ====== ===== ======= ============================== ==== ================================= =====
 
 Tail mode must cut the decode cycles of this set by at least 10% on average,
 with a frame-error loss of at most 0.1 dB at FER 1e-2 on every code.

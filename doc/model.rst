@@ -130,6 +130,9 @@ Command                                         Result
                                                 a paired check of given tail entries
 ``python3 dv/model/tailsearch.py --confirm 7``  step back the states of a search until one
                                                 passes on frames of its own
+``python3 dv/model/tailsearch.py --crossing``   loss at the FER 1e-2 crossing of the
+                                                configured entries, stepped back where
+                                                above 0.1 dB
 =============================================== ==========================================
 
 ``budget.py --cap C`` prices the tail tables with S leaves capped at C fork
@@ -321,7 +324,9 @@ Tail-mode entries
 The T, S and FORKS of the configured code set come from ``make tailcap`` (L =
 8, fast-node mode, whole-leaf rule, four processes). A greedy search proposes
 states on one frame set, and a confirmation stage keeps, per code, the best
-state that also holds the loss target on a second frame set.
+state that also holds the loss target on a second frame set. The crossing
+loss of the confirmed entries is then measured as the specification states
+it, and two entries were stepped back there (``make fer``, see below).
 
 We judge the loss on paired frames. Tail off and tail on decode the same
 frames, and we count the frames that only tail mode loses (b) and those that
@@ -378,7 +383,8 @@ UL 200/1024  -6.00 dB 0.00617 62 962, 964                1     341/8  0.00606 1,
 Mean                                                                                         14.1%
 ============ ======== ======= == ======================= ===== ====== ======= ============== ======
 
-Every code holds the bound on these frames, and the mean saving is 14.1%.
+Every code holds the bound on these frames, and the mean saving of this
+table is 14.1%.
 Five codes keep the search's best state. Three were stepped back:
 
 * DL 60/864: T = 52 with six S entries (281/21, bound 0.00481) and T = 44
@@ -419,6 +425,67 @@ saving on the codes that sit at the edge. In the order of the confirmation,
 the next state of UL 16/216 is T = 20 with S = 237, 243, 245 and FORKS of 2
 (14.0%), and that of UL 200/1024 is T = 60 with S = 964 and FORKS of 1
 (7.4%).
+
+Crossing loss
+~~~~~~~~~~~~~
+
+The specification measures the loss as the Es/N0 at which the FER crosses
+1e-2 with tail mode on, minus the Es/N0 of the crossing with tail mode off.
+The paired test above looks at one Es/N0 only, and it is optimistic where the
+tail-on curve is flatter than the tail-off curve. The confirmed entry of
+UL 200/1024 held the paired bound, but lost 0.16 dB on the RTL
+(``make fer-rtl``). We therefore measure the crossing loss of every entry in
+the model (``tailsearch.py --crossing``, ``make fer``):
+
+* Both curves are measured on a 0.25 dB grid around the operating point.
+  Every grid point has frames of its own, and tail off and every tail state
+  decode the same frames there.
+* Seeds 1 and 2 each give 20,000 frames per point. A curve grows until the
+  FER of each seed, and of the 40,000 frames together, lies on both sides of
+  1e-2.
+* The crossing is interpolated linearly in log FER between the two points
+  around it, as ``make fer-rtl`` does.
+* A state passes when its loss is at most 0.1 dB on each seed alone, so a
+  single seed that happens to land just under the limit cannot carry it.
+* A code that fails steps back along the states that its seed 7 search
+  accepted, in the order of the confirmation (fewest decode cycles first),
+  on the same frames, and keeps the first that passes. The trails are read
+  from ``build/tailcap``, and the search is not rerun.
+
+Crossing loss of the configured table (``make fer``, savings from the
+sequencer replay with d-lite tail leaves):
+
+=========== == ================================= ===== ======== ======== ======== ======== ======
+Code (A/E)  T  S                                 FORKS Tail off Seed 1   Seed 2   Both     Saving
+=========== == ================================= ===== ======== ======== ======== ======== ======
+DL 40/108   60 69, 73, 81                        2     0.05 dB  0.066 dB 0.075 dB 0.070 dB 27.2%
+DL 40/216   44 213, 217, 227, 232, 240           1     -3.89 dB 0.055 dB 0.053 dB 0.054 dB 20.9%
+DL 40/432   44 469, 473, 483, 485, 496           1     -7.25 dB 0.079 dB 0.061 dB 0.071 dB 16.4%
+DL 60/864   52 461, 467, 469, 472, 482, 484, 488 2     -9.09 dB 0.098 dB 0.088 dB 0.097 dB 12.7%
+UL 16/216   12 245                               1     -8.77 dB 0.083 dB 0.075 dB 0.082 dB 14.0%
+UL 64/256   30 226, 228, 232                     1     -4.04 dB 0.076 dB 0.071 dB 0.073 dB 12.8%
+UL 100/576  0  none                              0     -6.04 dB 0        0        0        0.0%
+UL 200/1024 48 none                              1     -5.99 dB 0.057 dB 0.051 dB 0.053 dB 4.4%
+Mean                                                                                       13.5%
+=========== == ================================= ===== ======== ======== ======== ======== ======
+
+Two codes were stepped back:
+
+* UL 200/1024: the confirmed entry (T = 62, S = 962, 964, FORKS of 1) lost
+  0.135 and 0.128 dB. T = 60 and 62 with FORKS of 1 or 2 and T = 56 without
+  S lost 0.12 to 0.13 dB, and T = 48 without S passed with 0.057 and
+  0.051 dB. The first tail leaf past T = 48 costs most of the loss. On the
+  RTL the new entry loses 0.06 dB (``make fer-rtl``, 4,000 frames per point).
+* DL 60/864: the confirmed entry (T = 40, S = 472, 482, 484, 488) lost 0.101
+  and 0.090 dB, and the next state, T = 52 with seven S entries and FORKS
+  of 2, passed with 0.098 and 0.088 dB. Because that is close to the limit,
+  it was measured again on seeds 3 and 4 (20,000 frames each, ``make fer``
+  with ``--codes 3 --seeds 3 4``), where it lost 0.077 and 0.090 dB.
+
+The other six entries are kept, and the mean saving falls from 14.1% to
+13.5%. Both entries that were stepped back had passed the paired test.
+DL 60/864 sits at the limit on either test, and its entry has the least
+margin of the set.
 
 Earlier tables
 ~~~~~~~~~~~~~~

@@ -76,7 +76,8 @@ At L = 8 with tail mode off, unless stated.
 | Decode cycles | 445 | 1,170 | | `make test` (`top_latency_dci`, `top_latency_uci`) |
 | Model fixed point against float CA-SCL at FER 1e-2 | 0.02 dB | 0.00 dB | 0.25 dB | `make fer` (model only) |
 | RTL frame-error gap to float CA-SCL at FER 1e-2 | 0.02 dB | 0.00 dB | 0.25 dB | `make fer-rtl` (outside CI) |
-| Tail-mode saving, mean over the configured code set | 7.7% (RTL and model) | | 10% (missed) | `make test` (`top_tail_saving`), `make budget` |
+| RTL frame-error loss of tail mode at FER 1e-2, configured entries | 0.06 dB | 0.06 dB | 0.1 dB | `make fer-rtl` (outside CI) |
+| Tail-mode saving, mean over the configured code set | 13.5% (RTL and model) | | 10% | `make test` (`top_tail_saving`), `make budget` |
 | Blind search, cycles per DCI candidate | 452 (445 decode) | | | `make test` (`top_blind_throughput`) |
 | Whole top at 3,125 ps, ASAP7 slow corner, default build | 697,787 cells, +178 ps | | no negative slack | `make synth` |
 
