@@ -479,8 +479,9 @@ Two codes were stepped back:
 * DL 60/864: the confirmed entry (T = 40, S = 472, 482, 484, 488) lost 0.101
   and 0.090 dB, and the next state, T = 52 with seven S entries and FORKS
   of 2, passed with 0.098 and 0.088 dB. Because that is close to the limit,
-  it was measured again on seeds 3 and 4 (20,000 frames each, ``make fer``
-  with ``--codes 3 --seeds 3 4``), where it lost 0.077 and 0.090 dB.
+  it was measured again on seeds 3 and 4 (20,000 frames each,
+  ``tailsearch.py --crossing --codes 3 --seeds 3 4``), where it lost 0.077
+  and 0.090 dB.
 
 The other six entries are kept, and the mean saving falls from 14.1% to
 13.5%. Both entries that were stepped back had passed the paired test.
