@@ -265,7 +265,7 @@ Test                          Check
 ============================= ==================================================
 
 With the entries of the configured code set, ``top_tail_saving`` measures a
-mean decode-cycle saving of 14.1% at L = 8 (``make test``), from 0% on UL
+mean decode-cycle saving of 13.5% at L = 8 (``make test``), from 0% on UL
 100/576, which keeps tail mode off, to 27.2% on DL 40/108. The model's replay
 gives the same cycles (``make budget``).
 
@@ -467,33 +467,32 @@ UCI    -6.05 dB  -6.05 dB  -6.05 dB  0.00 dB PASS
 The gap is taken between the RTL and the floating-point CA-SCL, and its limit
 is 0.25 dB.
 
-In tail mode, on the same frames, with the configured entries:
+In tail mode, on the same frames, with the entries of the configured code
+set:
 
 ====== ==== ======================== ===== ========= ========= ======= ======
 Code   T    S                        FORKS Tail off  Tail on   Loss    Result
 ====== ==== ======================== ===== ========= ========= ======= ======
 DCI    44   469, 473, 483, 485, 496  1     -7.26 dB  -7.20 dB  0.06 dB PASS
-UCI    62   962, 964                 1     -6.05 dB  -5.89 dB  0.16 dB FAIL
+UCI    48   none                     1     -6.05 dB  -5.99 dB  0.06 dB PASS
 ====== ==== ======================== ===== ========= ========= ======= ======
 
 The loss is taken between the RTL's two curves, and its limit is 0.1 dB.
-Over the four points of each code, the RTL lost 55 frames only in tail mode
-and 7 only with tail mode off on DCI, and 125 and 4 on UCI. Tail mode cuts
-the decode cycles from 445 to 372 on DCI and from 1,170 to 1,080 on UCI.
-The model's fixed point gives the same crossings in both modes, and the RTL
+Over the points of each code, the RTL lost 55 frames only in tail mode and 7
+only with tail mode off on DCI, and 46 and 1 on UCI. Tail mode cuts the
+decode cycles from 445 to 372 on DCI and from 1,170 to 1,118 on UCI. The
+model's fixed point gives the same crossings in both modes, and the RTL
 decided every one of the 64,000 frames (16,000 per code and mode) exactly as
 the model did.
 
-The entries of the earlier interface table (FORKS of 0, T = 24 and S = 496
-on DCI, T = 56 and no S on UCI) were measured by the same script on the same
-frames. They lose 0.01 dB on DCI and 0.15 dB on UCI, with 27 and 3 frames
-lost only in tail mode and only without it on DCI, and 118 and 4 on UCI.
-Every frame matched the model there as well.
+The UCI entry was stepped back from T = 62 with S = 962, 964, which lost
+0.16 dB on the same frames (-5.89 dB in tail mode). Its crossing loss in the
+model is in the model document (``make fer``).
 
 Stream input, blind search, encoding, bus backpressure and error paths are
-not part of this measurement and are covered by ``make test``. The run takes
-20 to 30 minutes on three processes, depending on the load of the machine,
-after a build of about 7 minutes.
+not part of this measurement and are covered by ``make test``. A run of
+both codes takes 20 to 30 minutes on three processes, depending on the load
+of the machine, after the build of the harness.
 
 Cross-check with sionna
 -----------------------
@@ -613,17 +612,6 @@ built.
 
    * - Item
      - Reason
-   * - Tail-mode frame-error loss of 0.1 dB
-     - Missed on UL 200/1024. With the entries of the configured code set,
-       the RTL loses 0.16 dB at FER 1e-2 on UL A = 200, E = 1,024 and 0.06 dB
-       on DL A = 40, E = 432 (``make fer-rtl``, 4,000 frames per point), and
-       decides every frame as the model does. The other six codes are
-       measured in the model only. Every code holds the paired 95% bound at
-       FER 1e-2 on the 60,000 frames of the confirmation (seed 3,
-       ``make tailcap``). On a further 60,000 frames (seed 11,
-       ``make tailcap``) UL 16/216 and UL 200/1024 fail by about 1% of the
-       allowed excess (bounds 0.00217 and 0.00601 against 0.00215 and
-       0.00593), while the other six codes pass.
    * - Encoder throughput
      - One encode job runs at a time, and the next payload read waits for
        the previous write. At the top a DCI job takes 117 cycles and a UCI job
