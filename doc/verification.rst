@@ -673,3 +673,18 @@ built.
      - The specification does not say whether word 3 of a blind descriptor is
        reserved, or which value the trailing bit of a segmented codeword with
        odd E takes. The design and the model write 0 for the bit.
+   * - Margin of the tail entries
+     - The configured entries hold 0.1 dB at the FER 1e-2 crossing on two
+       seeds of 20,000 frames per point in the model (``make fer``), and the
+       RTL decides every frame of the two target codes as the model does
+       (``make fer-rtl``). The other six codes are measured in the model only.
+       DL 60/864 has the least margin (0.098 dB on one seed), and the paired
+       bound at the tail-off operating point, which first chose the entries,
+       was optimistic where the tail-mode curve is flatter. UL 100/576 runs
+       with tail mode off (T = 0), because every state of its search lost
+       more than allowed.
+   * - Fork caps of 2 and 3 at the top level
+     - In ``top_tail_forks`` no record depends on FORKS of 2 or 3, because
+       capping changed about one frame in a hundred in the model at those
+       values. Both values are checked bit for bit against the model in
+       ``unit_core_tail_l8`` and ``unit_metric_l8``.

@@ -53,7 +53,8 @@ ASAP7.
 - CRC-aided fast-node list decoder at L = 8 (2 and 4 for bring-up) with
   Rate-0, Rate-1, repetition and SPC leaves of up to 64 bits, lazy path copy
   through per-stage pointers and reference counts, a pruned 2L-to-L sorter,
-  and tail mode (parameter `TAIL`) with a per-code table of T and S.
+  and tail mode (parameter `TAIL`) with a per-code table of T, up to eight S
+  indices and a fork cap for the S leaves, and one-cycle tail leaves.
 - Decision unit that checks CRC, parity checks and RNTIs on every path,
   selects the best passing path and never returns an unchecked payload.
 - Blind DCI search: up to 64 candidates per descriptor, one result entry each.
