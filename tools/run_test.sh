@@ -11,7 +11,8 @@ done
 mkdir -p build/logs
 log=build/logs/$name.log
 limit=${TEST_TIMEOUT:-900}
-timeout "$limit" poppy sim -f "$list" --top "$top" --seed "$seed" "${args[@]}" >"$log" 2>&1
+# One thread a simulation, because the test lists run one simulation per core
+timeout "$limit" poppy sim --threads 1 --build-threads 1 -f "$list" --top "$top" --seed "$seed" "${args[@]}" >"$log" 2>&1
 rc=$?
 if [ $rc -eq 0 ] && grep -qE "TEST( [a-z_0-9]+)? PASSED" "$log" && ! grep -qE "TEST( [a-z_0-9]+)? FAILED" "$log"; then
   echo "PASS $name"
