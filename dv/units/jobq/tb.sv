@@ -1110,8 +1110,10 @@ module tb
       end else if (halted_seen) begin
         err_ack <= 1'b1;
         halted_seen = 1'b0;
-      end else if (!cpl_halted && stray_ack_allowed && ($urandom_range(0, 499) == 0)) begin
-        // Stray acknowledge of a ring that is not halted, which must be ignored
+      end else if (!cpl_halted && !(wr_done_valid && wr_done_err) && stray_ack_allowed &&
+                   ($urandom_range(0, 499) == 0)) begin
+        // Stray acknowledge of a ring that is not halted, which must be ignored. It is held back
+        // while a write error is answered, because the ring halts on that edge and would take it.
         err_ack <= 1'b1;
         stray_acks++;
       end
