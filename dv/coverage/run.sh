@@ -1,33 +1,44 @@
 #!/usr/bin/env bash
 set -u
-out=build/coverage
+out=${COVERAGE_DIR:-build/coverage}
 tests=dv/tests/tests.txt
-runs=dv/coverage/runs.txt
-jobs=${COVERAGE_JOBS:-3}
-limit=${TEST_TIMEOUT:-900}
-covers="dv/coverage/cfec_cover_cpl.sv dv/coverage/cfec_cover_codecon.sv
-        dv/coverage/cfec_cover_stream.sv dv/coverage/cfec_cover_select.sv"
+runs=${COVERAGE_RUNS:-dv/coverage/runs.txt}
+jobs=${COVERAGE_JOBS:-$(nproc)}
 status=0
 start=$(date +%s)
 
-rm -rf "$out/data" "$out/logs" "$out/annotated"
+rm -rf "$out/data" "$out/logs" "$out/annotated" "$out/build"
 mkdir -p "$out/data" "$out/logs" "$out/build"
 
 # RUN LIST
+# A pattern leaves out random-state tests, tests at an L other than 8 and known failures
+known=dv/tests/known_failures.txt
 : >"$out/runs.txt"
 while read -r name rest; do
   case $name in '' | \#*) continue ;; esac
   if [ -n "$rest" ]; then
     echo "$name $rest" >>"$out/runs.txt"
-  elif line=$(awk -v name="$name" '$1 == name' "$tests") && [ -n "$line" ]; then
-    echo "$line" >>"$out/runs.txt"
+    continue
+  fi
+  lines=$(awk -v pattern="^${name//\*/.*}\$" '$1 !~ /^#/ && $1 ~ pattern' "$tests")
+  if [ "$name" != "${name//\*/}" ]; then
+    lines=$(echo "$lines" | grep -v 'random_state=' | grep -vE -- '-GL=([^8]|8[0-9])' |
+      awk -v known="$known" 'BEGIN { while ((getline row < known) > 0) { split(row, f); skip[f[1]] } }
+        !($1 in skip)')
+  fi
+  if [ -n "$lines" ]; then
+    echo "$lines" >>"$out/runs.txt"
   else
     echo "FAIL coverage_list ($name is not in $tests)"
     status=1
   fi
 done <"$runs"
+if [ -n "$(cut -d' ' -f1 "$out/runs.txt" | sort | uniq -d)" ]; then
+  echo "FAIL coverage_list (runs listed twice: $(cut -d' ' -f1 "$out/runs.txt" | sort | uniq -d | xargs))"
+  status=1
+fi
 
-# The build of a run is named after its file list and its parameters
+# The build of a run is named after its bench and its parameters
 build_of() {
   local list=$1; shift
   local name
@@ -38,103 +49,53 @@ build_of() {
   echo "${name//=/}"
 }
 
-# BUILDS
-# The top level compiles at -O1, which builds in half the time of the default -Os and runs as
-# fast. Unit benches compile at -O0 because the decision bench makes one 20 MB function that
-# takes over 15 minutes at -O1, and unit runs are short. The top-level builds start first.
-build_one() {
-  local build=$1 list=$2 top=$3; shift 3
-  local extra= level=0
-  if [ "$list" = dv/tests/top/top.f ]; then
-    extra=$covers
-    level=1
-  fi
-  # shellcheck disable=SC2086
-  if verilator --binary --timing --assert --coverage-line --coverage-user \
-    -Wno-fatal -Wno-lint -Wno-style -j 1 --output-groups 12 \
-    -MAKEFLAGS "OPT_FAST=-O$level OPT_SLOW=-O0 OPT_GLOBAL=-O1" --top-module "$top" "$@" \
-    rtl/cfec.vlt -f "$list" $extra --Mdir "$out/build/$build" -o sim \
-    >"$out/logs/build_$build.log" 2>&1; then
-    echo ok >"$out/build/$build.status"
-  else
-    echo "FAIL coverage_build_$build (see $out/logs/build_$build.log)"
-    echo failed >"$out/build/$build.status"
-  fi
-}
-
+# JOB GRAPH
+# One make graph holds every build and run, so each run starts once its own build is done, and the
+# compile jobs of the builds share the same slots. Top-level runs are listed first because they
+# and their builds take longest.
+graph=$out/jobs.mk
 declare -A built
-running=0
-while read -r name list top seed args; do
-  # shellcheck disable=SC2086
-  build=$(build_of "$list" $args)
-  [ -n "${built[$build]:-}" ] && continue
-  built[$build]=1
-  rm -f "$out/build/$build.status"
-  # shellcheck disable=SC2086
-  build_one "$build" "$list" "$top" $(echo $args | tr ' ' '\n' | grep '^-G') &
-  running=$((running + 1))
-  if [ $running -ge "$jobs" ]; then
-    wait -n
-    running=$((running - 1))
-  fi
-done < <(grep ' dv/tests/top/top.f ' "$out/runs.txt"; grep -v ' dv/tests/top/top.f ' "$out/runs.txt")
-wait
+goals=()
+{
+  echo ".PHONY: all"
+  while read -r name list top seed args; do
+    # shellcheck disable=SC2086
+    build=$(build_of "$list" $args)
+    if [ -z "${built[$build]:-}" ]; then
+      built[$build]=1
+      # shellcheck disable=SC2086
+      printf 'build_%s:\n\t+@dv/coverage/build_one.sh %s %s %s %s %s\n' "$build" "$out" "$build" \
+        "$list" "$top" "$(echo $args | tr ' ' '\n' | grep '^-G' | xargs)"
+    fi
+    printf 'run_%s: build_%s\n\t@dv/coverage/run_one.sh %s %s %s %s %s\n' "$name" "$build" "$out" \
+      "$build" "$name" "$seed" "$args"
+  done < <(grep ' dv/tests/top/top.f ' "$out/runs.txt"; grep -v ' dv/tests/top/top.f ' "$out/runs.txt")
+} >"$graph.body"
+while read -r name rest; do goals+=("run_$name"); done \
+  < <(grep ' dv/tests/top/top.f ' "$out/runs.txt"; grep -v ' dv/tests/top/top.f ' "$out/runs.txt")
+{
+  echo "all: ${goals[*]}"
+  cat "$graph.body"
+} >"$graph"
+rm -f "$graph.body"
+
+make -k -j "$jobs" -f "$graph" all >"$out/logs/make.log" 2>&1 || status=1
+
+# VERDICTS
 for build in "${!built[@]}"; do
-  [ "$(cat "$out/build/$build.status" 2>/dev/null)" = ok ] || status=1
-done
-
-# RUNS
-run_one() {
-  local name=$1 list=$2 top=$3 seed=$4; shift 4
-  local build log plusargs=() rc
-  build=$(build_of "$list" "$@")
-  log=$out/logs/$name.log
-  for word in "$@"; do
-    case $word in
-      -G*) ;;
-      random_state=*) echo "FAIL $name (random start state is not supported here)"; return 1 ;;
-      *) plusargs+=("$word") ;;
-    esac
-  done
   if [ "$(cat "$out/build/$build.status" 2>/dev/null)" != ok ]; then
-    echo "FAIL $name (build $build failed)"
-    return 1
+    echo "FAIL coverage_build_$build (see $out/logs/build_$build.log)"
+    status=1
   fi
-  timeout "$limit" "$out/build/$build/sim" +verilator+seed+"$seed" \
-    +verilator+coverage+file+"$out/data/$name.dat" "${plusargs[@]}" >"$log" 2>&1
-  rc=$?
-  if [ $rc -eq 0 ] && grep -qE "TEST( [a-z_0-9]+)? PASSED" "$log" &&
-    ! grep -qE "TEST( [a-z_0-9]+)? FAILED" "$log" && [ -s "$out/data/$name.dat" ]; then
-    echo "PASS $name"
-    return 0
-  fi
-  # Only passing runs count towards coverage
-  rm -f "$out/data/$name.dat"
-  [ $rc -eq 124 ] && echo "FAIL $name (time-limit, see $log)" && return 1
-  echo "FAIL $name (see $log)"
-  return 1
-}
-
-running=0
-while read -r name list top seed args; do
-  # shellcheck disable=SC2086
-  run_one "$name" "$list" "$top" "$seed" $args >"$out/logs/$name.verdict" &
-  running=$((running + 1))
-  if [ $running -ge "$jobs" ]; then
-    wait -n
-    running=$((running - 1))
-  fi
-done <"$out/runs.txt"
-wait
-
+done
 while read -r name rest; do
   verdict=$(cat "$out/logs/$name.verdict" 2>/dev/null)
-  [ -n "$verdict" ] || verdict="FAIL $name (no verdict)"
-  case $verdict in PASS*) ;; *) echo "$verdict"; status=1 ;; esac
+  [ -n "$verdict" ] || verdict="FAIL coverage_run_$name (no verdict, see $out/logs/make.log)"
+  echo "$verdict"
+  case $verdict in PASS*) ;; *) status=1 ;; esac
 done <"$out/runs.txt"
-total=$(grep -c . "$out/runs.txt")
-passed=$(cat "$out"/logs/*.verdict 2>/dev/null | grep -c '^PASS')
-echo "coverage runs: $passed of $total passed"
+cat "$out"/build/*.time "$out"/logs/*.time 2>/dev/null >"$out/times.txt"
+echo "coverage builds and runs: $(($(date +%s) - start)) s"
 
 # MERGE AND REPORT
 data=$(ls "$out"/data/*.dat 2>/dev/null)
@@ -151,6 +112,6 @@ if ! verilator_coverage --write "$out/merged.dat" $data >"$out/logs/merge.log" 2
 fi
 
 "${PYTHON:-python3}" dv/coverage/summarize.py --data "$out/merged.dat" --exclusions dv/coverage/exclusions.txt \
-  --report "$out/report.txt" || status=1
+  --filelist rtl/cfec.f --report "$out/report.txt" || status=1
 echo "coverage run time: $(($(date +%s) - start)) s (report in $out/report.txt)"
 exit $status

@@ -5,7 +5,7 @@ import sys
 
 TARGET = 90.0
 SOURCE = "rtl/"
-KINDS = ("line", "branch", "both", "function")
+KINDS = ("line", "branch", "both", "function", "block")
 
 # Cover points of the test plan and the bound cover properties that count them
 PLAN = [
@@ -95,13 +95,43 @@ def excluded_lines(rows, source, text):
                 if inside:
                     numbers.add(number)
                     inside = not re.match(r"^\s*endfunction\b", line)
+        elif row["kind"] == "block":
+            header = re.compile(r"\bbegin\s*:\s*(%s)\b" % row["pattern"].pattern)
+            inside = False
+            for number, line in enumerate(text, 1):
+                code = line.split("//")[0]
+                if not inside:
+                    match = header.search(code)
+                    if not match:
+                        continue
+                    inside, depth, code = True, 0, code[match.start():]
+                numbers.add(number)
+                for token in re.findall(r"\b(begin|end)\b", code):
+                    depth += 1 if token == "begin" else -1
+                    if not depth:
+                        inside = False
+                        break
         else:
             numbers = {n for n, line in enumerate(text, 1) if row["pattern"].search(line)}
         row["used"] += len(numbers)
         for kind in ("line", "branch"):
-            if row["kind"] in (kind, "both", "function"):
+            if row["kind"] in (kind, "both", "function", "block"):
                 out[kind] |= numbers
     return out
+
+
+def read_list(path):
+    """RTL files named by a file list, one a line."""
+    with open(path) as handle:
+        names = [text.strip() for text in handle]
+    return [name for name in names if name.endswith(".sv") and name.startswith(SOURCE)]
+
+
+def has_processes(text):
+    """Whether a file holds a module with an always block, which Verilator gives line points."""
+    module = any(re.match(r"^\s*module\b", line) for line in text)
+    process = any(re.match(r"^\s*always\w*\b", line) for line in text)
+    return module and process
 
 
 def spans(numbers):
@@ -124,12 +154,14 @@ def main():
     parser.add_argument("--data", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--report", required=True)
+    parser.add_argument("--filelist", required=True)
     args = parser.parse_args()
 
     failed = False
     try:
         lines, branches, points = read_data(args.data)
         rows = read_exclusions(args.exclusions)
+        listed = read_list(args.filelist)
     except (OSError, ValueError, KeyError, re.error, Unparsed) as error:
         print("FAIL coverage_report (%s)" % error)
         return 1
@@ -170,6 +202,30 @@ def main():
     lh, lt, bh, bt, lx, bx = totals
     report.append("%-34s %7d of %5d %7.1f %7d of %5d %7.1f %4d / %d" % (
         "total", lh, lt, percent(lh, lt), bh, bt, percent(bh, bt), lx, bx))
+
+    # FILES WITHOUT POINTS
+    # A module that no run builds has no points and would drop out of the totals unseen, so it
+    # must have an exclusion row. Packages and modules without a process have no line points.
+    report.append("")
+    report.append("Files of %s without coverage points" % args.filelist)
+    for source in listed:
+        if source in sources:
+            continue
+        try:
+            with open(source) as handle:
+                text = handle.read().split("\n")
+        except OSError as error:
+            print("FAIL coverage_report (%s)" % error)
+            return 1
+        excluded = excluded_lines(rows, source, text)
+        if not has_processes(text):
+            report.append("%s (package, or module without an always block)" % source)
+        elif excluded["line"]:
+            report.append("%s (not built in any run, excluded)" % source)
+        else:
+            report.append("%s (not built in any run)" % source)
+            print("FAIL coverage_report (%s holds always blocks but no run builds it)" % source)
+            failed = True
 
     # UNCOVERED LINES
     report.append("")
