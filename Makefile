@@ -60,7 +60,13 @@ fer-rtl: $(FER_HARNESS)
 	$(PYTHON) dv/fer/fer_rtl.py --harness $(FER_HARNESS) --work $(FER_DIR)/work --frames 4000 --seed 1 \
 	  --first dci:-7.75 --first uci:-6.5
 
-cases:
+# The cases are made once and kept until a generator changes
+CASE_STAMP   := $(CASE_DIR)/made
+CASE_SOURCES := Makefile dv/model/gen_cases.py $(wildcard dv/model/cfec_model/*.py dv/units/*/*.py)
+
+cases: $(CASE_STAMP)
+
+$(CASE_STAMP): $(CASE_SOURCES)
 	@mkdir -p $(CASE_DIR)
 	$(PYTHON) dv/model/gen_cases.py --L $(CASE_L) --jobs $(CASE_JOBS) $(CASE_DIR)
 	$(PYTHON) dv/model/gen_cases.py --L 2 $(CASE_DIR)/l2 --case dci_noisy --case random --case back_to_back --case blind_random
@@ -75,9 +81,10 @@ cases:
 	$(PYTHON) dv/units/metric/gen_metric_cases.py --out $(CASE_DIR)/metric --seed 1
 	$(PYTHON) dv/units/decmem/gen_decmem_cases.py --L 2 --seed 1 --out $(CASE_DIR)/decmem_l2.txt
 	$(PYTHON) dv/units/decmem/gen_decmem_cases.py --L 8 --seed 2 --out $(CASE_DIR)/decmem_l8.txt
+	touch $@
 
 # SIMULATION TESTS
-test: cases
+test: $(CASE_STAMP)
 	@dv/tests/run_list.sh dv/tests/tests.txt
 
 # SYNTHESIS LINT
@@ -90,11 +97,11 @@ elab:
 	done; exit $$status
 
 # COVERAGE
-coverage: cases
+coverage: $(CASE_STAMP)
 	@PYTHON=$(PYTHON) dv/coverage/run.sh
 
 # MUTANTS
-mutants: cases
+mutants: $(CASE_STAMP)
 	@dv/mutants/run_mutants.sh dv/mutants/mutants.tsv
 
 # FORMAL
