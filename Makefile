@@ -105,11 +105,18 @@ mutants: $(CASE_STAMP)
 	@dv/mutants/run_mutants.sh dv/mutants/mutants.tsv
 
 # FORMAL
+# The proofs run side by side, each on one core
 formal:
-	@status=0; for job in formal/*/*.sby; do \
-	  dir=build/formal/$$(basename $$job .sby); mkdir -p $$dir; \
-	  if sby -f -d $$dir/run $$job >$$dir.log 2>&1; then echo "PASS formal_$$(basename $$job .sby)"; \
-	  else echo "FAIL formal_$$(basename $$job .sby) (see $$dir.log)"; status=1; fi; \
+	@for job in formal/*/*.sby; do \
+	  dir=build/formal/$$(basename $$job .sby); mkdir -p $$dir; rm -f $$dir.verdict; \
+	  { if sby -f -d $$dir/run $$job >$$dir.log 2>&1; then echo "PASS formal_$$(basename $$job .sby)"; \
+	    else echo "FAIL formal_$$(basename $$job .sby) (see $$dir.log)"; fi >$$dir.verdict; } & \
+	done; wait; \
+	status=0; for job in formal/*/*.sby; do \
+	  dir=build/formal/$$(basename $$job .sby); \
+	  verdict=$$(cat $$dir.verdict 2>/dev/null); \
+	  echo "$${verdict:-FAIL formal_$$(basename $$job .sby) (no verdict, see $$dir.log)}"; \
+	  case $$verdict in PASS*) ;; *) status=1 ;; esac; \
 	done; exit $$status
 
 # SYNTHESIS
