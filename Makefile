@@ -94,7 +94,13 @@ fer-rtl: $(FER_HARNESS)
 	$(PYTHON) dv/fer/fer_rtl.py --harness $(FER_HARNESS) --work $(FER_DIR)/work --frames 4000 --seed 1 \
 	  --first dci:-7.75 --first uci:-6.5 --table '$(FER_TAIL_TABLE)' --progress $(FER_DIR)/progress.txt
 
-cases:
+# The cases are made once and kept until a generator changes
+CASE_STAMP   := $(CASE_DIR)/made
+CASE_SOURCES := Makefile dv/model/gen_cases.py $(wildcard dv/model/cfec_model/*.py dv/units/*/*.py)
+
+cases: $(CASE_STAMP)
+
+$(CASE_STAMP): $(CASE_SOURCES)
 	@mkdir -p $(CASE_DIR)
 	$(PYTHON) dv/model/gen_cases.py --L $(CASE_L) --jobs $(CASE_JOBS) $(CASE_DIR)
 	$(PYTHON) dv/model/gen_cases.py --L 2 $(CASE_DIR)/l2 --case dci_noisy --case random --case back_to_back --case blind_random
@@ -109,9 +115,10 @@ cases:
 	$(PYTHON) dv/units/metric/gen_metric_cases.py --out $(CASE_DIR)/metric --seed 1
 	$(PYTHON) dv/units/decmem/gen_decmem_cases.py --L 2 --seed 1 --out $(CASE_DIR)/decmem_l2.txt
 	$(PYTHON) dv/units/decmem/gen_decmem_cases.py --L 8 --seed 2 --out $(CASE_DIR)/decmem_l8.txt
+	touch $@
 
 # SIMULATION TESTS
-test: cases
+test: $(CASE_STAMP)
 	@dv/tests/run_list.sh dv/tests/tests.txt
 
 # SYNTHESIS LINT
@@ -124,19 +131,26 @@ elab:
 	done; exit $$status
 
 # COVERAGE
-coverage: cases
+coverage: $(CASE_STAMP)
 	@PYTHON=$(PYTHON) dv/coverage/run.sh
 
 # MUTANTS
-mutants: cases
+mutants: $(CASE_STAMP)
 	@dv/mutants/run_mutants.sh dv/mutants/mutants.tsv
 
 # FORMAL
+# The proofs run side by side, each on one core
 formal:
-	@status=0; for job in formal/*/*.sby; do \
-	  dir=build/formal/$$(basename $$job .sby); mkdir -p $$dir; \
-	  if sby -f -d $$dir/run $$job >$$dir.log 2>&1; then echo "PASS formal_$$(basename $$job .sby)"; \
-	  else echo "FAIL formal_$$(basename $$job .sby) (see $$dir.log)"; status=1; fi; \
+	@for job in formal/*/*.sby; do \
+	  dir=build/formal/$$(basename $$job .sby); mkdir -p $$dir; rm -f $$dir.verdict; \
+	  { if sby -f -d $$dir/run $$job >$$dir.log 2>&1; then echo "PASS formal_$$(basename $$job .sby)"; \
+	    else echo "FAIL formal_$$(basename $$job .sby) (see $$dir.log)"; fi >$$dir.verdict; } & \
+	done; wait; \
+	status=0; for job in formal/*/*.sby; do \
+	  dir=build/formal/$$(basename $$job .sby); \
+	  verdict=$$(cat $$dir.verdict 2>/dev/null); \
+	  echo "$${verdict:-FAIL formal_$$(basename $$job .sby) (no verdict, see $$dir.log)}"; \
+	  case $$verdict in PASS*) ;; *) status=1 ;; esac; \
 	done; exit $$status
 
 # SYNTHESIS
