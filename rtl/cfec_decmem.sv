@@ -297,6 +297,10 @@ module cfec_decmem
   capture_after_write_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_capture |-> !write_r && !i_upd_valid);
 
+  // the row write takes i_dm_slot of its own cycle, so a new decode must not start under it
+  init_after_write_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init |-> !write_r);
+
   leaf_size_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_upd_valid |-> (i_upd_log2size <= LOG2_W'(MAX_FAST_LOG2)));
