@@ -11,10 +11,10 @@ CA-SCL decoder is the reference for frame-error figures. The hardest units
 have benches of their own.
 
 Every check runs in CI through ``.ci/run``, which calls ``make lint``,
-``make model``, ``make test``, ``make elab``, ``make mutants`` and
-``make formal`` and ends with the count of passed and failed checks. Tests
-listed in ``dv/tests/known_failures.txt`` still run and are reported as known
-issues.
+``make model``, ``make test``, ``make elab``, ``make mutants``,
+``make formal`` and ``make coverage`` and ends with the count of passed and
+failed checks. Tests listed in ``dv/tests/known_failures.txt`` still run and
+are reported as known issues. The time CI takes is given under "CI run".
 
 Testbench
 ---------
@@ -288,38 +288,130 @@ mutants run.
 Coverage
 --------
 
-``make coverage`` runs the unit benches and the top-level cases in Verilator
+``make coverage`` runs the unit benches and the top-level tests in Verilator
 with line and user coverage, merges the data of the passing runs with
-``verilator_coverage`` and prints a PASS or FAIL line for lines, branches and
-cover points. The target is 90% of the lines and 90% of the branches of
-``rtl/``, and every cover point of the test plan. The runs are listed in
-``dv/coverage/runs.txt`` and take their arguments from ``dv/tests/tests.txt``.
-They are the tests at L = 8 and the benches without a size, plus one top-level
-run without tail mode. The top level is built with the default parameters,
-with ``ENCODER`` = 0 and with ``TAIL`` = 0, so the branches of the other build
-values are measured rather than excluded. Random-state tests are left out
-because Verilator cannot start one module alone from random values, and the
-array bench is left out because it runs at L = 4.
+``verilator_coverage`` and prints a PASS or FAIL line for every run and for
+lines, branches and cover points. It runs in CI. The target is 90% of the
+lines and 90% of the branches of ``rtl/``, and every cover point of the test
+plan. A run passes under the same rule as in ``make test`` (exit code 0 and a
+``TEST PASSED`` line), and only passing runs add data. A run that cannot be
+built or run, an unparsed data line or a missing figure is a FAIL.
+
+The runs are listed in ``dv/coverage/runs.txt`` and take their arguments from
+``dv/tests/tests.txt``. The unit benches are named one by one: those at L = 8
+and those without a size. The pattern ``top_*`` takes every top-level test,
+so a test added to ``tests.txt`` is measured without a change to the list. A
+pattern leaves out random-state tests, because Verilator cannot start one
+module alone from random values, tests at L = 2 and 4, because the shipped
+builds run at L = 8, and the tests in ``known_failures.txt``. One extra run
+takes the unsupported case through the build without tail mode. The top level
+is built with the default parameters, with ``ENCODER`` = 0, with ``TAIL`` = 0
+and with both, so the branches of the other build values are measured rather
+than excluded.
+
+Each bench and parameter set is built once, and all of its runs share the
+build. One make graph holds every build and run, so a run starts as soon as
+its own build is done, and the compile jobs of all builds share the job slots
+(one per core). Everything compiles at -O1, apart from source files of over
+4 MB. These hold the harness tasks that Verilator inlines into the top-level
+test program, and the cases of the decision bench, and they compile at -O0.
+The largest of these files took 140 s to compile at -O1 and takes 13 s at
+-O0, and the top-level runs became 6% to 31% slower in the four compared. A
+top-level run takes 2 to 8 s.
 
 Branches are the if and else arms, the arms of ``?:`` and the case items,
-merged over instances and builds. Only code that cannot run in a shipped
-build is excluded, each exclusion with its reason in
-``dv/coverage/exclusions.txt``. These are the functions that build constant
-tables at elaboration. The cover points are cover properties bound into
-``cfec_jobq_cpl``, ``cfec_codecon``, ``cfec_ingress_stream`` and
-``cfec_decision_select`` in the top-level builds.
+merged over instances and builds. Only code that cannot run in a shipped build
+is excluded, each exclusion with its reason in ``dv/coverage/exclusions.txt``.
+These are the functions that build constant tables at elaboration, and the
+flop storage of ``cfec_ram_1r1w``, which no build elaborates. Verilator gives
+no points to package functions, continuous assigns and generate branches that
+a build does not elaborate. A file of ``rtl/cfec.f`` that has an always block
+but no points in any run therefore fails the report unless an exclusion names
+it, so that a module cannot drop out of the totals unseen. The cover points
+are cover properties bound into ``cfec_jobq_cpl``, ``cfec_codecon``,
+``cfec_ingress_stream`` and ``cfec_decision_select`` in the top-level builds.
+The report (``build/coverage/report.txt``) lists the figures per module, the
+uncovered lines, the exclusions and the hits of every cover point.
 
-The one measurement so far ran on the tree before the top-level tests of
-blind search, segmentation, the encoder and tail mode were added, and before
-the last RTL timing changes. It has not been repeated on the current tree.
+The status-code cover point was missed in the first measurement for two
+reasons. The run list was written before the top-level tests of blind search
+and never extended, and only the top-level builds carry the cover modules, so
+no run could write TABLE_ERR or CAND_ERR. At that time ``top_unsupported`` ran
+in the default build, where encode and tail-mode descriptors are supported,
+and the one run without tail mode failed, so its data was dropped. Rerun on
+that tree, its harness expected UNSUPPORTED for an encode descriptor in a build
+that has the encoder, where the RTL rightly answered OK. The harness has since
+been corrected. The pattern now takes the blind-search tests. TABLE_ERR is written by
+``top_blind_table_error``, its slow-memory twin and ``top_blind_random``, and
+CAND_ERR by these and eight other blind-search tests. UNSUPPORTED is written by
+``top_unsupported`` (``ENCODER`` = 0, ``TAIL`` = 0), the decoder-only and
+no-tail tests and the extra run without tail mode.
 
-=========================== ============== ======
-Figure (``make coverage``)  Measured       Target
-=========================== ============== ======
-Lines of ``rtl/``           98.0%          90%
-Branches of ``rtl/``        96.1%          90%
-Test-plan cover points      7 of 8 items   all
-=========================== ============== ======
+=========================== ==================== ======
+Figure (``make coverage``)  Measured             Target
+=========================== ==================== ======
+Lines of ``rtl/``           99.4% (4,572/4,601)  90%
+Branches of ``rtl/``        98.7% (1,607/1,628)  90%
+Test-plan cover points      8 of 8 items         all
+=========================== ==================== ======
+
+The figures come from the CI run below, with 123 passing runs: 25 unit-bench
+runs, 97 top-level tests and the extra run without tail mode. The cover
+points measured are those of ``dv/coverage/summarize.py``: every rate-matching
+mode on both links, N from 32 to 1,024, every status code, a full and a
+wrapping completion ring, a stale stream frame, a frame ahead of the waiting
+job and two passing paths of equal metric. The other items of the list above
+(records of each kind at a full ring, an RNTI that is not the transmitted
+one, the blind descriptor sizes, the segmentation cases) have no cover
+property yet, so ``make coverage`` does not count them.
+
+CI run
+------
+
+``.ci/run`` makes the cases first, beside ``make lint``, ``make model``,
+``make elab`` and ``make formal``, which do not read them. Once the cases are
+made, ``make coverage``, ``make test`` and ``make mutants`` start, and all
+targets run side by side on every core. Coverage takes longest, so the others
+run at a lower priority (``nice``), except the proofs, which run side by side
+on one core each. Every simulation of ``make test`` and ``make mutants`` runs on
+one thread, because the lists run one simulation per core. The cases are made
+once and kept until a generator changes.
+
+One ``.ci/run`` from a fresh clone with an empty HOME took 502 s on 8 cores,
+with 331 checks passed, none failed and one known issue. Another job's proofs
+shared the machine, and the load average was 2 at the start and up to 28
+during the run.
+The first column gives each target's time within that run, from its start to
+its end. The second gives the target run alone on four jobs, on a machine
+shared with other work (load average 5 to 18).
+
+==================== ============= ===================
+Target               In the CI run Alone, four jobs
+==================== ============= ===================
+``make cases``       31 s          35 s
+``make lint``        208 s         41 s
+``make model``       27 s          18 s
+``make elab``        10 s          5 s
+``make formal``      243 s         91 s
+``make test``        268 s         234 s (564 s CPU)
+``make mutants``     250 s         61 s
+``make coverage``    470 s         696 s (2,442 s CPU)
+whole ``.ci/run``    502 s
+==================== ============= ===================
+
+Test, mutants and coverage start after the cases, so coverage ends the run.
+Most of its time goes into the four top-level builds, about 75 s of
+Verilator and 250 s of compile CPU time each. Its 123 runs took 317 s of
+run time in total, and the longest top-level run 8 s.
+
+Before this schedule, the targets ran one after another, and test and
+mutants each made the cases again. On the same shared machine ``make formal``
+took 155 s with its three proofs one after another, and ``make mutants`` 140 s.
+Run back to back on four jobs, the test list took 234 s and 808 s of CPU time
+with the simulator's default threads, and 164 s and 542 s with one thread a
+simulation. ``make coverage`` took 2,370 s on its three jobs, because each of
+its four top-level builds compiled one file at a time (about 1,140 s each),
+and unit runs at -O0 took up to 95 s.
 
 Frame-error rate of the RTL
 ---------------------------
@@ -408,13 +500,12 @@ built.
      - ``make pnr`` (placement, routing, both corners, hold) and the
        equivalence check of routed netlists are not run, and no synthesized
        netlist has run a top-level test.
-   * - Coverage in CI
-     - ``make coverage`` takes about 35 to 40 minutes from a clean tree, so it
-       runs outside CI, and its one measurement predates the latest tests and
-       RTL (see Coverage). In that run no passing run wrote the status codes
-       UNSUPPORTED, TABLE_ERR or CAND_ERR, so the status-code cover point was
-       missed there. Package functions and continuous assigns get no line
-       points in Verilator.
+   * - Cover properties of the whole test plan
+     - ``make coverage`` counts eight items of the cover-point list (see
+       Coverage). Records of each kind at a full ring, a path passing on an
+       RNTI that was not transmitted, the blind descriptor sizes and the
+       segmentation cases have no cover property, so their hits are not
+       measured.
    * - Independent check of puncturing, shortening, channel interleaving and
        PC bits
      - py3gpp lacks these steps, so the encoder and decoder are checked

@@ -94,19 +94,23 @@ At L = 8 with tail mode off, unless stated.
 
 ## Building and testing
 
-The test command is `make lint model test elab mutants formal`, which
-`.ci/run` calls after installing the Python packages of
-`dv/model/requirements.txt`.
+The test command is `make lint model test elab mutants formal coverage`.
+`.ci/run` installs the Python packages of `dv/model/requirements.txt`, makes
+the cases once (`make cases`) and then runs these targets side by side on
+every core, and it ends with the count of passed and failed checks. The time
+it takes is given in [doc/verification.rst](doc/verification.rst) under "CI
+run".
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default, decoder-only and no-tail builds |
 | `make model` | pytest of the model, with the py3gpp cross-checks |
+| `make cases` | the model's case files, made once and kept until a generator changes |
 | `make test` | unit benches and top-level tests of `dv/tests/tests.txt` in the simulator |
 | `make elab` | synthesis lint of the three builds: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv` against their tests |
 | `make formal` | proofs of `formal/`: sorter selection at L = 4, bounded ring proofs |
-| `make coverage` | line, branch and cover-point coverage in Verilator (outside CI) |
+| `make coverage` | line, branch and cover-point coverage of `rtl/` in Verilator, each bench and parameter set built once |
 | `make synth`, `make synth-units` | whole-top and unit synthesis at 3,125 ps (outside CI) |
 | `make fer-rtl` | frame-error rate of the RTL in Verilator (outside CI) |
 | `make budget`, `make fer`, `make tailsearch` | the model's figures (outside CI) |
