@@ -336,12 +336,12 @@ uncovered lines, the exclusions and the hits of every cover point.
 The status-code cover point was missed in the first measurement for two
 reasons. The run list was written before the top-level tests of blind search
 and never extended, and only the top-level builds carry the cover modules, so
-no run could write TABLE_ERR or CAND_ERR. At that time ``top_unsupported`` ran
-in the default build, where encode and tail-mode descriptors are supported,
-and the one run without tail mode failed, so its data was dropped. Rerun on
-that tree, its harness expected UNSUPPORTED for an encode descriptor in a build
-that has the encoder, where the RTL rightly answered OK. The harness has since
-been corrected. The pattern now takes the blind-search tests. TABLE_ERR is written by
+no run could write TABLE_ERR or CAND_ERR. UNSUPPORTED could only come from ``top_unsupported`` and the extra run
+without tail mode, and both failed, so their data was dropped. Rerun on that
+tree, in the simulator and in Verilator, the case file of the model still
+expected UNSUPPORTED for the encode and segmented descriptors, which the RTL
+by then encoded and decoded. The case has since been brought up to date. The
+pattern now takes the blind-search tests. TABLE_ERR is written by
 ``top_blind_table_error``, its slow-memory twin and ``top_blind_random``, and
 CAND_ERR by these and eight other blind-search tests. UNSUPPORTED is written by
 ``top_unsupported`` (``ENCODER`` = 0, ``TAIL`` = 0), the decoder-only and
