@@ -143,7 +143,7 @@ mutants: $(CASE_STAMP)
 formal:
 	@for job in formal/*/*.sby; do \
 	  dir=build/formal/$$(basename $$job .sby); mkdir -p $$dir; rm -f $$dir.verdict; \
-	  { if sby -f -d $$dir/run $$job >$$dir.log 2>&1; then echo "PASS formal_$$(basename $$job .sby)"; \
+	  { if sby -f --prefix $$dir/run $$job >$$dir.log 2>&1; then echo "PASS formal_$$(basename $$job .sby)"; \
 	    else echo "FAIL formal_$$(basename $$job .sby) (see $$dir.log)"; fi >$$dir.verdict; } & \
 	done; wait; \
 	status=0; for job in formal/*/*.sby; do \
