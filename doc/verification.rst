@@ -333,8 +333,28 @@ Proofs
   encode and TAIL_EN descriptors take the path of a descriptor that fails
   its checks. ``make formal`` takes about 10 minutes on a loaded machine.
 
-Each property is also written as concurrent SVA and run in the simulator
-(``unit_sorter`` and ``unit_rings_sva``).
+* ``formal/llr_mem``: exclusive ownership in the lazy copy of
+  ``cfec_llr_mem`` at L = 4, with every input free within the unit's input
+  contract (stated as assumptions in the harness: a write covers exactly the
+  live paths, no read and write of the macros in one cycle, no survivor
+  update under a step, survivors take live parents). The reference counts
+  always equal the number of live paths whose pointer names each row, the
+  live flags match, every write lands in a row that no other live path
+  points to, and every live path reads back the LLRs that its own line of
+  paths wrote. Proved unbounded by k-induction (``smtbmc``, depth 2), with a
+  cover task to depth 10 that reaches a path reading a bank it borrowed;
+* ``formal/decmem``: the same for the row pointers of ``cfec_decmem`` at
+  L = 4 and N = 256. Every write lands in the path's own row, the rows of
+  every live path keep what its line wrote, a captured row reads back from
+  the bank its path's line wrote, and nothing is written after the capture.
+  Proved unbounded by property-directed reachability (``abc pdr``), with a
+  cover task to depth 16.
+
+The two ownership proofs take about three minutes together. Each property is
+also written as concurrent SVA and run in the simulator (``unit_sorter``,
+``unit_rings_sva`` and ``unit_ownership_sva``). An assertion at the end of
+``cfec_decmem`` also checks that a decode never starts while a decision row
+write is pending.
 
 Mutants
 -------
@@ -727,9 +747,11 @@ built.
        completions, but only with the other rings idle and no stalls.
        Neither proof reaches a completion ring that wraps or fills, resets in
        mid-traffic or clears a ring, and both run the build without the
-       encoder and tail mode. The same properties run as SVA in
-       ``unit_rings_sva`` over thousands of laps, with stalls, resets and ring
-       clears.
+       encoder and tail mode, so encode and TAIL_EN descriptors take the path
+       of a descriptor that fails its checks. A run on the default build and
+       an attempt at k-induction were started but are not part of this
+       release. The same properties run as SVA in ``unit_rings_sva`` over
+       thousands of laps, with stalls, resets and ring clears.
    * - Whole-top synthesis margin
      - All three builds meet 3,125 ps at L = 8 (``make synth``): the default
        build by 183 ps, the decoder-only build by 138 ps and the build without
