@@ -81,6 +81,9 @@ At L = 8 with tail mode off, unless stated.
 | Tail-mode saving, mean over the configured code set | 13.5% (RTL and model) | | 10% | `make test` (`top_tail_saving`), `make budget` |
 | Blind search, cycles per DCI candidate | 452 (445 decode) | | | `make test` (`top_blind_throughput`) |
 | Whole top at 3,125 ps, ASAP7 slow corner, default build | 706,974 cells, +183 ps | | no negative slack | `make synth` |
+| Line and branch coverage of `rtl/`, all builds | 99.3% lines, 98.4% branches | | 90% each | `make coverage` |
+| Mutants | 55 rows: 46 killed, 7 proved equivalent, 2 waived | | every row killed or proved, at most 2 waived | `make mutants` |
+| Proofs | sorter selection (L = 4) and memory ownership (L = 4) unbounded, job rings bounded at depth 15 and 24 | | | `make formal` |
 
 ## Layout
 
