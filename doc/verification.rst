@@ -502,29 +502,31 @@ on one core each. Every simulation of ``make test`` and ``make mutants`` runs on
 one thread, because the lists run one simulation per core. The cases are made
 once and kept until a generator changes.
 
-One ``.ci/run`` from a fresh clone with an empty HOME took 502 s on 8 cores,
-with 331 checks passed, none failed and one known issue. Another job's proofs
-shared the machine, and the load average was 2 at the start and up to 28
-during the run.
-The first column gives each target's time within that run, from its start to
-its end. The second gives the target run alone on four jobs, on a machine
-shared with other work (load average 5 to 18).
+One ``.ci/run`` from a fresh clone with an empty HOME took 685 s on 8 cores,
+with 366 checks passed and none failed (165 tests, 53 mutant runs, five
+proofs and 138 coverage checks among them). The machine was shared with
+other work, with a load average of up to 14 during the run. The first column
+gives each target's time within that run, from its start to its end. The
+second gives the target run alone on four jobs in an earlier measurement, on
+a machine shared with other work (load average 5 to 18), before the
+ownership proofs, the last tail tests and the last mutant rows were added.
 
 ==================== ============= ===================
 Target               In the CI run Alone, four jobs
 ==================== ============= ===================
-``make cases``       31 s          35 s
-``make lint``        208 s         41 s
-``make model``       27 s          18 s
-``make elab``        10 s          5 s
-``make formal``      243 s         91 s
-``make test``        268 s         234 s (564 s CPU)
-``make mutants``     250 s         61 s
-``make coverage``    470 s         696 s (2,442 s CPU)
-whole ``.ci/run``    502 s
+``make cases``       106 s         35 s
+``make lint``        67 s          41 s
+``make model``       44 s          18 s
+``make elab``        24 s          5 s
+``make formal``      103 s         91 s
+``make test``        284 s         234 s (564 s CPU)
+``make mutants``     579 s         61 s
+``make coverage``    561 s         696 s (2,442 s CPU)
+whole ``.ci/run``    685 s
 ==================== ============= ===================
 
-Test, mutants and coverage start after the cases, so coverage ends the run.
+Test, mutants and coverage start after the cases, and mutants and coverage
+end the run.
 Most of its time goes into the four top-level builds, about 75 s of
 Verilator and 250 s of compile CPU time each. Its 123 runs took 317 s of
 run time in total, and the longest top-level run 8 s.
