@@ -52,7 +52,8 @@ set_reset_inputs i_rst_n
 read_sdc [dict get $settings sdc]
 
 # BUILD
-synthesize -effort [dict get $settings effort]
+# The stages guide the equivalence check and leave the netlist as it is.
+synthesize -effort [dict get $settings effort] -stages $out/stages
 
 # REPORTS
 report_results > $out/results.rpt
