@@ -167,7 +167,9 @@ the one-cycle tail leaf) was read the same way, which added rows T8 to T14.
      - Stated: one entry serves every candidate, and the loss bound holds
        only for candidates of the entry's own code. Software splits such
        searches by code. The candidate table keeps its format.
-     - Interface specification, "Tail mode".
+     - Interface specification, "Tail mode"; ``top_tail_blind`` (one blind
+       descriptor on one entry with candidates of five codes, every entry
+       against the model).
    * - T3
      - T = 200 on an N = 128 candidate: N - T is negative, and the rule did
        not say what follows.
@@ -183,17 +185,20 @@ the one-cycle tail leaf) was read the same way, which added rows T8 to T14.
      - medium
      - The saving of the set is the mean of the per-code savings, and decode
        cycles do not depend on the LLRs.
-     - Interface specification, "Measurement".
+     - Interface specification, "Measurement"; ``top_tail_saving`` (mean of
+       the per-code savings), ``make budget``.
    * - T5
      - CYCLES started at "the first step", and a step is also a fork step.
      - low
      - CYCLES runs from the first F or G step of a code block.
-     - Interface specification, "Measurement".
+     - Interface specification, "Measurement"; ``unit_core_tail_l8`` (decode
+       cycles against the model's count), ``top_tail_saving`` and
+       ``make budget`` (the same CYCLES from the RTL and the model's replay).
    * - T6
      - With TAIL = 0, a write to TAIL_T(0) read back was unspecified.
      - low
      - The registers stay mapped, read back and have no effect.
-     - Interface specification, "Parameters".
+     - Interface specification, "Parameters"; ``top_no_tail_tail_registers``.
    * - T7
      - S on a frozen bit, S of N or more, S below N - T, and T = 0 with S set
        were left to guesswork.
@@ -257,4 +262,5 @@ the one-cycle tail leaf) was read the same way, which added rows T8 to T14.
        size of 16.
      - low
      - FORKS is four bits, [15:12].
-     - Interface specification, "Register map".
+     - Interface specification, "Register map"; ``top_tail_registers`` (every
+       bit alone), ``top_software_header``.
