@@ -98,11 +98,19 @@ mutants: cases
 	@dv/mutants/run_mutants.sh dv/mutants/mutants.tsv
 
 # FORMAL
+# The proofs run side by side, FORMAL_JOBS at a time. Each .sby file bounds its tasks with a
+# time-out, which fails.
+FORMAL_JOBS ?= $(shell nproc)
+
 formal:
-	@status=0; for job in formal/*/*.sby; do \
-	  dir=build/formal/$$(basename $$job .sby); mkdir -p $$dir; \
-	  if sby -f -d $$dir/run $$job >$$dir.log 2>&1; then echo "PASS formal_$$(basename $$job .sby)"; \
-	  else echo "FAIL formal_$$(basename $$job .sby) (see $$dir.log)"; status=1; fi; \
+	@mkdir -p build/formal; ls formal/*/*.sby | xargs -P $(FORMAL_JOBS) -I{} sh -c \
+	  'name=$$(basename {} .sby); rm -rf build/formal/$$name; mkdir -p build/formal/$$name; \
+	   sby -f --prefix build/formal/$$name/run {} >build/formal/$$name.log 2>&1; \
+	   echo $$? >build/formal/$$name.rc'; \
+	status=0; for job in formal/*/*.sby; do name=$$(basename $$job .sby); \
+	  if [ "$$(cat build/formal/$$name.rc 2>/dev/null)" = 0 ]; then echo "PASS formal_$$name"; \
+	  else echo "FAIL formal_$$name (see build/formal/$$name.log)"; status=1; fi; \
+	  rm -f build/formal/$$name.rc; \
 	done; exit $$status
 
 # SYNTHESIS

@@ -1,4 +1,5 @@
 [options]
+timeout 600
 mode prove
 depth 6
 
