@@ -21,6 +21,8 @@ module cfec_rings_sva
     input logic                     i_table_ok,
     input logic                     i_dispatch,
     input logic                     i_dispatch_ok,
+    input logic                     i_enc_dispatch,
+    input logic                     i_enc_dispatch_ok,
     // completion ring
     input logic                     i_wr_accept,
     input logic                     i_wr_is_record,
@@ -94,6 +96,10 @@ module cfec_rings_sva
   dispatch_job_a :
   assert property (@(posedge i_clk) disable iff (!i_checking) i_dispatch |-> i_dispatch_ok)
   else failed("dispatch_job_a");
+
+  enc_dispatch_a :
+  assert property (@(posedge i_clk) disable iff (!i_checking) i_enc_dispatch |-> i_enc_dispatch_ok)
+  else failed("enc_dispatch_a");
 
   // ---------------------------------------------------------------------------
   // PAYLOAD AND ENTRY WRITES

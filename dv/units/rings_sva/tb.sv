@@ -56,6 +56,9 @@ module tb;
   logic                             wr_data_go      [INSTANCES];
   logic                             wr_done         [INSTANCES];
   logic                             wr_err          [INSTANCES];
+  logic                             enc_job_go      [INSTANCES];
+  logic                             enc_done_go     [INSTANCES];
+  logic        [          1:0]      enc_kind        [INSTANCES];
   logic                             track           [INSTANCES];
   logic        [          1:0]      track_ring      [INSTANCES];
 
@@ -112,6 +115,9 @@ module tb;
       wr_data_go[unit] = chance(ready_percent);
       wr_done[unit] = chance(ready_percent);
       wr_err[unit] = !draining && chance(error_percent);
+      enc_job_go[unit] = chance(ready_percent);
+      enc_done_go[unit] = chance(ready_percent);
+      enc_kind[unit] = chance(70) ? 2'd0 : 2'($urandom_range(1, 2));
       track[unit] = chance(5);
       track_ring[unit] = 2'($urandom_range(0, 3));
     end
@@ -156,6 +162,9 @@ module tb;
         .i_wr_data_ready(wr_data_go[unit]),
         .i_wr_done      (wr_done[unit]),
         .i_wr_done_err  (wr_err[unit]),
+        .i_enc_job_ready(enc_job_go[unit]),
+        .i_enc_done     (enc_done_go[unit]),
+        .i_enc_kind     (enc_kind[unit]),
         .i_track        (track[unit]),
         .i_track_ring   (track_ring[unit])
     );
@@ -177,6 +186,9 @@ module tb;
   int table_errors    [INSTANCES];
   int blind_two_pass  [INSTANCES];
   int blind_write_errs[INSTANCES];
+  int tail_jobs       [INSTANCES];
+  int enc_jobs        [INSTANCES];
+  int enc_errors      [INSTANCES];
 
   task automatic count(input int unit, input logic unit_rst_n,
                        input logic [REQ_RINGS-1:0][1:0] amount, input logic commit,
@@ -206,9 +218,14 @@ module tb;
 
   task automatic count_blind(input int unit, input logic unit_rst_n, input logic dispatch,
                              input job_t job, input logic table_beat, input logic table_err,
-                             input logic commit, input cpl_t record);
+                             input logic commit, input cpl_t record, input logic enc_dispatch);
     if (!unit_rst_n) return;
     if (dispatch && (job.ring == RING_BLIND) && (job.cand_index == 6'd1)) second_cands[unit]++;
+    if (dispatch && job.tail_en) tail_jobs[unit]++;
+    if (enc_dispatch) enc_jobs[unit]++;
+    if (commit && (record.ring == RING_ENC) && (record.status == ST_LLR_READ_ERR)) begin
+      enc_errors[unit]++;
+    end
     if (table_beat && table_err) table_errors[unit]++;
     if (commit && (record.ring == RING_BLIND)) begin
       if (record.cand_pass == 7'd2) blind_two_pass[unit]++;
@@ -219,10 +236,12 @@ module tb;
   always @(posedge clk) begin
     count_blind(0, rst_n[0], g_unit[0].u_rings.dec_job_fire, g_unit[0].u_rings.dec_job,
                 g_unit[0].u_rings.tbl_fire, g_unit[0].u_rings.tbl_data_err,
-                g_unit[0].u_rings.commit, g_unit[0].u_rings.record_r);
+                g_unit[0].u_rings.commit, g_unit[0].u_rings.record_r,
+                g_unit[0].u_rings.enc_job_fire);
     count_blind(1, rst_n[1], g_unit[1].u_rings.dec_job_fire, g_unit[1].u_rings.dec_job,
                 g_unit[1].u_rings.tbl_fire, g_unit[1].u_rings.tbl_data_err,
-                g_unit[1].u_rings.commit, g_unit[1].u_rings.record_r);
+                g_unit[1].u_rings.commit, g_unit[1].u_rings.record_r,
+                g_unit[1].u_rings.enc_job_fire);
     count(0, rst_n[0], g_unit[0].u_rings.post_amount, g_unit[0].u_rings.commit,
           g_unit[0].u_rings.record_r, g_unit[0].u_rings.record_fail,
           g_unit[0].u_rings.commit_slot_r, g_unit[0].u_rings.track_active_r,
@@ -295,7 +314,11 @@ module tb;
       end
       if (status_seen[unit][4'(ST_DESC_READ_ERR)] == 0) fail("no descriptor read error completed");
       if (status_seen[unit][4'(ST_WRITE_ERR)] == 0) fail("no payload write error completed");
-      if (status_seen[unit][4'(ST_UNSUPPORTED)] == 0) fail("no unsupported completion");
+      if (status_seen[unit][4'(ST_UNSUPPORTED)] != 0)
+        fail("unsupported completion in the full build");
+      if (tail_jobs[unit] < MIN_COMPLETIONS) fail("too few TAIL_EN jobs dispatched");
+      if (enc_jobs[unit] < MIN_COMPLETIONS) fail("too few encode jobs dispatched");
+      if (enc_errors[unit] == 0) fail("no encoder error completed");
       if (status_seen[unit][4'(ST_OK)] == 0) fail("no successful completion");
       if (status_seen[unit][4'(ST_PARAM_ERR)] == 0) fail("no parameter error completed");
       if (status_seen[unit][4'(ST_CAND_ERR)] == 0) fail("no candidate error completed");
@@ -312,6 +335,8 @@ module tb;
                age_max[unit]);
       $display("unit %0d: %0d second candidates, %0d table read errors, %0d entry write errors",
                unit, second_cands[unit], table_errors[unit], blind_write_errs[unit]);
+      $display("unit %0d: %0d TAIL_EN jobs, %0d encode jobs, %0d encoder errors", unit,
+               tail_jobs[unit], enc_jobs[unit], enc_errors[unit]);
     end
 
     for (int unit = 0; unit < INSTANCES; unit++) begin
@@ -348,6 +373,8 @@ module tb;
       .i_table_ok        (table_ok),
       .i_dispatch        (dec_job_fire),
       .i_dispatch_ok     (dispatch_ok),
+      .i_enc_dispatch    (enc_job_fire),
+      .i_enc_dispatch_ok (enc_dispatch_ok),
       .i_wr_accept       (wr_accept),
       .i_wr_is_record    (wr_is_record),
       .i_wr_is_payload   (wr_is_payload),
