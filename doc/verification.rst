@@ -235,7 +235,8 @@ that runs the decoder:
   (``cfec_sorter`` assertions, its proof at L = 4, and the model's own check);
 * no metric wraps or goes negative (``cfec_metric``);
 * no pointer names a row that another live path is about to overwrite
-  (``cfec_llr_mem``, against the reference counts on every write);
+  (``cfec_llr_mem``, against the reference counts on every write, and its
+  proof at L = 4);
 * re-encoding a path's decisions reproduces its partial sums
   (``cfec_psum``, every live path at decode end, with multi-bit leaves
   transformed as the decision memory does).
@@ -243,28 +244,145 @@ that runs the decoder:
 Proofs
 ------
 
-``make formal`` runs SymbiYosys on every ``formal/*/*.sby``:
+``make formal`` runs SymbiYosys on every ``formal/*/*.sby``, ``FORMAL_JOBS``
+files at a time (every core by default). Each file bounds its tasks with a
+time-out, and a time-out or an undecided proof fails. The harnesses read the
+RTL with ``-DSYNTHESIS``, so each property is written as a clocked assertion
+of one expression for the prover and again as concurrent SVA for the
+simulator (``unit_sorter``, ``unit_rings_sva`` and ``unit_ownership_sva``).
+The induction invariants of the ring proof run in ``unit_rings_sva`` too.
 
-* ``formal/sorter``: the sorter's selection at L = 4 (sorted survivors,
-  exactly min(L, valid) of them, each a valid input, nothing smaller left
-  out), proved unbounded by k-induction at depth 6;
-* ``formal/rings``: loss-free completion of the job rings at ring size 4.
-  Every posted descriptor completes once, in ring order, into a free slot,
-  with the right PHASE, and only after the write responses of its payload or
-  result entries. A failed record write is retried in the same slot.
-  Blind-search descriptors hold one or two candidates, whose table the
-  harness serves with good, out-of-range and failed entries. Each candidate
-  must reach the decoder once, in table order, with its own LLR and result
-  addresses, and each result entry is written once. ``rings.sby`` posts to
-  all three rings, lets every channel stall, and is checked to depth 15.
-  ``blind.sby`` posts to the blind ring alone with no stalls and is checked
-  to depth 24, the first depth at which a two-candidate descriptor can
-  complete. The harness runs the build without the encoder and tail mode, so
-  encode and TAIL_EN descriptors take the path of a descriptor that fails
-  its checks. ``make formal`` takes about 10 minutes on a loaded machine.
+=================== ============================ ================ ==========
+Proof               Engine                       Result           Wall time
+=================== ============================ ================ ==========
+``sorter``          SMT k-induction (Bitwuzla)   depth 6          7 s
+``rings`` prove     SMT k-induction (Bitwuzla)   depth 3          4 min 26 s
+``rings`` cover     SMT BMC (Bitwuzla)           7 covers by 22   36 s
+``llr_mem`` prove   SMT k-induction (Yices)      depth 2          38 s
+``llr_mem`` cover   SMT BMC (Yices)              2 covers by 3    13 s
+``decmem`` prove    PDR (ABC)                    unbounded        9 s
+``decmem`` cover    SMT BMC (Yices)              1 cover at 7     1 s
+=================== ============================ ================ ==========
 
-Each property is also written as concurrent SVA and run in the simulator
-(``unit_sorter`` and ``unit_rings_sva``).
+Every proof in the table is unbounded, and the cover tasks show that the
+harness reaches the cases the properties speak about. The times are from one
+run of ``make formal FORMAL_JOBS=1`` on a shared machine, which took 5 min
+21 s with the files one after another and the tasks of a file side by side.
+With the files side by side the ring proof sets the time.
+
+Sorter
+~~~~~~
+
+``formal/sorter`` proves the sorter's selection at L = 4: sorted survivors,
+exactly min(L, valid) of them, each a valid input and nothing smaller left
+out.
+
+Job rings
+~~~~~~~~~
+
+``formal/rings`` proves ``cfec_jobq`` in the default build, with the encoder
+and tail mode, at four entries on every ring. Encode descriptors go to the
+encoder and TAIL_EN descriptors carry their copied tail entry, as in the
+product. The harness is the environment:
+
+* software posts to all three request rings into the slots it sees free
+  through CONS, consumes completions, clears and sets the ring enables and
+  acknowledges a halted completion ring, and the unit is reset in
+  mid-traffic;
+* the descriptor memory answers each read with one of four descriptor kinds
+  (downlink or one candidate, uplink or two candidates, a parameter error,
+  TAIL_EN set) or with a read error, and the tail table holds a different
+  entry in each slot;
+* the table memory serves good, out-of-range and failed candidate entries;
+* the decoder returns the jobs in dispatch order with a status of its own
+  choosing, and the encoder holds one job and returns it with OK,
+  LLR_READ_ERR or WRITE_ERR;
+* the write memory fails payload and record writes;
+* every channel may hold off its answer for any number of cycles.
+
+The 23 properties:
+
+* each descriptor is fetched once, in ring order and never beyond PROD, and
+  CONS follows the fetch;
+* each decode job and blind candidate reaches the decoder once, in ring and
+  table order, with its own tag, addresses, A, status and tail entry, and
+  each checked encode descriptor reaches the encoder once, in ring order;
+* each write goes to a payload buffer, a result entry or the completion
+  ring, and payloads and entries are written only for jobs that owe them, in
+  table order and with their sizes;
+* each completion is the next finished descriptor of its ring, written once
+  into a free slot with the right index, tag, status, pass count and PHASE,
+  and only after the write responses of its payload or entries;
+* a failed record write halts the ring and is written again, unchanged,
+  into the same slot.
+
+k-induction closes at depth 3 with 20 invariants. They tie the unit's
+queues, pipeline registers and record state to the harness's counters, and a
+checker bound into each of the 13 queues (``cfec_fifo``) keeps its pointers
+and count in agreement. The invariants read internal signals of
+``cfec_jobq_fetch``, ``cfec_jobq_table``, ``cfec_jobq`` and
+``cfec_jobq_cpl``. Their names appear once, in the harness's probe assigns,
+and must follow changes inside those units.
+
+The cover task, run without resets and enable changes, reaches a second
+blind candidate at the decoder (cycle 13), an encode completion (14), a
+TAIL_EN completion (16), a record write that fails and is written again (17),
+a stall on every channel (20), a blind completion (20) and a full lap of the
+completion ring (22).
+
+The proof leaves out ring clears, changes of ring size and base while a ring
+runs, stream jobs, segmented jobs, descriptors of more than two candidates,
+payload contents and LLR_SCALE. The decoder, the encoder and the DMA are
+modelled by the harness. The bounded wait of a tracked descriptor under a
+fair environment (``progress_a``) is checked in ``unit_rings_sva`` only.
+
+Path memories
+~~~~~~~~~~~~~
+
+``formal/llr_mem`` proves the lazy copy of ``cfec_llr_mem`` at L = 4 for all
+ten stages:
+
+* the reference count of every stage and bank equals the number of live
+  paths that name the bank;
+* a write never lands on a bank that a live path outside the write names at
+  that stage;
+* every live path reads back, at a stage held for the whole run, the LLRs
+  its own line of paths wrote there, checked on the first and last lane of
+  each half.
+
+The inputs are free within the unit's contract, each item an assumption:
+stage 0 is never written and the macros hold stages 7 to 9, every live path
+writes in the same step, a survivor update meets no macro access, the macro
+port does one thing at a time, and every new live path descends from a live
+path. The second property follows almost directly from the write-mask
+item, and the read-back is the stronger check. It is proved for stages 1 to
+5, whose vectors fit one row, so the data of codes up to N = 64 is covered.
+The SRAM macros of stages 7 to 9 are black boxes, which leaves their data
+out, and stage 6 is written in two rows and not read back.
+
+``formal/decmem`` proves the row pointer copy of ``cfec_decmem`` at L = 4
+and N = 256, four rows of 64 u bits. A token stands for the data of each row
+write, and the harness keeps the tokens of every path's line:
+
+* a row write lands in the decode's slot on the bank of a live path, and
+  every path names its own bank for that row;
+* every live path's completed rows still hold its own line's tokens;
+* a captured row reads back, through the decision read port, from the bank
+  that holds its path's token.
+
+The contract: aligned leaves of up to 64 bits inside the code, survivors of
+live paths, the capture after the last row write, the decode slot held from
+one init to the next, no update between the capture and the next init, a
+read path below L, and no init while a row write is pending. The RTL
+assertion ``init_after_write_a`` checks the last item in simulation, because
+a row write takes ``i_dm_slot`` of its own cycle and would otherwise land in
+the next decode's slot. The row memories are black boxes, so the u bits
+themselves, the polar transform and the PC registers are left to
+``unit_decmem``.
+
+Copying the parent's pointer without the write of the same cycle in
+``cfec_llr_mem``, or leaving a completed row's pointer at the parent's bank
+in ``cfec_decmem``, makes both proofs and ``unit_ownership_sva`` fail.
 
 Mutants
 -------
@@ -387,16 +505,12 @@ built.
        with the same code as the first, and it is still decoded when the
        first block fails. Both cost cycles and a context, not results.
    * - Proof of the job rings
-     - Bounded only, and induction did not converge. At depth 15
-       ``rings.sby`` reaches the first decode completions, but no
-       blind-search completion, no second completion and no record retry.
-       ``blind.sby`` reaches the first one- and two-candidate blind
-       completions, but only with the other rings idle and no stalls.
-       Neither proof reaches a completion ring that wraps or fills, resets in
-       mid-traffic or clears a ring, and both run the build without the
-       encoder and tail mode. The same properties run as SVA in
-       ``unit_rings_sva`` over thousands of laps, with stalls, resets and ring
-       clears.
+     - Proved unbounded in the default build (``make formal``), but without
+       ring clears, changes of ring size or base, stream and segmented jobs,
+       or blind descriptors of more than two candidates. ``unit_rings_sva``
+       runs the same properties with clears left out as well. The induction
+       invariants name signals inside the job queues and must follow changes
+       there.
    * - Whole-top synthesis margin
      - All three builds meet 3,125 ps at L = 8 (``make synth``): the default
        build by 178 ps and, in the run before the last ingress change, the

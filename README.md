@@ -105,7 +105,7 @@ The test command is `make lint model test elab mutants formal`, which
 | `make test` | unit benches and top-level tests of `dv/tests/tests.txt` in the simulator |
 | `make elab` | synthesis lint of the three builds: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv` against their tests |
-| `make formal` | proofs of `formal/`: sorter selection at L = 4, bounded ring proofs |
+| `make formal` | proofs of `formal/`: sorter selection, job rings, LLR and decision memory pointers |
 | `make coverage` | line, branch and cover-point coverage in Verilator (outside CI) |
 | `make synth`, `make synth-units` | whole-top and unit synthesis at 3,125 ps (outside CI) |
 | `make fer-rtl` | frame-error rate of the RTL in Verilator (outside CI) |
