@@ -115,17 +115,12 @@ module cfec_jobq_formal
     logic two;  // two candidates
   } table_t;
 
-  // Entries of the unit's descriptor read, pending record and write order queues
+  // Entries of the unit's descriptor read and write order queues
   typedef struct packed {
     ring_e                 ring;
     logic [RING_IDX_W-1:0] index;
     logic                  epoch;
   } fetch_tag_t;
-
-  typedef struct packed {
-    cpl_t rec;
-    logic pay;
-  } pend_t;
 
   typedef struct packed {
     logic kind;  // record
@@ -1424,93 +1419,93 @@ module cfec_jobq_formal
 
   // Unit state the invariants name. Internal names of the queues appear only in these assigns,
   // so a change inside a unit needs them updated here.
-  logic                                                  fetch_req_valid;
-  logic        [         AXI_ADDR_W-1:0]                 fetch_req_addr;
-  logic        [          REQ_RINGS-1:0][RING_IDX_W-1:0] fetch_index;
-  logic        [          REQ_RINGS-1:0][RING_IDX_W-1:0] fetch_mask;
-  logic        [          REQ_RINGS-1:0][AXI_ADDR_W-1:0] fetch_addr;
-  logic        [          REQ_RINGS-1:0][           1:0] fetch_held;
-  logic        [          REQ_RINGS-1:0]                 fetch_epoch;
-  logic                                                  fetch_beat;
-  logic        [         AXI_DATA_W-1:0]                 fetch_low;
-  logic                                                  fetch_low_err;
-  logic                                                  fetch_desc_valid;
-  ring_e                                                 fetch_desc_ring;
-  logic        [         RING_IDX_W-1:0]                 fetch_desc_index;
-  logic                                                  fetch_desc_err;
-  tail_entry_t                                           fetch_desc_tail;
-  desc_t                                                 fetch_desc;
-  logic                                                  fetch_chk_valid;
-  ring_e                                                 fetch_chk_ring;
-  job_t                                                  fetch_chk_job;
-  logic        [       CAND_COUNT_W-1:0]                 fetch_chk_count;
-  logic                                                  fetch_chk_read_err;
-  logic                                                  fetch_chk_param_err;
-  logic                                                  fetch_chk_unsupported;
-  logic        [                    3:0]                 tag_count;
-  logic        [                    2:0]                 tag_read_ptr;
-  logic        [ $bits(fetch_tag_t)-1:0]                 tag_entry_r           [8];
-  logic        [                    1:0]                 dec_queue_count;
-  logic                                                  dec_queue_read_ptr;
-  logic        [       $bits(job_t)-1:0]                 dec_queue_entry       [2];
-  logic        [                    1:0]                 blind_queue_count;
-  logic                                                  blind_queue_read_ptr;
-  logic        [$bits(blind_desc_t)-1:0]                 blind_queue_entry     [2];
-  logic        [                    1:0]                 enc_queue_count;
-  logic                                                  enc_queue_read_ptr;
-  logic        [       $bits(job_t)-1:0]                 enc_queue_entry       [2];
-  logic        [                    1:0]                 active_count;
-  logic                                                  active_read_ptr;
-  logic        [$bits(blind_desc_t)-1:0]                 active_entry          [2];
-  logic                                                  active_pop;
-  logic                                                  table_req_valid;
-  logic        [         AXI_ADDR_W-1:0]                 table_req_addr;
-  logic        [          DMA_LEN_W-1:0]                 table_req_bytes;
-  logic        [         CAND_IDX_W-1:0]                 table_cand;
-  logic                                                  cand_job_valid;
-  job_t                                                  cand_job;
-  logic                                                  blind_take;
-  logic                                                  blind_hold;
-  logic                                                  enc_out;
-  logic        [         RING_IDX_W-1:0]                 enc_index;
-  logic                                                  enc_take;
-  logic                                                  enc_cpl_take;
-  logic                                                  cpl_p_valid;
-  logic                                                  cpl_p_req;
-  logic                                                  cpl_p_push;
-  logic                                                  cpl_p_pay;
-  logic                                                  cpl_p_entry;
-  cpl_t                                                  cpl_p_rec;
-  logic        [         AXI_ADDR_W-1:0]                 cpl_p_addr;
-  logic        [          DMA_LEN_W-1:0]                 cpl_p_bytes;
-  logic        [            BEATS_W-1:0]                 cpl_p_beats;
-  logic        [            BEATS_W-1:0]                 cpl_p_in_left;
-  logic        [            BEATS_W-1:0]                 cpl_p_fill_left;
-  logic        [       CAND_COUNT_W-1:0]                 cpl_pass;
-  logic                                                  cpl_cand_err;
-  logic                                                  cpl_pay_err;
-  logic        [                    1:0]                 cpl_rec_state;
-  cpl_t                                                  cpl_rec;
-  logic        [         RING_IDX_W-1:0]                 cpl_prod_index;
-  logic                                                  cpl_phase;
-  logic                                                  cpl_halted_r;
-  cpl_t                                                  cpl_err_rec;
-  logic        [         RING_IDX_W-1:0]                 cpl_err_slot;
-  logic                                                  cpl_rec_stale;
-  logic                                                  cpl_wr_req_valid;
-  logic        [         AXI_ADDR_W-1:0]                 cpl_wr_req_addr;
-  logic        [          DMA_LEN_W-1:0]                 cpl_wr_req_bytes;
-  logic        [            BEATS_W-1:0]                 cpl_owed;
-  logic                                                  cpl_owed_rec;
-  logic        [                    1:0]                 pend_count;
-  logic                                                  pend_read_ptr;
-  logic        [      $bits(pend_t)-1:0]                 pend_entry            [2];
-  logic        [                    2:0]                 payres_count;
-  logic        [                    1:0]                 payres_read_ptr;
-  logic                                                  payres_entry          [4];
-  logic        [                    2:0]                 order_count;
-  logic        [                    1:0]                 order_read_ptr;
-  logic        [     $bits(order_t)-1:0]                 order_entry           [4];
+  logic                                                   fetch_req_valid;
+  logic        [          AXI_ADDR_W-1:0]                 fetch_req_addr;
+  logic        [           REQ_RINGS-1:0][RING_IDX_W-1:0] fetch_index;
+  logic        [           REQ_RINGS-1:0][RING_IDX_W-1:0] fetch_mask;
+  logic        [           REQ_RINGS-1:0][AXI_ADDR_W-1:0] fetch_addr;
+  logic        [           REQ_RINGS-1:0][           1:0] fetch_held;
+  logic        [           REQ_RINGS-1:0]                 fetch_epoch;
+  logic                                                   fetch_beat;
+  logic        [          AXI_DATA_W-1:0]                 fetch_low;
+  logic                                                   fetch_low_err;
+  logic                                                   fetch_desc_valid;
+  ring_e                                                  fetch_desc_ring;
+  logic        [          RING_IDX_W-1:0]                 fetch_desc_index;
+  logic                                                   fetch_desc_err;
+  tail_entry_t                                            fetch_desc_tail;
+  desc_t                                                  fetch_desc;
+  logic                                                   fetch_chk_valid;
+  ring_e                                                  fetch_chk_ring;
+  job_t                                                   fetch_chk_job;
+  logic        [        CAND_COUNT_W-1:0]                 fetch_chk_count;
+  logic                                                   fetch_chk_read_err;
+  logic                                                   fetch_chk_param_err;
+  logic                                                   fetch_chk_unsupported;
+  logic        [                     3:0]                 tag_count;
+  logic        [                     2:0]                 tag_read_ptr;
+  logic        [  $bits(fetch_tag_t)-1:0]                 tag_entry_r           [8];
+  logic        [                     1:0]                 dec_queue_count;
+  logic                                                   dec_queue_read_ptr;
+  logic        [        $bits(job_t)-1:0]                 dec_queue_entry       [2];
+  logic        [                     1:0]                 blind_queue_count;
+  logic                                                   blind_queue_read_ptr;
+  logic        [ $bits(blind_desc_t)-1:0]                 blind_queue_entry     [2];
+  logic        [                     1:0]                 enc_queue_count;
+  logic                                                   enc_queue_read_ptr;
+  logic        [        $bits(job_t)-1:0]                 enc_queue_entry       [2];
+  logic        [                     1:0]                 active_count;
+  logic                                                   active_read_ptr;
+  logic        [ $bits(blind_desc_t)-1:0]                 active_entry          [2];
+  logic                                                   active_pop;
+  logic                                                   table_req_valid;
+  logic        [          AXI_ADDR_W-1:0]                 table_req_addr;
+  logic        [           DMA_LEN_W-1:0]                 table_req_bytes;
+  logic        [          CAND_IDX_W-1:0]                 table_cand;
+  logic                                                   cand_job_valid;
+  job_t                                                   cand_job;
+  logic                                                   blind_take;
+  logic                                                   blind_hold;
+  logic                                                   enc_out;
+  logic        [          RING_IDX_W-1:0]                 enc_index;
+  logic                                                   enc_take;
+  logic                                                   enc_cpl_take;
+  logic                                                   result_p_valid;
+  logic                                                   result_p_req;
+  logic                                                   result_p_push;
+  logic                                                   result_p_pay;
+  logic                                                   result_p_entry;
+  cpl_t                                                   result_p_rec;
+  logic        [          AXI_ADDR_W-1:0]                 result_p_addr;
+  logic        [           DMA_LEN_W-1:0]                 result_p_bytes;
+  logic        [             BEATS_W-1:0]                 result_p_beats;
+  logic        [             BEATS_W-1:0]                 result_p_in_left;
+  logic        [             BEATS_W-1:0]                 result_p_fill_left;
+  logic        [        CAND_COUNT_W-1:0]                 result_pass;
+  logic                                                   result_cand_err;
+  logic                                                   cpl_pay_err;
+  logic        [                     1:0]                 cpl_rec_state;
+  cpl_t                                                   cpl_rec;
+  logic        [          RING_IDX_W-1:0]                 cpl_prod_index;
+  logic                                                   cpl_phase;
+  logic                                                   cpl_halted_r;
+  cpl_t                                                   cpl_err_rec;
+  logic        [          RING_IDX_W-1:0]                 cpl_err_slot;
+  logic                                                   cpl_rec_stale;
+  logic                                                   cpl_wr_req_valid;
+  logic        [          AXI_ADDR_W-1:0]                 cpl_wr_req_addr;
+  logic        [           DMA_LEN_W-1:0]                 cpl_wr_req_bytes;
+  logic        [             BEATS_W-1:0]                 cpl_owed;
+  logic                                                   cpl_owed_rec;
+  logic        [                     1:0]                 pend_count;
+  logic                                                   pend_read_ptr;
+  logic        [$bits(pend_record_t)-1:0]                 pend_entry            [2];
+  logic        [                     2:0]                 payres_count;
+  logic        [                     1:0]                 payres_read_ptr;
+  logic                                                   payres_entry          [4];
+  logic        [                     2:0]                 order_count;
+  logic        [                     1:0]                 order_read_ptr;
+  logic        [      $bits(order_t)-1:0]                 order_entry           [4];
 
   assign fetch_req_valid = u_jobq.u_fetch.req_valid_r;
   assign fetch_req_addr = u_jobq.u_fetch.req_addr_r;
@@ -1563,19 +1558,19 @@ module cfec_jobq_formal
   assign enc_index = u_jobq.enc_index_r;
   assign enc_take = u_jobq.enc_fetch_valid && u_jobq.enc_fetch_ready;
   assign enc_cpl_take = u_jobq.enc_cpl_valid && u_jobq.enc_cpl_ready;
-  assign cpl_p_valid = u_jobq.u_cpl.p_valid_r;
-  assign cpl_p_req = u_jobq.u_cpl.p_req_r;
-  assign cpl_p_push = u_jobq.u_cpl.p_push_r;
-  assign cpl_p_pay = u_jobq.u_cpl.p_pay_r;
-  assign cpl_p_entry = u_jobq.u_cpl.p_entry_r;
-  assign cpl_p_rec = u_jobq.u_cpl.p_rec_r;
-  assign cpl_p_addr = u_jobq.u_cpl.p_addr_r;
-  assign cpl_p_bytes = u_jobq.u_cpl.p_bytes_r;
-  assign cpl_p_beats = u_jobq.u_cpl.p_beats_r;
-  assign cpl_p_in_left = u_jobq.u_cpl.p_in_left_r;
-  assign cpl_p_fill_left = u_jobq.u_cpl.p_fill_left_r;
-  assign cpl_pass = u_jobq.u_cpl.pass_r;
-  assign cpl_cand_err = u_jobq.u_cpl.cand_err_r;
+  assign result_p_valid = u_jobq.u_result.p_valid_r;
+  assign result_p_req = u_jobq.u_result.p_req_r;
+  assign result_p_push = u_jobq.u_result.p_push_r;
+  assign result_p_pay = u_jobq.u_result.p_pay_r;
+  assign result_p_entry = u_jobq.u_result.p_entry_r;
+  assign result_p_rec = u_jobq.u_result.p_rec_r;
+  assign result_p_addr = u_jobq.u_result.p_addr_r;
+  assign result_p_bytes = u_jobq.u_result.p_bytes_r;
+  assign result_p_beats = u_jobq.u_result.p_beats_r;
+  assign result_p_in_left = u_jobq.u_result.p_in_left_r;
+  assign result_p_fill_left = u_jobq.u_result.p_fill_left_r;
+  assign result_pass = u_jobq.u_result.pass_r;
+  assign result_cand_err = u_jobq.u_result.cand_err_r;
   assign cpl_pay_err = u_jobq.u_cpl.pay_err_r;
   assign cpl_rec_state = u_jobq.u_cpl.rec_state_r;
   assign cpl_rec = u_jobq.u_cpl.rec_r;
@@ -1590,9 +1585,9 @@ module cfec_jobq_formal
   assign cpl_wr_req_bytes = u_jobq.u_cpl.wr_req_bytes_r;
   assign cpl_owed = u_jobq.u_cpl.owed_r;
   assign cpl_owed_rec = u_jobq.u_cpl.owed_rec_r;
-  assign pend_count = u_jobq.u_cpl.u_pend_fifo.count_r;
-  assign pend_read_ptr = u_jobq.u_cpl.u_pend_fifo.read_ptr_r;
-  assign pend_entry = u_jobq.u_cpl.u_pend_fifo.entry_r;
+  assign pend_count = u_jobq.u_result.u_pend_fifo.count_r;
+  assign pend_read_ptr = u_jobq.u_result.u_pend_fifo.read_ptr_r;
+  assign pend_entry = u_jobq.u_result.u_pend_fifo.entry_r;
   assign payres_count = u_jobq.u_cpl.u_payres_fifo.count_r;
   assign payres_read_ptr = u_jobq.u_cpl.u_payres_fifo.read_ptr_r;
   assign payres_entry = u_jobq.u_cpl.u_payres_fifo.entry_r;
@@ -1954,12 +1949,12 @@ module cfec_jobq_formal
     logic blind;
     logic pay;
     blind = (ring == RING_BLIND);
-    pay   = blind ? job_ok : (ring == RING_DEC) && (cpl_p_rec.status == ST_OK);
-    return (cpl_p_pay == pay) && (cpl_p_entry == (blind && job_ok)) &&
-        (!cpl_p_req || cpl_p_pay) &&
-        (!pay || ((cpl_p_addr == payload_addr(
+    pay   = blind ? job_ok : (ring == RING_DEC) && (result_p_rec.status == ST_OK);
+    return (result_p_pay == pay) && (result_p_entry == (blind && job_ok)) &&
+        (!result_p_req || result_p_pay) &&
+        (!pay || ((result_p_addr == payload_addr(
         blind, ord, cand
-    )) && (cpl_p_bytes == payload_bytes(
+    )) && (result_p_bytes == payload_bytes(
         blind, ord
     ))));
   endfunction
@@ -2016,17 +2011,17 @@ module cfec_jobq_formal
         (next_ord[RING_BLIND] == disp_total_r[RING_BLIND]) && (mid == disp_cand_r) &&
         !(res_offer_r && answerq_empty);
     blind_mid_ok = !blind_mid_r ||
-        ((cpl_pass == CAND_COUNT_W'(res_pass_r)) && (cpl_cand_err == res_cand_err_r) &&
+        ((result_pass == CAND_COUNT_W'(res_pass_r)) && (result_cand_err == res_cand_err_r) &&
          (res_pass_r <= 2'd1) &&
          (fetched_job(2'(RING_BLIND), res_total_r[RING_BLIND]).status == ST_OK) &&
         (desc_kind_r[RING_BLIND][ord_t'(res_total_r[RING_BLIND])] == KIND_TWO) &&
         (res_total_r[RING_BLIND] != disp_total_r[RING_BLIND] || disp_cand_r));
 
     // Payload stage: beats still to come from the decoder and beats still to queue
-    pay_stage_ok = (pay_left_r == cpl_p_in_left) && !(pay_offer_r && (pay_left_r == '0)) &&
-        (cpl_p_in_left <= cpl_p_fill_left) &&
-        (cpl_p_fill_left <= BEATS_W'(2)) &&
-        (cpl_p_valid || ((cpl_p_fill_left == '0) && !cpl_p_req));
+    pay_stage_ok = (pay_left_r == result_p_in_left) && !(pay_offer_r && (pay_left_r == '0)) &&
+        (result_p_in_left <= result_p_fill_left) &&
+        (result_p_fill_left <= BEATS_W'(2)) &&
+        (result_p_valid || ((result_p_fill_left == '0) && !result_p_req));
 
     // Records waiting for the completion ring, then the one in the payload stage, each the
     // next descriptor of its ring
@@ -2035,15 +2030,15 @@ module cfec_jobq_formal
     job_pos = '0;
     for (int ring = 0; ring < REQ_RINGS; ring++) next_ord[ring] = cpl_total_r[ring];
     for (int step = 0; step < 3; step++) begin
-      pend_t pend;
-      logic  present;
+      pend_record_t pend;
+      logic present;
       if (step < 2) begin
-        pend = pend_t'(pend_entry[1'(pend_read_ptr+1'(step))]);
+        pend = pend_record_t'(pend_entry[1'(pend_read_ptr+1'(step))]);
         present = (2'(step) < 2'(pend_count));
       end else begin
-        pend.rec = cpl_p_rec;
-        pend.pay = cpl_p_pay;
-        present  = cpl_p_valid && cpl_p_push;
+        pend.rec = result_p_rec;
+        pend.pay = result_p_pay;
+        present  = result_p_valid && result_p_push;
       end
       if (present) begin
         if (pend.rec.ring == RING_CPL) begin
@@ -2113,8 +2108,8 @@ module cfec_jobq_formal
       records_ok = 1'b0;
     end
     // the blind candidate in the payload stage that queues no record belongs to the next one
-    if (cpl_p_valid && !cpl_p_push &&
-        (!blind_mid_r || (cpl_p_rec.ring != RING_BLIND) ||
+    if (result_p_valid && !result_p_push &&
+        (!blind_mid_r || (result_p_rec.ring != RING_BLIND) ||
          !payload_stage_is(
             RING_BLIND, ord_t'(res_total_r[RING_BLIND]), 1'b0, 1'b1
         ))) begin
@@ -2145,11 +2140,11 @@ module cfec_jobq_formal
     begin
       int pay_jobs;
       int open_jobs;
-      pay_jobs  = int'(cpl_p_valid && cpl_p_push && cpl_p_pay);
-      open_jobs = int'(cpl_p_valid && cpl_p_req && cpl_p_push);
+      pay_jobs  = int'(result_p_valid && result_p_push && result_p_pay);
+      open_jobs = int'(result_p_valid && result_p_req && result_p_push);
       for (int step = 0; step < 2; step++) begin
-        pend_t pend;
-        pend = pend_t'(pend_entry[1'(pend_read_ptr+1'(step))]);
+        pend_record_t pend;
+        pend = pend_record_t'(pend_entry[1'(pend_read_ptr+1'(step))]);
         if ((2'(step) < 2'(pend_count)) && !((step == 0) && (cpl_rec_state != REC_IDLE))) begin
           pay_jobs = pay_jobs + int'(pend.pay);
         end
@@ -2172,8 +2167,8 @@ module cfec_jobq_formal
         (cpl_phase == phase_r) &&
         ((cpl_rec_state == REC_IDLE) || (pend_count != '0));
     if (cpl_rec_state != REC_IDLE) begin
-      pend_t head;
-      head = pend_t'(pend_entry[pend_read_ptr]);
+      pend_record_t head;
+      head = pend_record_t'(pend_entry[pend_read_ptr]);
       if ((cpl_rec.ring != head.rec.ring) || (cpl_rec.index != head.rec.index) ||
           (cpl_rec.tag != head.rec.tag) || (cpl_rec.phase != phase_r) ||
           (cpl_rec.cand_pass != head.rec.cand_pass) ||
@@ -2251,9 +2246,10 @@ module cfec_jobq_formal
     // payload writes, issued or still in the payload stage, go to a payload buffer or entry
     if ((cpl_wr_req_valid && !cpl_owed_rec && !is_payload(
             cpl_wr_req_addr, cpl_wr_req_bytes
-        )) || (cpl_p_valid && cpl_p_req && (!is_payload(
-            cpl_p_addr, cpl_p_bytes
-        ) || (cpl_p_beats != BEATS_W'((cpl_p_bytes + DMA_LEN_W'(BYTES_PER_BEAT - 1)) >> 4))))) begin
+        )) || (result_p_valid && result_p_req && (!is_payload(
+            result_p_addr, result_p_bytes
+        ) || (result_p_beats != BEATS_W'((result_p_bytes + DMA_LEN_W'(BYTES_PER_BEAT - 1)) >> 4))))
+            ) begin
       write_order_ok = 1'b0;
     end
     if (cpl_wr_req_valid) begin
@@ -2364,9 +2360,9 @@ module cfec_jobq_formal
         addr = cpl_wr_req_addr;
         bytes = cpl_wr_req_bytes;
       end else begin
-        present = cpl_p_valid && cpl_p_req;
-        addr = cpl_p_addr;
-        bytes = cpl_p_bytes;
+        present = result_p_valid && result_p_req;
+        addr = result_p_addr;
+        bytes = result_p_bytes;
       end
       write.kind_record = 1'b0;
       write.blind = addr[12];
