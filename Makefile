@@ -139,18 +139,18 @@ mutants: $(CASE_STAMP)
 	@dv/mutants/run_mutants.sh dv/mutants/mutants.tsv
 
 # FORMAL
-# The proofs run side by side, each on one core
+# The proof files run side by side, FORMAL_JOBS at a time. Every .sby file sets a time-out, and a
+# proof that reaches it fails.
+FORMAL_JOBS ?= $(shell nproc)
+
 formal:
-	@for job in formal/*/*.sby; do \
-	  dir=build/formal/$$(basename $$job .sby); mkdir -p $$dir; rm -f $$dir.verdict; \
-	  { if sby -f --prefix $$dir/run $$job >$$dir.log 2>&1; then echo "PASS formal_$$(basename $$job .sby)"; \
-	    else echo "FAIL formal_$$(basename $$job .sby) (see $$dir.log)"; fi >$$dir.verdict; } & \
-	done; wait; \
-	status=0; for job in formal/*/*.sby; do \
-	  dir=build/formal/$$(basename $$job .sby); \
-	  verdict=$$(cat $$dir.verdict 2>/dev/null); \
-	  echo "$${verdict:-FAIL formal_$$(basename $$job .sby) (no verdict, see $$dir.log)}"; \
-	  case $$verdict in PASS*) ;; *) status=1 ;; esac; \
+	@mkdir -p build/formal; ls formal/*/*.sby | xargs -P $(FORMAL_JOBS) -I{} sh -c \
+	  'dir=build/formal/$$(basename {} .sby); rm -rf $$dir $$dir.rc; mkdir -p $$dir; \
+	   sby -f --prefix $$dir/run {} >$$dir.log 2>&1; echo $$? >$$dir.rc'; \
+	status=0; for job in formal/*/*.sby; do name=$$(basename $$job .sby); \
+	  if [ "$$(cat build/formal/$$name.rc 2>/dev/null)" = 0 ]; then echo "PASS formal_$$name"; \
+	  else echo "FAIL formal_$$name (see build/formal/$$name.log)"; status=1; fi; \
+	  rm -f build/formal/$$name.rc; \
 	done; exit $$status
 
 # SYNTHESIS
