@@ -313,25 +313,116 @@ that runs the decoder:
 Proofs
 ------
 
-``make formal`` runs SymbiYosys on every ``formal/*/*.sby``:
+``make formal`` runs SymbiYosys on every ``formal/*/*.sby``, ``FORMAL_JOBS``
+files at a time (every core by default). Each file sets a time-out, and a
+time-out or an undecided proof fails the target. The harnesses read the RTL
+with ``-DSYNTHESIS``, so each property is written once as a clocked assertion
+of one expression for the prover and again as concurrent SVA for the
+simulator (``unit_sorter``, ``unit_rings_sva`` and ``unit_ownership_sva``).
+The induction invariants of the ring proof also run in ``unit_rings_sva``.
 
-* ``formal/sorter``: the sorter's selection at L = 4 (sorted survivors,
-  exactly min(L, valid) of them, each a valid input, nothing smaller left
-  out), proved unbounded by k-induction at depth 6;
-* ``formal/rings``: loss-free completion of the job rings at ring size 4.
-  Every posted descriptor completes once, in ring order, into a free slot,
-  with the right PHASE, and only after the write responses of its payload or
-  result entries. A failed record write is retried in the same slot.
-  Blind-search descriptors hold one or two candidates, whose table the
-  harness serves with good, out-of-range and failed entries. Each candidate
-  must reach the decoder once, in table order, with its own LLR and result
-  addresses, and each result entry is written once. ``rings.sby`` posts to
-  all three rings, lets every channel stall, and is checked to depth 15.
-  ``blind.sby`` posts to the blind ring alone with no stalls and is checked
-  to depth 24, the first depth at which a two-candidate descriptor can
-  complete. The harness runs the build without the encoder and tail mode, so
-  encode and TAIL_EN descriptors take the path of a descriptor that fails
-  its checks. ``make formal`` takes about 10 minutes on a loaded machine.
+=================== ============================ ================ ==========
+Proof               Engine                       Result           Wall time
+=================== ============================ ================ ==========
+``sorter``          SMT k-induction (Bitwuzla)   depth 6          20 s
+``rings`` prove     SMT k-induction (Bitwuzla)   depth 3          6 min 17 s
+``rings`` cover     SMT BMC (Bitwuzla)           7 covers by 22   74 s
+``llr_mem`` prove   SMT k-induction (Yices)      depth 2          72 s
+``llr_mem`` cover   SMT BMC (Yices)              2 covers at 3    33 s
+``decmem`` prove    PDR (ABC)                    unbounded        23 s
+``decmem`` cover    SMT BMC (Yices)              1 cover at 7     2 s
+=================== ============================ ================ ==========
+
+Every prove task in the table is unbounded, and the cover tasks show that
+each harness reaches the cases its properties speak about. The times are
+from one run of ``make formal`` with all files and tasks side by side, on
+8 cores shared with other work (load average 14 to 24). The target took
+377 s, which is the time of the ring proof.
+
+Sorter
+~~~~~~
+
+``formal/sorter`` proves the sorter's selection at L = 4: sorted survivors,
+exactly min(L, valid) of them, each a valid input, and nothing smaller left
+out. The inputs are free apart from two assumptions: a reset in the first
+cycle, and the two candidates of each path in metric order, as the metric
+unit hands them on.
+
+Job rings
+~~~~~~~~~
+
+``formal/rings`` proves ``cfec_jobq`` in the default build (encoder and tail
+mode present) with four entries on every ring. Encode descriptors go to the
+encoder, and TAIL_EN descriptors carry their copied tail entry, as in the
+product. The harness is the environment, and its only assumptions are a reset
+in the first cycle and free resets after it. The rest is built into the
+harness:
+
+* software posts to all three request rings into the slots it sees free
+  through CONS, consumes completions, clears and sets the ring enables and
+  acknowledges a halted completion ring;
+* the descriptor memory answers each read with one of four descriptor kinds
+  (downlink or one candidate, uplink or two candidates, a parameter error,
+  TAIL_EN set) or with a read error, and the tail table holds a different
+  entry in each slot;
+* the table memory serves good, out-of-range and failed candidate entries,
+  and holds a beat once offered until it is taken;
+* the decoder returns the jobs in dispatch order with a status of its own
+  choosing, and the encoder holds one job and returns it with OK,
+  LLR_READ_ERR or WRITE_ERR;
+* the write memory answers in request order and fails payload and record
+  writes at will;
+* every channel may hold off its answer for any number of cycles.
+
+The 23 properties:
+
+* each descriptor is fetched once, in ring order and never beyond PROD, and
+  CONS follows the fetch;
+* each decode job and blind candidate reaches the decoder once, in ring and
+  table order, with its own tag, addresses, A, status and tail entry, and
+  each checked encode descriptor reaches the encoder once, in ring order;
+* each write goes to a payload buffer, a result entry or the completion
+  ring, and payloads and entries are written only for jobs that owe them, in
+  table order and with their sizes;
+* each completion is the next finished descriptor of its ring, written once
+  into a free slot with the right index, tag, status, pass count and PHASE,
+  and only after the write responses of its payload or entries;
+* a failed record write halts the ring and is written again, unchanged,
+  into the same slot.
+
+k-induction closes at depth 3 with 20 invariants. They tie the queues,
+pipeline registers and record state of the unit to the counters of the
+harness. A checker bound into each of the 13 queues (``cfec_fifo``, nine in
+the unit and four in the harness) keeps pointers and count in agreement. The
+invariants read internal signals of ``cfec_jobq_fetch``, ``cfec_jobq_table``,
+``cfec_jobq``, ``cfec_jobq_result`` and ``cfec_jobq_cpl``. These names appear
+once, in the probe assigns of the harness, and must follow changes inside
+those units.
+
+The cover task runs without resets and enable changes. It reaches a second
+blind candidate at the decoder (step 13), an encode completion (14), a
+TAIL_EN completion (16), a record write that fails and is written again (17),
+a stall on every channel (20), a blind completion (20) and a full lap of the
+completion ring (22).
+
+The proof leaves out ring clears, changes of ring size and base while a ring
+runs, stream jobs, segmented jobs, descriptors of more than two candidates,
+payload contents and LLR_SCALE. The decoder, the encoder and the DMA are
+modelled by the harness. The build without the encoder and the build
+without tail mode are not proved. The bounded wait of a tracked descriptor
+under a fair environment (``progress_a``) is checked in ``unit_rings_sva``
+only. Ring clears are left out of ``unit_rings_sva`` as well and are checked
+by the directed cases of ``unit_jobq``.
+
+A one-line fault planted in a copy of the RTL was tried on each side of the
+write-back split, and both made the proof fail. A blind candidate that queues
+a record before its last candidate breaks ``records_a``, and a record taken
+before its payload result breaks ``record_write_a``. Both failures come from
+the induction step, so each is a broken invariant rather than a trace from
+reset.
+
+Path memories
+~~~~~~~~~~~~~
 
 * ``formal/llr_mem``: exclusive ownership in the lazy copy of
   ``cfec_llr_mem`` at L = 4, with every input free within the unit's input
@@ -350,11 +441,14 @@ Proofs
   Proved unbounded by property-directed reachability (``abc pdr``), with a
   cover task to depth 16.
 
-The two ownership proofs take about three minutes together. Each property is
-also written as concurrent SVA and run in the simulator (``unit_sorter``,
-``unit_rings_sva`` and ``unit_ownership_sva``). An assertion at the end of
-``cfec_decmem`` also checks that a decode never starts while a decision row
-write is pending.
+The read-back of ``formal/llr_mem`` is proved for stages 1 to 5, whose
+vectors fit one row, so the data of codes up to N = 64 is covered. The SRAM
+macros of stages 7 to 9 and the row memories of ``cfec_decmem`` are black
+boxes, which leaves their data to the unit benches (``unit_array``,
+``unit_decmem`` and ``unit_core``).
+Each property is also written as concurrent SVA and run in
+``unit_ownership_sva``. An assertion at the end of ``cfec_decmem`` also
+checks that a decode never starts while a decision row write is pending.
 
 Mutants
 -------
@@ -497,8 +591,8 @@ CI run
 ``make elab`` and ``make formal``, which do not read them. Once the cases are
 made, ``make coverage``, ``make test`` and ``make mutants`` start, and all
 targets run side by side on every core. Coverage takes longest, so the others
-run at a lower priority (``nice``), except the proofs, which run side by side
-on one core each. Every simulation of ``make test`` and ``make mutants`` runs on
+run at a lower priority (``nice``), except the proofs, which run side by side.
+Every simulation of ``make test`` and ``make mutants`` runs on
 one thread, because the lists run one simulation per core. The cases are made
 once and kept until a generator changes.
 
@@ -526,7 +620,10 @@ whole ``.ci/run``    685 s
 ==================== ============= ===================
 
 Test, mutants and coverage start after the cases, and mutants and coverage
-end the run.
+end the run. The run predates the induction proof of the job rings, which
+replaced two bounded ring proofs. ``make formal`` now takes 377 s alone on a
+shared machine (see Proofs), less than ``make coverage`` took in the run, but
+the whole run has not been repeated since.
 Most of its time goes into the four top-level builds, about 75 s of
 Verilator and 250 s of compile CPU time each. Its 123 runs took 317 s of
 run time in total, and the longest top-level run 8 s.
@@ -741,19 +838,6 @@ built.
        failing job's record and the next job's decode. Skipping it would save
        at most that, less the decision time of the first block. The design
        notes give the reason it is kept.
-   * - Proof of the job rings
-     - Bounded only, and induction did not converge. At depth 15
-       ``rings.sby`` reaches the first decode completions, but no
-       blind-search completion, no second completion and no record retry.
-       ``blind.sby`` reaches the first one- and two-candidate blind
-       completions, but only with the other rings idle and no stalls.
-       Neither proof reaches a completion ring that wraps or fills, resets in
-       mid-traffic or clears a ring, and both run the build without the
-       encoder and tail mode, so encode and TAIL_EN descriptors take the path
-       of a descriptor that fails its checks. A run on the default build and
-       an attempt at k-induction were started but are not part of this
-       release. The same properties run as SVA in ``unit_rings_sva`` over
-       thousands of laps, with stalls, resets and ring clears.
    * - Whole-top synthesis margin
      - All three builds meet 3,125 ps at L = 8 (``make synth``): the default
        build by 183 ps, the decoder-only build by 138 ps and the build without

@@ -83,7 +83,7 @@ At L = 8 with tail mode off, unless stated.
 | Whole top at 3,125 ps, ASAP7 slow corner, default build | 706,974 cells, +183 ps | | no negative slack | `make synth` |
 | Line and branch coverage of `rtl/`, all builds | 99.3% lines, 98.4% branches | | 90% each | `make coverage` |
 | Mutants | 55 rows: 46 killed, 7 proved equivalent, 2 waived | | every row killed or proved, at most 2 waived | `make mutants` |
-| Proofs | sorter selection (L = 4) and memory ownership (L = 4) unbounded, job rings bounded at depth 15 and 24 | | | `make formal` |
+| Proofs | sorter selection (L = 4), memory ownership (L = 4) and job rings (default build, four entries a ring) unbounded | | | `make formal` |
 
 ## Layout
 
@@ -114,7 +114,7 @@ run".
 | `make test` | unit benches and top-level tests of `dv/tests/tests.txt` in the simulator |
 | `make elab` | synthesis lint of the three builds: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv` against their tests |
-| `make formal` | proofs of `formal/`: sorter selection at L = 4, bounded ring proofs |
+| `make formal` | proofs of `formal/`: sorter selection at L = 4, job rings, LLR and decision memory pointers |
 | `make coverage` | line, branch and cover-point coverage of `rtl/` in Verilator, each bench and parameter set built once |
 | `make synth`, `make synth-units` | whole-top and unit synthesis at 3,125 ps (outside CI) |
 | `make fer-rtl` | frame-error rate of the RTL in Verilator (outside CI) |
