@@ -49,18 +49,25 @@ TAIL_CHECK := \
   --tail split-s:dl:60:864:24:488 --tail split-s:ul:16:216:8: --tail split-s:ul:64:256:24:232 \
   --tail split-s:ul:100:576:0: --tail split-s:ul:200:1024:48:
 
-fer:
+# The crossing check reads the trail of the seed-7 search, which make tailcap writes
+TAIL_TRAIL := build/tailcap/search_seed7.json
+TAIL_SEARCH = $(PYTHON) dv/model/tailsearch.py --rules whole --caps 1 2 --tail-timing d-lite --frames 30000 \
+  --seed 7 --workers 4 --out build/tailcap
+
+$(TAIL_TRAIL):
+	$(TAIL_SEARCH)
+
+fer: $(TAIL_TRAIL)
 	$(PYTHON) dv/model/fer.py --float --frames 4000 --seed 1
 	$(PYTHON) dv/model/tailsearch.py --check --built --frames 60000 --seed 3 --workers 4 $(TAIL_CHECK)
-	$(PYTHON) dv/model/tailsearch.py --crossing --trail build/tailcap/search_seed7.json --tail-timing d-lite \
+	$(PYTHON) dv/model/tailsearch.py --crossing --trail $(TAIL_TRAIL) --tail-timing d-lite \
 	  --frames 20000 --seeds 1 2 --workers 4 --out build/tailcap/crossing
 
 tailsearch:
 	$(PYTHON) dv/model/tailsearch.py --frames 30000 --seed 7 --workers 4
 
 tailcap:
-	$(PYTHON) dv/model/tailsearch.py --rules whole --caps 1 2 --tail-timing d-lite --frames 30000 \
-	  --seed 7 --workers 4 --out build/tailcap
+	$(TAIL_SEARCH)
 	$(PYTHON) dv/model/tailsearch.py --confirm 7 --rules whole --tail-timing d-lite --frames 60000 \
 	  --seed 3 --workers 4 --out build/tailcap
 	$(PYTHON) dv/model/tailsearch.py --check --built --tail-timing d-lite --frames 60000 --seed 11 \

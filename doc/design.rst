@@ -367,7 +367,7 @@ restores the lazy-copy pointers and reference counts and hands back the
 decision-memory slot and the context. CYCLES of such a job would then depend
 on when the abort arrived rather than only on the code. The cost is one
 block's decode, and only on a segmented job whose first block fails (see the
-known issues in ``doc/verification.rst``).
+known issues of the verification notes).
 
 Encoder
 ~~~~~~~
@@ -574,7 +574,7 @@ DCI (40, 216)    on   276    26  26  17      22    45     93    13            34
 DCI (40, 432)    off  445    46  46  24      30    50     165   28            56
 DCI (40, 432)    on   372    46  46  24      30    45     96    27            58
 DCI (60, 864)    off  551    53  53  31      37    65     219   26            67
-DCI (60, 864)    on   475    53  53  31      37    60     150   24            67
+DCI (60, 864)    on   481    53  53  31      37    60     156   24            67
 UCI (16, 216)    off  258    30  30  19      26    30     66    23            34
 UCI (16, 216)    on   222    30  30  19      26    20     39    23            35
 UCI (64, 256)    off  438    33  33  24      29    65     192   24            38
@@ -582,7 +582,7 @@ UCI (64, 256)    on   382    33  33  24      29    60     141   24            38
 UCI (100, 576)   off  571    52  52  31      36    75     234   26            65
 UCI (100, 576)   on   571    52  52  31      36    75     234   26            65
 UCI (200, 1,024) off  1,170  119 119 65      71    140    447   60            149
-UCI (200, 1,024) on   1,080  119 119 65      71    125    372   60            149
+UCI (200, 1,024) on   1,118  119 119 65      71    130    405   60            149
 ================ ==== ====== === === ======= ===== ====== ===== ============= =======
 
 Fork steps are 18% to 50% of a decode, and tail mode only removes the search

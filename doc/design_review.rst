@@ -1,14 +1,13 @@
 Design review
 =============
 
-The plan was read by reviewers who had no part in it, with only the
-requirements and the plan in hand. Each row below is a fault that they showed
-with a concrete case, the fix that the architecture now carries, and the test
-or run that covers it. A second reading of the plan added rows S1 and S2.
-When the tail rule changed from splitting fast nodes to the whole-leaf rule,
-one reviewer read the requirements and the changed specification, which added
-rows T1 to T7. The rework of the tail path (eight S entries, the fork cap and
-the one-cycle tail leaf) was read the same way, which added rows T8 to T14.
+Each row below is a fault in the plan shown with a concrete case, worked
+from the requirements and the plan alone, with the fix that the architecture
+now carries and the test or run that covers it. A second reading of the plan
+added rows S1 and S2. The change of the tail rule from splitting fast nodes
+to the whole-leaf rule was read against the requirements in the same way,
+which added rows T1 to T7, and the rework of the tail path (eight S entries,
+the fork cap and the one-cycle tail leaf) added rows T8 to T14.
 
 .. list-table::
    :header-rows: 1
@@ -83,17 +82,19 @@ the one-cycle tail leaf) was read the same way, which added rows T8 to T14.
        at the head of block 1.
      - ``top_seg_sizes`` (odd and even A, odd E, the thresholds, A = 1,706),
        ``top_enc_loop`` (segmented jobs through the encoder and back),
-       ``unit_jobq``, model tests.
+       ``unit_jobq``, ``make model`` (``test_units.py``,
+       ``test_loop.py``).
    * - R9
      - Tail mode with whole-leaf rules saves about 7.7%, under the 10% target.
      - high
      - Splitting fast nodes that cross N - T or hold an S index was tried in
-       the model and saves less (6.7% against 7.4% on the configured code
-       set), because the extra internal nodes cost more than the forks that
-       the tail removes. The whole-leaf rule is built, and the 10% target
-       stays missed.
-     - ``make tailsearch`` (both rules), ``make budget``, and the tail-mode
-       saving measured on the RTL (known issues).
+       the model and saved less than the whole-leaf rule, because the extra
+       internal nodes cost more than the forks that the tail removes. The
+       whole-leaf rule is built, and the tail-path rework of rows T8 to T14
+       (eight S entries, the fork cap, one-cycle tail leaves) raises the
+       saving to 13.5% on the configured code set.
+     - ``make tailsearch`` (both rules), ``make budget``,
+       ``top_tail_saving``.
    * - R10
      - The DCI latency omits combine steps, least-reliable searches and the
        construction tail.

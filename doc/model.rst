@@ -7,7 +7,8 @@ specification and TS 38.212, and it produces the expected values of every
 testbench case. py3gpp checks its CRC, encoder and rate matching where py3gpp
 implements them. sionna checks the unsegmented encoder and the rate recovery
 outside CI, and its list decoder gives a second frame-error figure
-(``make crosscheck``, see ``doc/verification.rst``). The model lives in
+(``make crosscheck``, see "Cross-check with sionna" in the verification
+notes). The model lives in
 ``dv/model``.
 
 Organization
@@ -53,9 +54,9 @@ leaves. Tail mode applies to both.
 For cycle counting, the SPC step 0 counts as a fork step, so an SPC leaf
 takes ``min(L, S)`` steps and a Rate-1 leaf ``min(L - 1, S)``.
 
-The model also carries a fork-step cap C for the S leaves of tail mode, which
-is not in the specification or the RTL yet (``fork_cap`` of
-``build_schedule`` and ``FixedDecoder``). A Rate-1 or SPC leaf that starts at
+The model carries the fork-step cap of the S leaves of tail mode as C
+(``fork_cap`` of ``build_schedule`` and ``FixedDecoder``), which is FORKS of
+the tail entry in the specification and the RTL. A Rate-1 or SPC leaf that starts at
 or past ``N - T`` and holds an index of S is decoded in list mode with at
 most C fork steps, taken on its least reliable bits in the usual order. An
 SPC leaf keeps its one-candidate parity step. The capped decode is therefore
@@ -420,8 +421,8 @@ UL 16/216 and UL 200/1024 fail by about 1% of the allowed excess, and their
 point estimates of the excess (0.00185 and 0.00550) are below it. One check
 of a state at the edge of the target passes or fails by chance, so the
 confirmation lowers the failures but does not remove them. Holding the bound
-on any frame set needs a margin in the acceptance rule, which will cost
-saving on the codes that sit at the edge. In the order of the confirmation,
+on any frame set needs a margin in the acceptance rule, and such a margin
+costs saving on the codes that sit at the edge. In the order of the confirmation,
 the next state of UL 16/216 is T = 20 with S = 237, 243, 245 and FORKS of 2
 (14.0%), and that of UL 200/1024 is T = 60 with S = 964 and FORKS of 1
 (7.4%).
@@ -498,8 +499,8 @@ savings are priced as stated, and none of their tables is current.
   architecture pricing) compared the whole-leaf rule with a split-for-S rule,
   which decodes an S index alone and cuts the rest of its leaf into tail
   leaves. On a second frame set (seed 1, 60,000 frames) five of its entries
-  failed, and each was stepped back by hand to the next state that the
-  search had accepted. The whole-leaf table then saved 6.0% and the
+  failed, and each was stepped back to the next state that the search had
+  accepted. The whole-leaf table then saved 6.0% and the
   split-for-S table 5.8%. Split for S pays for every split leaf with internal
   steps and short leaves, so the whole-leaf rule was kept.
 * The table that the specification listed before the cap saved 7.7% on the

@@ -1,8 +1,8 @@
 Verification
 ============
 
-The block is verified against one bit-accurate NumPy model, written from
-``doc/interface.rst`` by engineers who did not read the RTL. The model writes
+The block is checked against one bit-accurate NumPy model, written from the
+interface specification without reference to the RTL. The model writes
 a case file per test (registers, descriptors, LLRs, faults and the expected
 completion and payload), and the SystemVerilog testbench runs the case
 through ``cfec_top`` and compares. py3gpp checks the model's CRC, encoder and
@@ -138,7 +138,7 @@ param_error           out-of-range fields on memory and stream jobs
 unsupported           encode and tail-mode descriptors, run in the
                       decoder-only build without tail mode and in the full
                       build
-fast_*                directed fast-leaf conditions (``doc/model.rst``)
+fast_*                directed fast-leaf conditions (reference model, "Directed cases")
 blind_mixed_codes     candidates of different A, E and N back to back, with
                       two paths of one candidate passing on different RNTIs
 blind_llr_error       the LLR read of candidate 10 of 64 fails
@@ -268,12 +268,6 @@ With the entries of the configured code set, ``top_tail_saving`` measures a
 mean decode-cycle saving of 13.5% at L = 8 (``make test``), from 0% on UL
 100/576, which keeps tail mode off, to 27.2% on DL 40/108. The model's replay
 gives the same cycles (``make budget``).
-
-Planned cases
-~~~~~~~~~~~~~
-
-* encoder output against py3gpp at the top level (the model's encoder is
-  checked against py3gpp in ``make model`` and ``unit_encoder``).
 
 Cover points
 ~~~~~~~~~~~~
@@ -751,8 +745,8 @@ The same codes check the model's rate recovery. Random LLRs from -31 to 31
 go through the model's ``recover``, and every entry of the N-entry buffer is
 compared with sionna's map from rate-matched index to codeword position.
 Repeated LLRs are added in arrival order and saturated at each addition, and
-unfilled positions hold 0 (punctured) or +31 (shortened), as section "Rate
-recovery" of ``doc/interface.rst`` requires.
+unfilled positions hold 0 (punctured) or +31 (shortened), as the interface
+specification requires under "Rate recovery".
 
 ======== ========== ======== =========== ======== ========== =========
 Link     Puncture   Shorten  Repetition  With PC  PC bit by  Codewords
@@ -814,8 +808,8 @@ model's float figures differ from those of ``make fer`` (-7.29 dB and
 Known issues
 ------------
 
-This is the one list of failing tests, missed targets and features not yet
-built.
+This is the one list of failing tests, missed targets, features left out and
+weaknesses found by review or probe.
 
 .. list-table::
    :header-rows: 1
@@ -881,9 +875,34 @@ built.
        bound at the tail-off operating point, which first chose the entries,
        was optimistic where the tail-mode curve is flatter. UL 100/576 runs
        with tail mode off (T = 0), because every state of its search lost
-       more than allowed.
+       more than allowed. On a fresh frame set (seed 11) the paired check of
+       the search fails on UL 16/216 and UL 200/1024 by about 1% of the
+       allowed excess (reference model, "Tail-mode entries"), although their
+       losses at the crossing stay within 0.1 dB.
    * - Fork caps of 2 and 3 at the top level
      - In ``top_tail_forks`` no record depends on FORKS of 2 or 3, because
        capping changed about one frame in a hundred in the model at those
        values. Both values are checked bit for bit against the model in
        ``unit_core_tail_l8`` and ``unit_metric_l8``.
+   * - Tail entry of block 0 in segmented jobs
+     - In the tail_segmented case, leaving tail mode out of block 0 changes
+       no record, so the use of the entry by block 0 is checked through
+       CYCLES (``top_tail_segmented``) rather than through a decision.
+   * - Scope of the ring proof
+     - The ring proof leaves out ring clears, changes of ring size and base
+       while a ring runs, stream jobs, segmented jobs, descriptors of more
+       than two candidates, and the decoder-only and no-tail builds. Ring
+       clears are checked only by the directed cases of ``unit_jobq``, and
+       the bounded wait of a descriptor (``progress_a``) only in
+       ``unit_rings_sva``.
+   * - Scope of the memory ownership proofs
+     - The read-back of ``formal/llr_mem`` is proved for stages 1 to 5 (codes
+       up to N = 64). The SRAM macros and the row memories of ``cfec_decmem``
+       are black boxes in the proofs, so their data is checked by the unit
+       benches and the top-level tests only.
+   * - Encoder output against py3gpp at the top level
+     - The top-level encoder tests compare codewords with the model. py3gpp
+       is compared with the model's encoder in ``make model`` and
+       ``unit_encoder``, not in a top-level test, and it has no
+       segmentation, puncturing, shortening, channel interleaving or PC bits
+       (see the row on the independent check).
