@@ -903,6 +903,6 @@ weaknesses found by review or probe.
    * - Encoder output against py3gpp at the top level
      - The top-level encoder tests compare codewords with the model. py3gpp
        is compared with the model's encoder in ``make model`` and
-       ``unit_encoder``, not in a top-level test, and it has no
-       segmentation, puncturing, shortening, channel interleaving or PC bits
-       (see the row on the independent check).
+       ``unit_encoder``, not in a top-level test, and it has no puncturing,
+       shortening, channel interleaving or PC bits (see the row on the
+       independent check).
