@@ -700,25 +700,27 @@ whole top, default, L = 8      706,974  103,880   +183 ps    ``make synth``
 whole top, decoder-only, L = 8 618,848  91,726    +138 ps    ``make synth``
 whole top, no tail mode, L = 8 669,275  99,501    +205 ps    ``make synth``
 ``cfec_dec_core``, L = 8       387,344  43,397    +77 ps     ``make synth-units``
-``cfec_metric``, L = 8         175,196  14,448    +77 ps     ``make synth-units``
-``cfec_decision``, L = 8       39,373   7,792     +400 ps    ``make synth-units``
-``cfec_ingress``               97,693   18,073    +250 ps    ``make synth-units``
-``cfec_codecon``               41,383   8,647     +214 ps    ``make synth-units``
-``cfec_dma``                   37,997   9,929     +767 ps    ``make synth-units``
-``cfec_encoder``               62,304   6,154     +218 ps    ``make synth-units``
-``cfec_regs``                  7,769    1,533     +806 ps    ``make synth-units``
-``cfec_jobq``                  16,356   4,426     +266 ps    ``make synth-units``
+``cfec_metric``, L = 8         174,439  14,448    -75 ps     ``make synth-units``
+``cfec_sorter``, L = 8         3,677    362       +1,118 ps  ``make synth-units``
+``cfec_decision``, L = 8       39,908   7,900     +412 ps    ``make synth-units``
+``cfec_ingress``               98,956   18,104    +367 ps    ``make synth-units``
+``cfec_codecon``               41,927   9,198     -126 ps    ``make synth-units``
+``cfec_dma``                   37,913   9,929     +817 ps    ``make synth-units``
+``cfec_encoder``               62,076   6,154     +460 ps    ``make synth-units``
+``cfec_regs``                  11,378   2,301     +849 ps    ``make synth-units``
+``cfec_jobq``                  18,168   4,826     +510 ps    ``make synth-units``
 ============================== ======== ========= ========== ==========================
 
 The whole-top rows come from the current RTL. The worst path of every
 build is in the decoder core (the path-metric sort in the default and
 no-tail builds, the sorter into the decoder memory in the decoder-only build).
-The unit rows other than ``cfec_dec_core`` come from before the eight-entry
-tail table, the fork cap, the one-cycle tail leaf and the walk's start-loaded
-exclusion terms, and have not been run again since. The default build holds
-18 ``fakeram7_64x256`` (16 for the path LLRs, 2 for the DMA's LLR read buffer)
-and 8 ``fakeregfile_128x64``.
-Whole-top synthesis takes about 8 minutes and 2.4 GB per build on 4 threads.
+The two negative unit rows start at a unit input (``i_sort_valid`` of
+``cfec_metric`` and ``i_leaf_slot`` of ``cfec_codecon``), which carries 30%
+of the period as port delay in a unit run. Every one of the 200 worst
+endpoints of ``cfec_metric`` starts at an input, the worst register-to-register
+path of ``cfec_codecon`` has +810 ps, and inside the whole top these paths
+meet the clock. The default build holds 18 ``fakeram7_64x256`` (16 for the
+path LLRs, 2 for the DMA's LLR read buffer) and 8 ``fakeregfile_128x64``.
 
 Elaboration size
 ~~~~~~~~~~~~~~~~
