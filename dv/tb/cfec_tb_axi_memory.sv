@@ -53,6 +53,7 @@ module cfec_tb_axi_memory
   bit nominal = 0;  // fixed latency, every ready high, no reordering
   int nominal_latency = 10;
   int ready_percent = 70;
+  int wready_percent = -1;  // W channel alone, -1 follows ready_percent
   bit interleave = 1;  // read beats of different IDs may interleave
 
   // ---------------------------------------------------------------------------
@@ -206,6 +207,7 @@ module cfec_tb_axi_memory
     longint unsigned address;
     int              beats;
     longint          request_cycle;
+    longint          valid_cycle;  // first cycle of the address valid that ended in the handshake
     longint          last_data_cycle;
     longint          response_cycle;  // B for writes, -1 until it is sent
     bit [1:0]        resp;
@@ -231,6 +233,7 @@ module cfec_tb_axi_memory
   int          read_current;  // ID of the burst being returned, -1 when none
   int          read_beat_id;
   bit          read_valid;
+  longint      ar_valid_since = -1;
 
   function automatic int draw_latency();
     if (nominal) return nominal_latency;
@@ -258,6 +261,7 @@ module cfec_tb_axi_memory
       reads_in_flight = 0;
       read_current = -1;
       read_valid = 0;
+      ar_valid_since = -1;
       o_arready <= 1'b0;
       o_rvalid <= 1'b0;
       o_rlast <= 1'b0;
@@ -284,6 +288,8 @@ module cfec_tb_axi_memory
       end
 
       // Address accepted
+      if (i_arvalid && ar_valid_since < 0) ar_valid_since = i_cycle;
+      if (!i_arvalid) ar_valid_since = -1;
       if (i_arvalid && o_arready) begin
         read_burst_t burst;
         log_entry_t  entry;
@@ -291,6 +297,8 @@ module cfec_tb_axi_memory
         entry.address = longint'(i_araddr);
         entry.beats = int'(i_arlen) + 1;
         entry.request_cycle = i_cycle;
+        entry.valid_cycle = ar_valid_since;
+        ar_valid_since = -1;
         entry.last_data_cycle = -1;
         entry.response_cycle = -1;
         entry.resp = 2'b00;
@@ -356,6 +364,12 @@ module cfec_tb_axi_memory
   write_response_t response_queue[IDS][$];
   bit              response_valid;
   int              response_id;
+  longint          aw_valid_since = -1;
+
+  function automatic bit draw_wready();
+    if (nominal || wready_percent < 0) return draw_ready();
+    return ($urandom_range(99, 0) < wready_percent);
+  endfunction
 
   function automatic int pick_response();
     int eligible[$];
@@ -373,6 +387,7 @@ module cfec_tb_axi_memory
       write_queue.delete();
       for (int id = 0; id < IDS; id++) response_queue[id].delete();
       response_valid = 0;
+      aw_valid_since = -1;
       o_awready <= 1'b0;
       o_wready <= 1'b0;
       o_bvalid <= 1'b0;
@@ -430,6 +445,8 @@ module cfec_tb_axi_memory
       end
 
       // Address accepted
+      if (i_awvalid && aw_valid_since < 0) aw_valid_since = i_cycle;
+      if (!i_awvalid) aw_valid_since = -1;
       if (i_awvalid && o_awready) begin
         write_burst_t burst;
         log_entry_t   entry;
@@ -437,6 +454,8 @@ module cfec_tb_axi_memory
         entry.address = longint'(i_awaddr);
         entry.beats = int'(i_awlen) + 1;
         entry.request_cycle = i_cycle;
+        entry.valid_cycle = aw_valid_since;
+        aw_valid_since = -1;
         entry.last_data_cycle = -1;
         entry.response_cycle = -1;
         entry.resp = 2'b00;
@@ -452,7 +471,7 @@ module cfec_tb_axi_memory
         write_queue.push_back(burst);
       end
       o_awready <= draw_ready() && (write_queue.size() < 8);
-      o_wready <= (write_queue.size() > 0) && draw_ready();
+      o_wready <= (write_queue.size() > 0) && draw_wready();
 
       // Next response
       if (!response_valid) begin

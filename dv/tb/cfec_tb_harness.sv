@@ -228,12 +228,17 @@ module cfec_tb_harness
   int     full_seen;
   int     full_hold = 400;
   bit     page_aligned;  // ring bases on 4 KB pages
+  bit     split_payloads;  // decode payloads of two beats or more cross a 4 KB boundary
   bit     abort;
   bit     verbose;
   int     latency_limit;  // cycles, 0 for none
   int     latency_idle_count;  // idle-decoder latencies measured
   int     latency_queued_count;
   int     hold_at = -1;  // decode-ring position that waits until cleared
+  int     manual_ring = -1;  // request ring that the test posts itself
+  int     halt_clear;  // on the first halt: 0 ERR_ACK, 1 clear the completion ring, 2 clear it and ERR_ACK
+  int     halt_clear_field;  // the clear writes 0 BASE_LO and BASE_HI, 1 BASE_LO, 2 SIZE
+  int     cons_expect[3] = '{-1, -1, -1};  // final CONS of each ring, -1 for the count of its jobs
 
   // ---------------------------------------------------------------------------
   // CHECKS
@@ -450,6 +455,8 @@ module cfec_tb_harness
   // MEMORY LAYOUT
   // ---------------------------------------------------------------------------
   longint unsigned ring_base[4];
+  longint unsigned retired_base[4][$];  // earlier bases of rings moved during the run
+  int              retired_bytes[4][$];
   longint unsigned next_free;
   longint unsigned layout_origin = 40'h20_0000_0000;
 
@@ -458,6 +465,15 @@ module cfec_tb_harness
     next_free += 16 * $urandom_range(300, 0);
     address = next_free;
     next_free += ((bytes + 15) / 16) * 16;
+    return address;
+  endfunction
+
+  // A buffer whose first half ends on a 4 KB boundary
+  function automatic longint unsigned allocate_across_page(int bytes);
+    longint unsigned address;
+    int beats = (bytes + 15) / 16;
+    address = ((next_free + 4095) / 4096) * 4096 + 4096 - 16 * (beats / 2);
+    next_free = address + 16 * beats;
     return address;
   endfunction
 
@@ -478,7 +494,8 @@ module cfec_tb_harness
           job.in_addr = allocate(job.e);
           foreach (job.llr[k]) memory.poke(job.in_addr + k, job.llr[k]);
         end
-        job.out_addr = allocate(job.out_bytes + 16);
+        if (split_payloads && job.out_bytes > 16) job.out_addr = allocate_across_page(job.out_bytes + 16);
+        else job.out_addr = allocate(job.out_bytes + 16);
       end else if (job.ring == RING_BLIND_SEARCH) begin
         job.table_addr = allocate(16 * job.candidates.size());
         foreach (job.candidates[c]) begin
@@ -640,6 +657,7 @@ module cfec_tb_harness
         int size = 1 << ring_log2[r];
         int batch = $urandom_range(batch_max, 1);
         int posted = 0;
+        if (r == manual_ring) continue;
         if (serial) batch = serial_batch;
         while (posted < batch && next[r] < ring_jobs[r].size() && !abort) begin
           cfec_tb_job job = ring_jobs[r][next[r]];
@@ -686,6 +704,12 @@ module cfec_tb_harness
   int unsigned latched[4];
   int          latched_slot;
   bit          latched_valid;
+  bit          latched_moved;  // the latched record goes to slot 0 of a cleared ring, with PHASE 1
+  int          cpl_origin;  // records written before the completion ring was last cleared
+  int          dropped;  // optional jobs that ended without a record
+  longint      cpl_off_cycle = -1;  // CTRL writes of the latest completion ring clear
+  longint      cpl_on_cycle = -1;
+  int unsigned halted_status;  // STATUS after the clear, before CPL_EN is set again
 
   function automatic int consumer_at(longint at_cycle);
     int value = 0;
@@ -699,12 +723,20 @@ module cfec_tb_harness
     consumer_value.push_back(value);
   endtask
 
-  // Halted completion ring: check the latched record, then retry it
-  task automatic service_halt(int slot, int phase);
+  // Halted completion ring: check the latched record, then retry it with
+  // ERR_ACK, or clear the ring when halt_clear asks for it on the first halt
+  task automatic service_halt(int slot, int phase, output bit cleared);
     int unsigned value;
     int unsigned status_value;
+    cleared = 0;
     reg_read(REG_STATUS, status_value);
     if (!(status_value & STATUS_CPL_HALTED)) return;
+    if (latched_moved) begin
+      fail($sformatf("halt: STATUS.CPL_HALTED still set %0d cycles after the completion ring was cleared and CPL_EN set, ERR_ACK written to go on",
+                     cycle - cpl_on_cycle));
+      reg_write(REG_ERR_ACK, 1);
+      return;
+    end
     halts++;
     for (int i = 0; i < 4; i++) reg_read(REG_ERR_REC0 + 4 * i, latched[i]);
     reg_read(REG_ERR_SLOT, value);
@@ -718,7 +750,13 @@ module cfec_tb_harness
     check((value & IRQ_STATUS_CPL_WRITE_ERR) != 0, "halt: CPL_WRITE_ERR not set");
     check(irq_err === 1'b1, "halt: o_irq_err low with CPL_WRITE_ERR enabled");
     reg_write(REG_IRQ_STATUS, IRQ_STATUS_CPL_WRITE_ERR);
-    reg_write(REG_ERR_ACK, 1);
+    if (halt_clear == 0 || halts > 1) begin
+      reg_write(REG_ERR_ACK, 1);
+      return;
+    end
+    clear_completion_ring(halt_clear_field);
+    latched_moved = 1;
+    cleared = 1;
   endtask
 
   int extra_cpl_faults;  // record write faults armed by a directed test
@@ -880,6 +918,14 @@ module cfec_tb_harness
 
     records++;
     job = next_in_ring(ring);
+    while (job != null && job.optional && tag != job.tag) begin
+      $display("job %0d (ring %0d tag %0d) ended without a record, which is allowed for it", job.number, job.ring, job.tag);
+      job.dropped = 1;
+      dropped++;
+      ring_done[ring]++;
+      outstanding--;
+      job = next_in_ring(ring);
+    end
     if (job == null) begin
       fail($sformatf("record slot %0d: unexpected record ring=%0d index=%0d tag=%0d status=%02h", slot, ring, index, tag, status));
       return;
@@ -985,8 +1031,14 @@ module cfec_tb_harness
 
     if (latched_valid) begin
       for (int i = 0; i < 4; i++)
-        check(latched[i] == word[i], $sformatf("%s: ERR_REC%0d %h, record %h", name, i, latched[i], word[i]));
+        check(latched[i] == word[i] || (i == 0 && latched_moved && (latched[i] ^ word[i]) == 32'h8000_0000),
+              $sformatf("%s: ERR_REC%0d %h, record %h", name, i, latched[i], word[i]));
+      if (latched_moved)
+        check(slot == 0 && (word[0] >> 31) == 1,
+              $sformatf("%s: record of the cleared ring in slot %0d with PHASE %0d, expected slot 0 and PHASE 1", name, slot,
+                        word[0] >> 31));
       latched_valid = 0;
+      latched_moved = 0;
     end
     if (verbose) $display("record %0d slot %0d: ring %0d index %0d tag %0d status %s cycles %0d", records, slot, ring, index, tag, status_name(status), cycles);
   endtask
@@ -998,7 +1050,7 @@ module cfec_tb_harness
     int unacknowledged = 0;
     int idle_cycles = 0;
 
-    while (records < total && !abort) begin
+    while (records + dropped < total && !abort) begin
       longint unsigned address = ring_base[RING_COMPLETION] + 16 * slot;
       int unsigned word[4];
       for (int i = 0; i < 4; i++) word[i] = memory.peek_word(address + 4 * i);
@@ -1010,8 +1062,8 @@ module cfec_tb_harness
         if (slot == 0) phase ^= 1;
         unacknowledged++;
         idle_cycles = 0;
-        if (full_wait) flush = (unacknowledged == size - 1) || (records == total);
-        else flush = (unacknowledged >= drain_batch) || (records == total);
+        if (full_wait) flush = (unacknowledged == size - 1) || (records + dropped == total);
+        else flush = (unacknowledged >= drain_batch) || (records + dropped == total);
         if (flush) begin
           if (full_wait && unacknowledged == size - 1) full_seen++;
           if (full_wait) repeat (full_hold) @(posedge clk);
@@ -1026,7 +1078,16 @@ module cfec_tb_harness
           write_consumer(slot);
           unacknowledged = 0;
         end
-        if ((irq_err === 1'b1 && pending_cpl_faults() > 0) || idle_cycles % 4000 == 0) service_halt(slot, phase);
+        if ((irq_err === 1'b1 && pending_cpl_faults() > 0) || idle_cycles % 4000 == 0) begin
+          bit cleared;
+          service_halt(slot, phase, cleared);
+          if (cleared) begin
+            slot = 0;
+            phase = 1;
+            size = 1 << ring_log2[RING_COMPLETION];
+            unacknowledged = 0;
+          end
+        end
       end
     end
   endtask
@@ -1038,11 +1099,11 @@ module cfec_tb_harness
     for (int k = 0; k < size - 1; k++) begin
       int s = (slot + k) % size;
       int unsigned w0 = memory.peek_word(ring_base[RING_COMPLETION] + 16 * s);
-      int lap_phase = ((records + k) / size) % 2 == 0 ? 1 : 0;
+      int lap_phase = ((records - cpl_origin + k) / size) % 2 == 0 ? 1 : 0;
       if (int'(w0 >> 31) == lap_phase) present++;
       else break;
     end
-    return (present == size - 1) || (records + present == total);
+    return (present == size - 1) || (records + dropped + present == total);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1080,6 +1141,41 @@ module cfec_tb_harness
     end
   end
 
+  // CPL_EN off, a new base or size, zeroed ring memory, CPL_EN on
+  task automatic clear_completion_ring(int field_written);
+    int unsigned control;
+    reg_read(REG_CTRL, control);
+    reg_write(REG_CTRL, control & ~CTRL_CPL_EN);
+    cpl_off_cycle = axil.last_write_cycle > axil.last_aw_cycle ? axil.last_write_cycle : axil.last_aw_cycle;
+    retired_base[RING_COMPLETION].push_back(ring_base[RING_COMPLETION]);
+    retired_bytes[RING_COMPLETION].push_back(16 << ring_log2[RING_COMPLETION]);
+    if (field_written == 2) begin
+      ring_log2[RING_COMPLETION] = ring_log2[RING_COMPLETION] == 2 ? 3 : 2;
+      reg_write(ring_register(RING_COMPLETION, RING_SIZE), ring_log2[RING_COMPLETION]);
+    end else begin
+      ring_base[RING_COMPLETION] ^= 40'h00_0040_0000;
+      if (field_written == 0) ring_base[RING_COMPLETION] += 40'h03_0000_0000;
+      reg_write(ring_register(RING_COMPLETION, RING_BASE_LO), int'(ring_base[RING_COMPLETION]) & 32'hFFFF_FFF0);
+      if (field_written == 0)
+        reg_write(ring_register(RING_COMPLETION, RING_BASE_HI), int'(ring_base[RING_COMPLETION] >> 32) & 32'hFF);
+    end
+    consumer_cycle.push_back(axil.last_write_cycle);
+    consumer_value.push_back(0);
+    reg_expect(ring_register(RING_COMPLETION, RING_PROD), 32'hFFF, 0, "CPL_PROD after the completion ring was cleared");
+    reg_expect(ring_register(RING_COMPLETION, RING_CONS), 32'hFFF, 0, "CPL_CONS after the completion ring was cleared");
+    memory.clear_range(ring_base[RING_COMPLETION], 16 << ring_log2[RING_COMPLETION]);
+    monitor_producer = 0;
+    cpl_origin = records;
+    reg_read(REG_STATUS, halted_status);
+    if (halt_clear == 2) reg_write(REG_ERR_ACK, 1);
+    repeat ($urandom_range(200, 20)) @(posedge clk);
+    reg_write(REG_CTRL, control | CTRL_CPL_EN);
+    cpl_on_cycle = axil.last_aw_cycle < axil.last_write_cycle ? axil.last_aw_cycle : axil.last_write_cycle;
+    $display("completion ring cleared through %s at cycle %0d, CPL_EN set at %0d, STATUS %h in between, %0d records before",
+             field_written == 2 ? "CPL_SIZE" : field_written == 1 ? "CPL_BASE_LO" : "CPL_BASE_LO and CPL_BASE_HI",
+             cpl_off_cycle, cpl_on_cycle, halted_status, records);
+  endtask
+
   // ---------------------------------------------------------------------------
   // CASE RUN
   // ---------------------------------------------------------------------------
@@ -1088,6 +1184,15 @@ module cfec_tb_harness
     halts = 0;
     outstanding = 0;
     latched_valid = 0;
+    latched_moved = 0;
+    cpl_origin = 0;
+    dropped = 0;
+    cpl_off_cycle = -1;
+    cpl_on_cycle = -1;
+    for (int r = 0; r < 4; r++) begin
+      retired_base[r].delete();
+      retired_bytes[r].delete();
+    end
     ring_done = '{0, 0, 0};
     consumer_cycle.delete();
     consumer_value.delete();
@@ -1102,6 +1207,7 @@ module cfec_tb_harness
       jobs[i].posted = 0;
       jobs[i].queued = 0;
       jobs[i].done = 0;
+      jobs[i].dropped = 0;
       jobs[i].descriptor_bytes_read = 0;
     end
   endtask
@@ -1131,14 +1237,15 @@ module cfec_tb_harness
 
     // Nothing more arrives
     repeat (300) @(posedge clk);
-    check(memory.peek_word(ring_base[RING_COMPLETION] + 16 * (records % (1 << ring_log2[RING_COMPLETION]))) >> 31
-              != ((records / (1 << ring_log2[RING_COMPLETION])) % 2 == 0 ? 1 : 0),
+    check(memory.peek_word(ring_base[RING_COMPLETION] + 16 * ((records - cpl_origin) % (1 << ring_log2[RING_COMPLETION]))) >> 31
+              != (((records - cpl_origin) / (1 << ring_log2[RING_COMPLETION])) % 2 == 0 ? 1 : 0),
           "a record beyond the last job was written");
     check(monitor_written == records, $sformatf("%0d record writes for %0d records", monitor_written, records));
 
     foreach (jobs[i]) begin
       int status = record_status(jobs[i]);
-      check(jobs[i].done, $sformatf("job %0d (ring %0d tag %0d) never completed", i, jobs[i].ring, jobs[i].tag));
+      check(jobs[i].done || jobs[i].dropped, $sformatf("job %0d (ring %0d tag %0d) never completed", i, jobs[i].ring, jobs[i].tag));
+      if (!jobs[i].done) continue;
       if (status == STATUS_CRC_FAIL) expect_crc_fail++;
       else if (status != STATUS_OK) expect_errors++;
       if (jobs[i].has_fault("cpl_write")) cpl_faults++;
@@ -1153,9 +1260,11 @@ module cfec_tb_harness
     reg_expect(REG_STAT_JOBS, 32'hFFFF_FFFF, records, "STAT_JOBS");
     reg_expect(REG_STAT_CRC_FAIL, 32'hFFFF_FFFF, expect_crc_fail, "STAT_CRC_FAIL");
     reg_expect(REG_STAT_ERRORS, 32'hFFFF_FFFF, expect_errors, "STAT_ERRORS");
-    reg_expect(ring_register(RING_COMPLETION, RING_PROD), 32'hFFF, records % (1 << ring_log2[RING_COMPLETION]), "CPL_PROD");
+    reg_expect(ring_register(RING_COMPLETION, RING_PROD), 32'hFFF, (records - cpl_origin) % (1 << ring_log2[RING_COMPLETION]),
+               "CPL_PROD");
     for (int r = 0; r < 3; r++)
-      reg_expect(ring_register(r, RING_CONS), 32'hFFF, ring_jobs[r].size() % (1 << ring_log2[r]), $sformatf("CONS of ring %0d", r));
+      reg_expect(ring_register(r, RING_CONS), 32'hFFF, cons_expect[r] >= 0 ? cons_expect[r] : ring_jobs[r].size() % (1 << ring_log2[r]),
+                 $sformatf("CONS of ring %0d", r));
     reg_expect(REG_STATUS, STATUS_CPL_HALTED, 0, "STATUS.CPL_HALTED");
 
     // Interrupt state
@@ -1185,6 +1294,14 @@ module cfec_tb_harness
     return low < region + bytes && high > region;
   endfunction
 
+  // The ring's present region, or one it was moved away from
+  function automatic bit in_ring(int r, longint unsigned low, longint unsigned high);
+    int entry_bytes = r == RING_COMPLETION ? 16 : 32;
+    if (overlaps(low, high, ring_base[r], entry_bytes << ring_log2[r])) return 1;
+    for (int k = 0; k < retired_base[r].size(); k++) if (overlaps(low, high, retired_base[r][k], retired_bytes[r][k])) return 1;
+    return 0;
+  endfunction
+
   function automatic void check_bus_use(int read_start, int write_start);
     for (int i = read_start; i < memory.read_log.size(); i++) begin
       longint unsigned low = memory.read_log[i].address;
@@ -1192,18 +1309,17 @@ module cfec_tb_harness
       int id = memory.read_log[i].id;
       bit known = 0;
       for (int r = 0; r < 3; r++) begin
-        if (overlaps(low, high, ring_base[r], 32 << ring_log2[r])) begin
+        if (in_ring(r, low, high)) begin
           known = 1;
           check(id == ID_RD_DESC, $sformatf("descriptor read at %h with ID %0d", low, id));
           for (longint unsigned address = low; address < high; address += 16) begin
-            int slot = int'((address - ring_base[r]) / 32);
             cfec_tb_job owner = null;
-            if (address < ring_base[r] || address >= ring_base[r] + (32 << ring_log2[r])) continue;
+            if (!in_ring(r, address, address + 16)) continue;
             for (int k = 0; k < ring_jobs[r].size(); k++)
-              if (ring_jobs[r][k].posted && ring_jobs[r][k].slot == slot &&
+              if (ring_jobs[r][k].posted && address >= ring_jobs[r][k].desc_addr && address < ring_jobs[r][k].desc_addr + 32 &&
                   ring_jobs[r][k].doorbell_cycle < memory.read_log[i].request_cycle)
                 owner = ring_jobs[r][k];
-            if (owner == null) fail($sformatf("ring %0d slot %0d read at cycle %0d before its doorbell", r, slot,
+            if (owner == null) fail($sformatf("ring %0d descriptor at %h read at cycle %0d before its doorbell", r, address,
                                              memory.read_log[i].request_cycle));
             else owner.descriptor_bytes_read += 16;
           end
@@ -1237,7 +1353,10 @@ module cfec_tb_harness
     end
 
     foreach (jobs[j])
-      if (jobs[j].posted)
+      if (jobs[j].posted && jobs[j].dropped)
+        check(jobs[j].descriptor_bytes_read <= 32, $sformatf("descriptor of job %0d (ring %0d slot %0d): %0d bytes read, at most 32 expected",
+                                                            j, jobs[j].ring, jobs[j].slot, jobs[j].descriptor_bytes_read));
+      else if (jobs[j].posted)
         check(jobs[j].descriptor_bytes_read == 32, $sformatf("descriptor of job %0d (ring %0d slot %0d): %0d bytes read, 32 expected",
                                                             j, jobs[j].ring, jobs[j].slot, jobs[j].descriptor_bytes_read));
 
@@ -1246,7 +1365,7 @@ module cfec_tb_harness
       longint unsigned high = low + 16 * memory.write_log[i].beats;
       int id = memory.write_log[i].id;
       bit known = 0;
-      if (overlaps(low, high, ring_base[RING_COMPLETION], 16 << ring_log2[RING_COMPLETION])) begin
+      if (in_ring(RING_COMPLETION, low, high)) begin
         known = 1;
         check(id == ID_WR_JOB, $sformatf("record write at %h with ID %0d", low, id));
       end

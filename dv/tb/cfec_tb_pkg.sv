@@ -132,6 +132,8 @@ package cfec_tb_pkg;
     bit                posted;
     bit                queued;           // posted while another job was outstanding
     bit                done;
+    bit                optional;         // may end without a record
+    bit                dropped;          // optional, and a later job of its ring completed first
     longint            doorbell_cycle;
     int                descriptor_bytes_read;
     longint            last_llr_cycle;
