@@ -1967,6 +1967,147 @@ TAIL_TABLE_CASES = {
 }
 
 
+# RING CLEARS AND REGISTER REWRITES WITH JOBS IN FLIGHT
+
+def case_ring_move(case, rng, paths):
+    """Jobs on all three request rings. The test moves one ring after its first jobs and
+    posts the others on the new ring, while the other two rings run."""
+    rntis = dl_table(case, rng, 2)
+    codes = ((LINK_DL, 40, 432), (LINK_UL, 16, 216), (LINK_DL, 12, 54), (LINK_UL, 64, 256))
+    for number in range(10):
+        link, a, e = codes[number % len(codes)]
+        make_job(case, rng, link, a, e, rntis[number % 2],
+                 note="%s A=%d E=%d" % ("UL" if link else "DL", a, e))
+    for number in range(7):
+        count = 1 + number % 3
+        add_blind(case, [blind_candidate(rng, 40, 216, rntis[(number + k) % 2]) for k in range(count)],
+                  note="%d candidates of A=40 E=216" % count)
+    for number in range(10):
+        link, a, e = codes[(number + 1) % len(codes)]
+        make_encode(case, rng, link, a, e, rntis[number % 2])
+
+
+SCALE_OLD = (1, 1)   # FACTOR and SHIFT: x / 2
+SCALE_NEW = (3, 2)   # 3x / 4
+SCALE_BEFORE = 10    # decode jobs posted before the rewrites, two of them with SCALE_OVR
+SCALE_AFTER = 4
+SCALE_CODES = ((40, 432), (60, 864), (140, 432))
+
+
+def scaled_outcome(case, job, channel, paths):
+    """Record of a job whose scaled LLRs are given."""
+    plain = replace(job, llrs=np.asarray(channel, dtype=np.int16), scale_ovr=1, factor=1, shift=0)
+    return result_key(decode_job(plain, case.registers, paths, fast=case.fast))
+
+
+def masked_rnti_job(case, rng, a, e):
+    """A DCI sent with RNTI entry 0 and decoded with entry 1 alone, which differs in one bit.
+    The LLRs are strong, and weak toward the sent codeword where the two codewords differ, so
+    the path that passes carries the weak LLRs in its metric."""
+    payload = random_payload(rng, a)
+    sent, _, _ = encode(LINK_DL, a, e, payload, case.registers.rnti[0][0])
+    other, _, _ = encode(LINK_DL, a, e, payload, case.registers.rnti[1][0])
+    raw = codeword_llrs(sent, 100)
+    differ = sent != other
+    magnitude = rng.integers(1, 6, int(differ.sum()))
+    raw[differ] = np.where(sent[differ] == 1, -magnitude, magnitude)
+    return Job(link=LINK_DL, a=a, e=e, llrs=raw, rnti_mask=0x02), payload
+
+
+def scale_case(case, rng, paths, scale):
+    """A job uses LLR_SCALE as it stands at dispatch. Every job on LLR_SCALE is picked so that
+    the two values give different metrics, and so that LLRs scaled half with one value and
+    half with the other give a third record."""
+    base = int(rng.integers(1, 0x7FFF))
+    program_rnti(case, 0, base)
+    program_rnti(case, 1, base ^ 0x8000)
+    wanted = SCALE_BEFORE + SCALE_AFTER - 2
+    picked = []
+    for attempt in range(200):
+        if len(picked) == wanted:
+            break
+        a, e = SCALE_CODES[len(picked) % len(SCALE_CODES)]
+        job, payload = masked_rnti_job(case, rng, a, e)
+        old = scale_llrs(job.llrs, *SCALE_OLD)
+        new = scale_llrs(job.llrs, *SCALE_NEW)
+        outcomes = {scaled_outcome(case, job, old, paths), scaled_outcome(case, job, new, paths)}
+        if len(outcomes) < 2 or any(outcome[0] != ST_OK for outcome in outcomes):
+            continue
+        half = e // 2
+        mixes = {scaled_outcome(case, job, np.concatenate((old[:half], new[half:])), paths),
+                 scaled_outcome(case, job, np.concatenate((new[:half], old[half:])), paths)}
+        if mixes & outcomes:
+            continue
+        metrics = sorted(outcome[2] for outcome in outcomes)
+        job.note = "DL A=%d E=%d, RNTI entry 0 sent, entry 1 selected, metric %d or %d" % (
+            a, e, metrics[0], metrics[1])
+        picked.append((job, payload))
+    if len(picked) < wanted:
+        raise RuntimeError("scale_rewrite: %d jobs tell the two values and their mix apart" % len(picked))
+
+    overrides = []
+    for _ in range(2):
+        job, payload = build_job(rng, LINK_DL, 40, 432, base, snr=-6.5, step=8, scale_ovr=1,
+                                 factor=5, shift=3)
+        job.note = "DL A=40 E=432 on AWGN, SCALE_OVR 5/8"
+        overrides.append((job, payload))
+    before = picked[:SCALE_BEFORE - 2]
+    ordered = before[:3] + overrides[:1] + before[3:6] + overrides[1:] + before[6:]
+    for number, (job, payload) in enumerate(ordered + picked[SCALE_BEFORE - 2:]):
+        add_job(case, job, payload)
+        job.note += ", posted before the rewrites" if number < SCALE_BEFORE else \
+            ", posted after the queue drained"
+    case.registers.scale_factor, case.registers.scale_shift = scale
+    other = SCALE_NEW if scale == SCALE_OLD else SCALE_OLD
+    case.notes.append("LLR_SCALE factor %d shift %d, the other file of the pair has factor %d "
+                      "shift %d" % (scale + other))
+    case.notes.append("the first %d jobs are posted before the rewrites" % SCALE_BEFORE)
+
+
+def case_scale_rewrite(case, rng, paths):
+    scale_case(case, rng, paths, SCALE_OLD)
+
+
+def case_scale_rewrite_new(case, rng, paths):
+    scale_case(case, rng, paths, SCALE_NEW)
+
+
+def case_cpl_clear(case, rng, paths):
+    """Records of every ring around the one that halts the completion ring."""
+    rntis = dl_table(case, rng, 2)
+    for number in range(4):
+        link, a, e = ((LINK_DL, 40, 432), (LINK_UL, 16, 216))[number % 2]
+        make_job(case, rng, link, a, e, rntis[number % 2], note="A=%d E=%d" % (a, e))
+        if number % 2:
+            make_encode(case, rng, LINK_DL, 40, 216, rntis[1])
+            add_blind(case, [blind_candidate(rng, 40, 216, rntis[k % 2]) for k in range(2)],
+                      note="two candidates of A=40 E=216")
+    for number in range(5):
+        link, a, e = ((LINK_UL, 64, 256), (LINK_DL, 12, 54), (LINK_UL, 200, 1024))[number % 3]
+        make_job(case, rng, link, a, e, rntis[number % 2], note="A=%d E=%d" % (a, e))
+    make_encode(case, rng, LINK_UL, 64, 256)
+
+
+def case_pause_payloads(case, rng, paths):
+    """Uplink jobs with payloads of 5 to 14 beats, and a short downlink one."""
+    plan = ((1706, 3600), (1000, 1060), (700, 1000), (1200, 2400), (1706, 3500), (900, 1024),
+            (600, 800), (1400, 3000), (1100, 2300), (1650, 3400), (1300, 2700), (800, 950),
+            (1706, 3300), (500, 700), (1250, 2600))
+    for a, e in plan:
+        make_job(case, rng, LINK_UL, a, e, note="UL A=%d E=%d, %s" % (
+            a, e, "segmented" if code_params(LINK_UL, a, e).segmented else "one block"))
+    make_job(case, rng, LINK_DL, 140, 432, dl_table(case, rng, 1)[0], note="DL A=140 E=432")
+
+
+RING_CASES = {
+    "ring_move": case_ring_move,
+    "scale_rewrite": case_scale_rewrite,
+    "scale_rewrite_new": case_scale_rewrite_new,
+    "cpl_clear": case_cpl_clear,
+    "pause_payloads": case_pause_payloads,
+}
+
+
 # LATENCY CASES
 
 def case_latency_dci(case, rng, paths):
@@ -2053,7 +2194,7 @@ LATENCY_CASES = {
 }
 
 ALL_CASES = {**CASES, **FAST_CASES, **BLIND_CASES, **SEGMENTATION_CASES, **ENCODER_CASES,
-             **LATENCY_CASES, **TAIL_CASES, **TAIL_TABLE_CASES}
+             **LATENCY_CASES, **TAIL_CASES, **TAIL_TABLE_CASES, **RING_CASES}
 
 CHECKS = {
     "dci_noiseless": lambda r: all(x.status == ST_OK for x in r),
@@ -2092,6 +2233,11 @@ CHECKS = {
     "enc_errors": lambda r: [x.status for x in r] == [ST_PARAM_ERR] * 7 + [ST_OK] + [
         ST_PARAM_ERR] * 5 + [ST_DESC_READ_ERR, ST_LLR_READ_ERR, ST_WRITE_ERR, ST_OK, ST_OK, ST_OK],
     "enc_throughput": lambda r: all(x.status == ST_OK for x in r),
+    "ring_move": lambda r: all(x.status == ST_OK for x in r),
+    "cpl_clear": lambda r: all(x.status == ST_OK for x in r),
+    "pause_payloads": lambda r: all(x.status == ST_OK and x.payload is not None for x in r),
+    "scale_rewrite": lambda r: all(x.status == ST_OK for x in r),
+    "scale_rewrite_new": lambda r: all(x.status == ST_OK for x in r),
 }
 
 
@@ -2102,6 +2248,9 @@ def entry_statuses(result):
 def default_seed(name):
     if name in TAIL_TABLE_CASES:
         return 7000 + sorted(TAIL_TABLE_CASES).index(name)
+    if name in RING_CASES:
+        # the rewrite pair shares its jobs
+        return 8000 + sorted(RING_CASES).index(name.replace("_new", ""))
     if name in TAIL_CASES:
         # the rewrite pair shares its jobs
         return 4000 + sorted(TAIL_CASES).index(name.replace("_new", ""))
