@@ -948,6 +948,535 @@ module tb
   endtask
 
   // ---------------------------------------------------------------------------
+  // TEST: REQUEST RING MOVED WITH DESCRIPTOR READS IN FLIGHT
+  // ---------------------------------------------------------------------------
+  // The first +move_after jobs of ring +move_ring go to the old ring in two
+  // doorbells. While a descriptor read of the second doorbell is in flight,
+  // the ring is disabled and moved with +setup_writes writes (BASE_LO, then
+  // BASE_HI, then SIZE), and its other jobs go to the new ring. The other
+  // rings run as usual. The specification does not say whether a descriptor
+  // whose read is in flight at the clear completes, so such a job may end
+  // without a record, and a record it does get must be the model's.
+  function automatic bit read_covers(int index, longint unsigned low, int bytes);
+    return harness.overlaps(harness.memory.read_log[index].address,
+                            harness.memory.read_log[index].address + 16 * harness.memory.read_log[index].beats, low, bytes);
+  endfunction
+
+  function automatic bit descriptor_read_open(int ring, int first, int count);
+    for (int i = harness.first_read; i < harness.memory.read_log.size(); i++)
+      if (harness.memory.read_log[i].id == ID_RD_DESC && harness.memory.read_log[i].last_data_cycle < 0)
+        for (int k = first; k < first + count; k++)
+          if (read_covers(i, harness.ring_jobs[ring][k].desc_addr, 32)) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit old_ring_read_open(longint unsigned base, int bytes);
+    for (int i = harness.first_read; i < harness.memory.read_log.size(); i++)
+      if (harness.memory.read_log[i].last_data_cycle < 0 && read_covers(i, base, bytes)) return 1;
+    return 0;
+  endfunction
+
+  task automatic read_ring_index(int ring, int field, output int unsigned value);
+    harness.reg_read(ring_register(ring, field), value);
+    value &= 'hFFF;
+  endtask
+
+  // Jobs first to first + count - 1 of the ring into the slots from producer
+  // on, one doorbell for every run of free slots
+  task automatic post_ring(int ring, int first, int count, ref int producer);
+    int size = 1 << harness.ring_log2[ring];
+    int next = first;
+    int unsigned consumer = 0;
+    int waited = 0;
+    while (next < first + count && waited < 2000) begin
+      int free_slots;
+      read_ring_index(ring, RING_CONS, consumer);
+      free_slots = (int'(consumer) - producer - 1 + size) % size;
+      if (free_slots == 0) begin
+        repeat (50) @(posedge harness.clk);
+        waited++;
+        continue;
+      end
+      for (int k = 0; k < free_slots && next < first + count; k++) begin
+        cfec_tb_job job = harness.ring_jobs[ring][next];
+        harness.write_descriptor(job, producer);
+        harness.arm_faults(job);
+        job.posted = 1;
+        job.queued = harness.outstanding > 0;
+        harness.outstanding++;
+        producer = (producer + 1) % size;
+        next++;
+      end
+      harness.reg_write(ring_register(ring, RING_PROD), producer);
+      for (int k = first; k < next; k++)
+        if (harness.ring_jobs[ring][k].doorbell_cycle < 0) harness.ring_jobs[ring][k].doorbell_cycle = harness.axil.last_write_cycle;
+    end
+    if (next < first + count) fail($sformatf("ring %0d stayed full, %0d jobs not posted", ring, first + count - next));
+  endtask
+
+  task automatic test_ring_move();
+    int ring = RING_DECODE;
+    int setup_writes = 2;
+    int move_after = -1;
+    int first_batch;
+    int moved;
+    int producer = 0;
+    int fetched = 0;
+    int in_flight = 0;
+    int unread = 0;
+    int completed_in_flight = 0;
+    int waited = 0;
+    int unsigned control;
+    int unsigned value;
+    longint unsigned old_base;
+    int old_bytes;
+    longint clear_start;
+    longint clear_end;
+
+    void'($value$plusargs("move_ring=%d", ring));
+    void'($value$plusargs("setup_writes=%d", setup_writes));
+    void'($value$plusargs("move_after=%d", move_after));
+    if (ring < 0 || ring > 2) fail($sformatf("ring_move: +move_ring=%0d", ring));
+    else if (move_after < 2 || move_after >= harness.ring_jobs[ring].size() || move_after >= (1 << harness.ring_log2[ring]))
+      fail($sformatf("ring_move: +move_after=%0d with %0d jobs on ring %0d", move_after, harness.ring_jobs[ring].size(), ring));
+    if (setup_writes < 1 || setup_writes > 3) fail($sformatf("ring_move: +setup_writes=%0d", setup_writes));
+    if (harness.errors > 0) return;
+    first_batch = move_after / 2;
+    moved = harness.ring_jobs[ring].size() - move_after;
+    for (int k = 0; k < harness.ring_jobs[ring].size(); k++) harness.ring_jobs[ring][k].doorbell_cycle = -1;
+
+    harness.manual_ring = ring;
+    harness.start_case();
+    old_base = harness.ring_base[ring];
+    old_bytes = 32 << harness.ring_log2[ring];
+    fork
+      harness.run_software();
+      begin
+        // Old ring: the first doorbell fetched, the second in flight
+        post_ring(ring, 0, first_batch, producer);
+        value = 0;
+        while (value != first_batch && waited < 5000) begin
+          read_ring_index(ring, RING_CONS, value);
+          waited++;
+        end
+        check(value == first_batch, $sformatf("ring_move: CONS %0d, never reached the %0d jobs of the first doorbell", value, first_batch));
+        post_ring(ring, first_batch, move_after - first_batch, producer);
+        waited = 0;
+        while (!descriptor_read_open(ring, first_batch, move_after - first_batch) && waited < 20000) begin
+          @(posedge harness.clk);
+          waited++;
+        end
+        if (!descriptor_read_open(ring, first_batch, move_after - first_batch))
+          fail("ring_move: no descriptor read of the second doorbell was in flight");
+
+        // Clear and move
+        harness.reg_read(REG_CTRL, control);
+        harness.reg_write(REG_CTRL, control & ~(32'h1 << ring));
+        clear_start = harness.axil.last_aw_cycle < harness.axil.last_write_cycle ? harness.axil.last_aw_cycle : harness.axil.last_write_cycle;
+        clear_end = harness.axil.last_aw_cycle > harness.axil.last_write_cycle ? harness.axil.last_aw_cycle : harness.axil.last_write_cycle;
+        harness.retired_base[ring].push_back(old_base);
+        harness.retired_bytes[ring].push_back(old_bytes);
+        harness.ring_base[ring] = old_base ^ 40'h00_0040_0000;
+        if (setup_writes >= 2) harness.ring_base[ring] += 40'h03_0000_0000;
+        harness.reg_write(ring_register(ring, RING_BASE_LO), int'(harness.ring_base[ring]) & 32'hFFFF_FFF0);
+        if (setup_writes >= 2) harness.reg_write(ring_register(ring, RING_BASE_HI), int'(harness.ring_base[ring] >> 32) & 32'hFF);
+        if (setup_writes >= 3) begin
+          harness.ring_log2[ring] = harness.ring_log2[ring] - 1;
+          harness.reg_write(ring_register(ring, RING_SIZE), harness.ring_log2[ring]);
+        end
+        read_ring_index(ring, RING_CONS, value);
+        check(value == 0, $sformatf("ring_move: CONS %0d right after the move, expected 0", value));
+        read_ring_index(ring, RING_PROD, value);
+        check(value == 0, $sformatf("ring_move: PROD %0d right after the move, expected 0", value));
+
+        // What the old ring had done at the clear
+        for (int k = 0; k < move_after; k++) begin
+          cfec_tb_job job = harness.ring_jobs[ring][k];
+          int bytes_back = 0;
+          bit requested = 0;
+          for (int i = harness.first_read; i < harness.memory.read_log.size(); i++) begin
+            if (!read_covers(i, job.desc_addr, 32)) continue;
+            if (harness.memory.read_log[i].valid_cycle <= clear_end) requested = 1;
+            if (harness.memory.read_log[i].last_data_cycle >= 0 && harness.memory.read_log[i].last_data_cycle < clear_start)
+              bytes_back += 16 * harness.memory.read_log[i].beats;
+          end
+          if (bytes_back >= 32) begin
+            fetched++;
+            continue;
+          end
+          job.optional = 1;
+          if (requested) in_flight++;
+          else unread++;
+        end
+        $display("ring_move: ring %0d cleared at cycle %0d, %0d descriptors fetched, %0d in flight, %0d not read",
+                 ring, clear_end, fetched, in_flight, unread);
+        check(in_flight > 0, "ring_move: no descriptor read in flight at the clear");
+
+        // Old reads back, nothing posted to the new ring
+        waited = 0;
+        while (old_ring_read_open(old_base, old_bytes) && waited < 20000) begin
+          @(posedge harness.clk);
+          waited++;
+        end
+        check(!old_ring_read_open(old_base, old_bytes), "ring_move: a read of the old ring never returned");
+        repeat (50) @(posedge harness.clk);
+        read_ring_index(ring, RING_CONS, value);
+        check(value == 0, $sformatf("ring_move: CONS %0d after the old reads returned, expected 0", value));
+        read_ring_index(ring, RING_PROD, value);
+        check(value == 0, $sformatf("ring_move: PROD %0d after the old reads returned, expected 0", value));
+        for (int i = harness.first_read; i < harness.memory.read_log.size(); i++)
+          if (read_covers(i, old_base, old_bytes) && harness.memory.read_log[i].valid_cycle > clear_end + 2)
+            fail($sformatf("ring_move: descriptor read at %h issued at cycle %0d, after the enable was cleared at %0d",
+                           harness.memory.read_log[i].address, harness.memory.read_log[i].valid_cycle, clear_end));
+
+        // New ring
+        harness.reg_write(REG_CTRL, control);
+        producer = 0;
+        post_ring(ring, move_after, moved, producer);
+      end
+    join
+    harness.cons_expect[ring] = moved % (1 << harness.ring_log2[ring]);
+    harness.finish_case();
+    for (int k = 0; k < move_after; k++)
+      if (harness.ring_jobs[ring][k].optional && harness.ring_jobs[ring][k].done) completed_in_flight++;
+    $display("ring_move: %0d of the %0d descriptors in flight or unread at the clear completed, %0d jobs on the new ring",
+             completed_in_flight, in_flight + unread, moved);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TEST: LLR_SCALE REWRITTEN WITH JOBS QUEUED
+  // ---------------------------------------------------------------------------
+  // Two case files hold the same jobs and differ in LLR_SCALE. The first
+  // +rewrite_after jobs are posted, and LLR_SCALE is rewritten +rewrites times,
+  // to the new value and back, each time while a queued job's LLRs are being
+  // read. A job uses the value that stands when it is dispatched, so each of
+  // these jobs must match one of the files, and the values that the jobs in
+  // ring order used must follow the rewrites in order. Once they have all
+  // completed, the rest are posted and must match the new file exactly.
+  function automatic bit llr_loading(cfec_tb_job job);
+    bit started = 0;
+    bit finished = 0;
+    int from = harness.memory.read_log.size() - 64;
+    if (from < harness.first_read) from = harness.first_read;
+    for (int i = from; i < harness.memory.read_log.size(); i++) begin
+      if (harness.memory.read_log[i].id != ID_RD_LLR || !read_covers(i, job.in_addr, job.e)) continue;
+      started = 1;
+      if (read_covers(i, job.in_addr + job.e - 1, 1) && harness.memory.read_log[i].last_data_cycle >= 0) finished = 1;
+    end
+    return started && !finished;
+  endfunction
+
+  function automatic int loading_job(int limit);
+    for (int k = 0; k < limit; k++) begin
+      cfec_tb_job job = harness.ring_jobs[RING_DECODE][k];
+      if (job.posted && !job.done && !job.src_stream && llr_loading(job)) return k;
+    end
+    return -1;
+  endfunction
+
+  task automatic test_scale_rewrite();
+    string       alternate_path;
+    cfec_tb_job  alternates[$];
+    int          alternate_offset[$];
+    int unsigned alternate_value[$];
+    int unsigned old_value = 0;
+    int unsigned new_value = 0;
+    int          differing = 0;
+    int          rewrite_after = -1;
+    int          rewrites = 3;
+    bit          either[$];  // both files expect the same record
+    longint      epoch_start[$];
+    int unsigned epoch_value[$];
+    int          epoch = 0;
+    int          queued = 0;
+    int          waited = 0;
+
+    if (!$value$plusargs("alternate=%s", alternate_path)) fail("scale_rewrite: no +alternate=PATH given");
+    if (!$value$plusargs("rewrite_after=%d", rewrite_after)) fail("scale_rewrite: no +rewrite_after=JOBS given");
+    void'($value$plusargs("rewrites=%d", rewrites));
+    if (rewrites % 2 == 0) fail($sformatf("scale_rewrite: +rewrites=%0d must be odd to end on the new value", rewrites));
+    if (harness.errors > 0) return;
+    harness.load_case(alternate_path);
+    alternates = harness.jobs;
+    alternate_offset = harness.setup_offset;
+    alternate_value = harness.setup_value;
+    harness.load_case(case_path);
+
+    // The files differ in LLR_SCALE alone
+    foreach (alternate_offset[j]) begin
+      foreach (harness.setup_offset[i]) begin
+        if (harness.setup_offset[i] != alternate_offset[j] || harness.setup_value[i] == alternate_value[j]) continue;
+        differing++;
+        if (alternate_offset[j] != REG_LLR_SCALE)
+          fail($sformatf("scale_rewrite: the case files differ at %h, not in LLR_SCALE", alternate_offset[j]));
+        old_value = harness.setup_value[i];
+        new_value = alternate_value[j];
+      end
+    end
+    if (differing != 1) fail($sformatf("scale_rewrite: the case files differ in %0d registers", differing));
+    if (alternates.size() != harness.jobs.size() || harness.ring_jobs[RING_DECODE].size() != harness.jobs.size())
+      fail("scale_rewrite: the case files hold different jobs, or jobs outside the decode ring");
+    if (rewrite_after < 2 || rewrite_after >= harness.jobs.size() || rewrite_after >= 32)
+      fail($sformatf("scale_rewrite: +rewrite_after=%0d with %0d jobs", rewrite_after, harness.jobs.size()));
+    if (harness.errors > 0) return;
+
+    foreach (harness.jobs[i]) begin
+      cfec_tb_job job = harness.jobs[i];
+      either.push_back(job.expects(alternates[i].expect_status, alternates[i].expect_path, alternates[i].expect_metric) &&
+                       same_bytes(job.expect_payload, alternates[i].expect_payload));
+      job.alternate = alternates[i];
+      if (i >= rewrite_after) begin
+        job.take_alternate();
+        job.alternate = null;
+      end
+    end
+
+    harness.ring_log2[RING_DECODE] = 5;
+    harness.hold_at = rewrite_after;
+    harness.start_case();
+    fork
+      harness.run_software();
+      begin
+        for (int r = 0; r < rewrites; r++) begin
+          int loading = -1;
+          waited = 0;
+          while (waited < 200_000) begin
+            loading = harness.records < rewrite_after - 1 ? loading_job(rewrite_after) : -1;
+            if (loading >= 0) break;
+            @(posedge harness.clk);
+            waited++;
+          end
+          if (loading < 0) begin
+            fail($sformatf("scale_rewrite: no queued job loading its LLRs for rewrite %0d", r + 1));
+            break;
+          end
+          harness.reg_write(REG_LLR_SCALE, r % 2 == 0 ? new_value : old_value);
+          epoch_start.push_back(harness.axil.last_aw_cycle > harness.axil.last_write_cycle ? harness.axil.last_aw_cycle :
+                                harness.axil.last_write_cycle);
+          epoch_value.push_back(r % 2 == 0 ? new_value : old_value);
+          $display("scale_rewrite: LLR_SCALE %h at cycle %0d, job %0d loading, %0d records", epoch_value[$], epoch_start[$],
+                   loading, harness.records);
+          repeat ($urandom_range(700, 200)) @(posedge harness.clk);
+        end
+        waited = 0;
+        while (harness.records < rewrite_after && waited < 500_000) begin
+          @(posedge harness.clk);
+          waited++;
+        end
+        check(harness.records >= rewrite_after, "scale_rewrite: the queued jobs never completed");
+        harness.reg_expect(REG_LLR_SCALE, 32'hFFFF_FFFF, new_value, "LLR_SCALE after the rewrites");
+        harness.hold_at = -1;
+      end
+    join
+    harness.finish_case();
+
+    // Values in ring order against the rewrites, each job dispatched between
+    // its doorbell and its record. Two cycles are allowed around every rewrite.
+    if (epoch_start.size() == 0) return;
+    for (int i = 0; i < rewrite_after; i++) begin
+      cfec_tb_job job = harness.ring_jobs[RING_DECODE][i];
+      int unsigned used = job.took_alternate ? new_value : old_value;
+      int chosen = -1;
+      if (!job.done) continue;
+      if (job.doorbell_cycle < epoch_start[0] && job.record_cycle > epoch_start[0]) queued++;
+      for (int e = epoch; e <= epoch_start.size() && chosen < 0; e++) begin
+        longint from = e == 0 ? 0 : epoch_start[e-1] - 2;
+        longint till = e == epoch_start.size() ? job.record_cycle : epoch_start[e] + 2;
+        int unsigned standing = e == 0 ? old_value : epoch_value[e-1];
+        if ((either[i] || standing == used) && from <= job.record_cycle && till >= job.doorbell_cycle) chosen = e;
+      end
+      $display("SCALE_REWRITE job %0d: doorbell %0d, record %0d, %s value, interval %0d", i, job.doorbell_cycle,
+               job.record_cycle, either[i] ? "either" : job.took_alternate ? "new" : "old", chosen);
+      if (chosen < 0)
+        fail($sformatf("scale_rewrite: job %0d (doorbell %0d, record %0d) used LLR_SCALE %h, which did not stand after the value of the job before it",
+                       i, job.doorbell_cycle, job.record_cycle, used));
+      else epoch = chosen;
+    end
+    check(queued > 0, "scale_rewrite: no job was queued across the first rewrite");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TEST: HALTED COMPLETION RING CLEARED
+  // ---------------------------------------------------------------------------
+  // The record in slot 2 on the second lap of a four-slot ring fails. Software
+  // clears CPL_EN, moves the ring (+clear_field: 0 BASE_LO and BASE_HI, 1
+  // BASE_LO, 2 SIZE), writes ERR_ACK with +err_ack, and sets CPL_EN again. The
+  // halted record must come back in slot 0 of the cleared ring with PHASE 1,
+  // and the later records must follow it.
+  task automatic test_completion_clear();
+    int field_written = 0;
+    bit first_seen = 0;
+    int written_between = 0;
+    void'($value$plusargs("clear_field=%d", field_written));
+    harness.ring_log2[RING_COMPLETION] = 2;
+    harness.halt_clear = $test$plusargs("err_ack") ? 2 : 1;
+    harness.halt_clear_field = field_written;
+    if (harness.jobs.size() < 9) fail("completion_clear: the case needs at least 9 jobs");
+    if (harness.errors > 0) return;
+    harness.start_case();
+    harness.memory.add_write_trigger(harness.ring_base[RING_COMPLETION] + 32, harness.ring_base[RING_COMPLETION] + 48,
+                                     RESP_SLVERR, 1, 32'h8000_0000, 32'h0000_0000);
+    harness.extra_cpl_faults = 1;
+    fork
+      harness.run_software();
+      begin
+        int waited = 0;
+        while (!(harness.cpl_on_cycle >= 0 && harness.records > harness.cpl_origin) && waited < 2_000_000) begin
+          @(posedge harness.clk);
+          waited++;
+        end
+        if (harness.cpl_on_cycle < 0) fail("completion_clear: the completion ring was never cleared");
+        else begin
+          int unsigned value;
+          first_seen = harness.records > harness.cpl_origin;
+          harness.reg_read(REG_STATUS, value);
+          check((value & STATUS_CPL_HALTED) == 0, "completion_clear: STATUS.CPL_HALTED still set after the record was written again");
+          harness.reg_read(REG_IRQ_STATUS, value);
+          check((value & IRQ_STATUS_CPL_WRITE_ERR) == 0, "completion_clear: CPL_WRITE_ERR set again after the clear");
+          check(harness.irq_err === |(value[3:1]), $sformatf("completion_clear: o_irq_err %b with IRQ_STATUS %h", harness.irq_err, value));
+        end
+      end
+    join
+    harness.finish_case();
+    check(first_seen, "completion_clear: no record in the cleared ring");
+    check(harness.memory.triggers_fired == 1, $sformatf("completion_clear: %0d of 1 record faults hit", harness.memory.triggers_fired));
+    foreach (harness.memory.write_log[i])
+      if (i >= harness.first_write && harness.in_ring(RING_COMPLETION, harness.memory.write_log[i].address,
+                                                      harness.memory.write_log[i].address + 16) &&
+          harness.memory.write_log[i].valid_cycle > harness.cpl_off_cycle + 2 &&
+          harness.memory.write_log[i].valid_cycle < harness.cpl_on_cycle)
+        written_between++;
+    check(written_between == 0, $sformatf("completion_clear: %0d record writes started while CPL_EN was clear", written_between));
+    $display("completion_clear: STATUS %h between the clear and CPL_EN, %0d records after the clear, %0d in all",
+             harness.halted_status, harness.records - harness.cpl_origin, harness.records);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TEST: PAYLOAD WRITES HELD BY CPL_EN
+  // ---------------------------------------------------------------------------
+  // CPL_EN is cleared +pauses times for +pause_cycles each, in turn while a
+  // decode payload burst is still sending its data under W backpressure, while
+  // a payload address waits for AWREADY, while a payload burst waits for its B
+  // response, and while a record write waits for its data or B response. With +split_payloads every payload of two beats or more
+  // crosses a 4 KB boundary and goes out in two bursts. Until CPL_EN is set
+  // again no payload or record write may start. A burst whose address was
+  // already presented may finish, and two cycles are allowed for the clear to
+  // take effect.
+  function automatic bit payload_address(longint unsigned low, int beats);
+    for (int k = 0; k < harness.ring_jobs[RING_DECODE].size(); k++)
+      if (harness.overlaps(low, low + 16 * beats, harness.ring_jobs[RING_DECODE][k].out_addr, harness.ring_jobs[RING_DECODE][k].out_bytes))
+        return 1;
+    return 0;
+  endfunction
+
+  // First burst of the payload that a write belongs to
+  function automatic longint payload_start(longint unsigned low, int beats);
+    longint first = -1;
+    for (int k = 0; k < harness.ring_jobs[RING_DECODE].size(); k++) begin
+      cfec_tb_job job = harness.ring_jobs[RING_DECODE][k];
+      if (!harness.overlaps(low, low + 16 * beats, job.out_addr, job.out_bytes)) continue;
+      for (int i = harness.first_write; i < harness.memory.write_log.size(); i++)
+        if (harness.overlaps(harness.memory.write_log[i].address,
+                             harness.memory.write_log[i].address + 16 * harness.memory.write_log[i].beats, job.out_addr,
+                             job.out_bytes) && (first < 0 || harness.memory.write_log[i].valid_cycle < first))
+          first = harness.memory.write_log[i].valid_cycle;
+    end
+    return first;
+  endfunction
+
+  // 0: data still going out, 1: address not yet accepted, 2: data out, no B
+  // yet, 3: a record write accepted and not answered
+  function automatic bit payload_stage(int kind);
+    if (kind == 1)
+      return harness.axi_awvalid === 1'b1 && harness.axi_awready === 1'b0 &&
+          payload_address(harness.axi_awaddr, int'(harness.axi_awlen) + 1);
+    for (int i = harness.first_write; i < harness.memory.write_log.size(); i++) begin
+      if (kind == 3 && harness.memory.write_log[i].response_cycle < 0 &&
+          harness.in_ring(RING_COMPLETION, harness.memory.write_log[i].address, harness.memory.write_log[i].address + 16))
+        return 1;
+      if (!payload_address(harness.memory.write_log[i].address, harness.memory.write_log[i].beats)) continue;
+      if (kind == 0 && harness.memory.write_log[i].last_data_cycle < 0) return 1;
+      if (kind == 2 && harness.memory.write_log[i].last_data_cycle >= 0 && harness.memory.write_log[i].response_cycle < 0) return 1;
+    end
+    return 0;
+  endfunction
+
+  task automatic test_payload_pause();
+    int unsigned running = CTRL_DEC_EN | CTRL_BLIND_EN | CTRL_ENC_EN | CTRL_CPL_EN;
+    string stage_names[4] = '{"payload data going out", "payload address waiting", "payload B response pending",
+                              "a record write open"};
+    int kinds = 4;
+    int bursts = 0;
+    int pauses = 3;
+    int pause_cycles = 10000;
+    int held_min = 0;
+    int held_most = 0;
+    longint paused[$];
+    longint resumed[$];
+    void'($value$plusargs("pauses=%d", pauses));
+    void'($value$plusargs("pause_cycles=%d", pause_cycles));
+    void'($value$plusargs("held_jobs=%d", held_min));
+    harness.axil.gap_max = 0;
+    harness.start_case();
+    fork
+      harness.run_software();
+      for (int p = 0; p < pauses; p++) begin
+        int waited = 0;
+        while (!payload_stage(p % kinds) && waited < 1_000_000) begin
+          @(posedge harness.clk);
+          waited++;
+        end
+        if (!payload_stage(p % kinds)) begin
+          fail($sformatf("payload_pause: no moment with %s for pause %0d", stage_names[p % kinds], p + 1));
+          break;
+        end
+        harness.reg_write(REG_CTRL, running & ~CTRL_CPL_EN);
+        paused.push_back(harness.axil.last_aw_cycle > harness.axil.last_write_cycle ? harness.axil.last_aw_cycle :
+                         harness.axil.last_write_cycle);
+        $display("payload_pause: CPL_EN cleared at cycle %0d with %s, %0d records", paused[$], stage_names[p % kinds],
+                 harness.records);
+        repeat (pause_cycles) @(posedge harness.clk);
+        harness.reg_write(REG_CTRL, running);
+        resumed.push_back(harness.axil.last_aw_cycle < harness.axil.last_write_cycle ? harness.axil.last_aw_cycle :
+                          harness.axil.last_write_cycle);
+      end
+    join
+    harness.finish_case();
+
+    foreach (paused[p]) begin
+      int held = 0;
+      int started = 0;
+      for (int i = harness.first_write; i < harness.memory.write_log.size(); i++) begin
+        longint valid = harness.memory.write_log[i].valid_cycle;
+        longint unsigned address = harness.memory.write_log[i].address;
+        if (valid <= paused[p] + 2 || valid >= resumed[p]) continue;
+        if (payload_address(address, harness.memory.write_log[i].beats)) begin
+          started++;
+          fail($sformatf("payload_pause: payload write at %h started at cycle %0d, %0d cycles after CPL_EN was cleared (its payload's first burst at %0d)",
+                         address, valid, valid - paused[p], payload_start(address, harness.memory.write_log[i].beats)));
+        end else if (harness.in_ring(RING_COMPLETION, address, address + 16)) begin
+          started++;
+          fail($sformatf("payload_pause: record write started at cycle %0d, %0d cycles after CPL_EN was cleared", valid,
+                         valid - paused[p]));
+        end
+      end
+      foreach (harness.jobs[i])
+        if (harness.jobs[i].last_llr_cycle >= 0 && harness.jobs[i].last_llr_cycle < resumed[p] &&
+            harness.jobs[i].record_cycle > resumed[p])
+          held++;
+      if (held > held_most) held_most = held;
+      $display("payload_pause: pause %0d from cycle %0d to %0d, %0d writes started in it, %0d jobs loaded and held at its end",
+               p + 1, paused[p], resumed[p], started, held);
+    end
+    for (int i = harness.first_write; i < harness.memory.write_log.size(); i++)
+      bursts += payload_address(harness.memory.write_log[i].address, harness.memory.write_log[i].beats);
+    $display("payload_pause: %0d payload bursts for %0d jobs", bursts, harness.ring_jobs[RING_DECODE].size());
+    check(paused.size() == pauses, $sformatf("payload_pause: %0d of %0d pauses made", paused.size(), pauses));
+    check(held_most >= held_min, $sformatf("payload_pause: at most %0d jobs held at the end of a pause, %0d needed", held_most,
+                                           held_min));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // TEST: TAIL-TABLE REGISTERS
   // ---------------------------------------------------------------------------
   function automatic int unsigned tail_mask(int word);
@@ -1116,10 +1645,12 @@ module tb
     if ($value$plusargs("latency_min=%d", value)) harness.memory.latency_min = value;
     if ($value$plusargs("latency_max=%d", value)) harness.memory.latency_max = value;
     if ($value$plusargs("ready_percent=%d", value)) harness.memory.ready_percent = value;
+    if ($value$plusargs("wready_percent=%d", value)) harness.memory.wready_percent = value;
     if ($value$plusargs("valid_percent=%d", value)) harness.stream.valid_percent = value;
     if ($value$plusargs("no_interleave=%d", value)) harness.memory.interleave = (value == 0);
     if ($value$plusargs("latency_limit=%d", value)) harness.latency_limit = value;
     if ($test$plusargs("page_aligned")) harness.page_aligned = 1;
+    if ($test$plusargs("split_payloads")) harness.split_payloads = 1;
     if ($test$plusargs("decerr")) harness.fault_resp = RESP_DECERR;
     if ($test$plusargs("verbose")) harness.verbose = 1;
     build_register_table();
@@ -1219,6 +1750,14 @@ module tb
       "tail_rewrite": test_tail_rewrite();
 
       "tail_registers": test_tail_registers();
+
+      "ring_move": test_ring_move();
+
+      "scale_rewrite": test_scale_rewrite();
+
+      "completion_clear": test_completion_clear();
+
+      "payload_pause": test_payload_pause();
 
       default: fail($sformatf("unknown test %s", test_name));
     endcase
