@@ -24,7 +24,8 @@ The testbench is module-based SystemVerilog with tasks (``dv/tb``):
 
 * ``cfec_tb_axil_master``: AXI4-Lite master with random gaps;
 * ``cfec_tb_axi_memory``: AXI4 memory slave with random latency per
-  transaction (or a fixed nominal latency for measurements), SLVERR and
+  transaction (or a fixed nominal latency for measurements), a WREADY rate
+  of its own for write backpressure, SLVERR and
   DECERR injection by address range and by one-shot trigger, responses out of
   order across IDs, and protocol assertions on the master;
 * ``cfec_tb_stream_source``: AXI4-Stream LLR source with random valid gaps,
@@ -194,6 +195,17 @@ tail_forks            the same noisy frames with FORKS of 0, 1, 2, 3, 7 and
 tail_segmented        segmented UL jobs (A = 361, 400 and 1,013) on AWGN in
                       tail mode with FORKS, with either block failing, and a
                       job of each block code on the same entry
+ring_move             10 decode, 7 blind (1 to 3 candidates) and 10 encode
+                      descriptors of small codes, all OK
+scale_rewrite         two files with the same 14 DCI jobs whose LLR_SCALE is
+                      1/2 and 3/4. Each job on LLR_SCALE is sent with RNTI
+                      entry 0 and decoded with entry 1 alone, which differs
+                      in one bit, so the passing path's metric shows the
+                      scale. The jobs are picked so that LLRs scaled half with
+                      each value give a third record. Two jobs use SCALE_OVR.
+cpl_clear             14 decode, blind and encode descriptors, all OK
+pause_payloads        15 UL jobs with payloads of 5 to 14 beats, most of them
+                      segmented, and one DL job with A = 140
 ===================== =======================================================
 
 tail_random and tail_blind also run in the build with ``TAIL`` = 0, where
@@ -262,7 +274,48 @@ Test                          Check
                               average saving
 ``top_latency_dci``,          latency of an idle-decoder job against 1,200 and
 ``top_latency_uci``           3,500 cycles, and its CYCLES
+``top_ring_move_*``           ``ring_move`` with read latency of 200 to 400
+                              cycles. Six jobs go to one request ring in two
+                              doorbells, and while a descriptor read of the
+                              second is in flight the ring's enable is cleared
+                              and the ring is moved with BASE_LO (``_one``),
+                              BASE_LO and BASE_HI (``_two``) or both and SIZE
+                              (``_three``). CONS and PROD must read 0 right
+                              after the move and again once the old reads are
+                              back, no read of the old ring may start after
+                              the clear, and the other jobs then go to the new
+                              ring. Run on the decode, blind and encode rings.
+``top_scale_rewrite``         the first 10 jobs of ``scale_rewrite`` are
+                              posted and LLR_SCALE is rewritten three times,
+                              each time while a queued job's LLRs are being
+                              read. Each record must match one of the two
+                              files, the values must follow the rewrites in
+                              ring order, and the 4 jobs posted once the queue
+                              has drained must match the new file exactly.
+``top_cpl_clear_halted*``     the record in slot 2 of the second lap of a
+                              four-slot completion ring fails. Software clears
+                              CPL_EN, moves the ring through CPL_BASE_LO and
+                              CPL_BASE_HI, CPL_BASE_LO alone (``_low``) or
+                              CPL_SIZE (``_size``), writes ERR_ACK in
+                              ``_ack`` only, and sets CPL_EN. The halted record
+                              must come back in slot 0 with PHASE 1, followed
+                              by the others, with STATUS.CPL_HALTED and
+                              CPL_WRITE_ERR clear and no record write started
+                              while CPL_EN was clear.
+``top_payload_pause``,        ``pause_payloads`` with WREADY at 10%. CPL_EN is
+``top_payload_pause_split``   cleared four times for 8,000 cycles, while a
+                              payload burst sends its data, while a payload
+                              address waits, while a payload burst waits for
+                              its B response and while a record write is
+                              open. No payload or record write may start from
+                              the third cycle after the CTRL write until CPL_EN
+                              is set again, and at the end of one pause at
+                              least three loaded jobs must be held. In
+                              ``_split`` every payload crosses a 4 KB boundary.
 ============================= ==================================================
+
+The simulator runs the design's own assertions in every test, and an
+assertion that fires fails the test.
 
 With the entries of the configured code set, ``top_tail_saving`` measures a
 mean decode-cycle saving of 13.5% at L = 8 (``make test``), from 0% on UL
@@ -406,7 +459,8 @@ modelled by the harness. The build without the encoder and the build
 without tail mode are not proved. The bounded wait of a tracked descriptor
 under a fair environment (``progress_a``) is checked in ``unit_rings_sva``
 only. Ring clears are left out of ``unit_rings_sva`` as well and are checked
-by the directed cases of ``unit_jobq``.
+by the directed cases of ``unit_jobq`` and by the ``top_ring_move`` and
+``top_cpl_clear_halted`` tests.
 
 A one-line fault planted in a copy of the RTL was tried on each side of the
 write-back split, and both made the proof fail. A blind candidate that queues
@@ -892,9 +946,9 @@ weaknesses found by review or probe.
      - The ring proof leaves out ring clears, changes of ring size and base
        while a ring runs, stream jobs, segmented jobs, descriptors of more
        than two candidates, and the decoder-only and no-tail builds. Ring
-       clears are checked only by the directed cases of ``unit_jobq``, and
-       the bounded wait of a descriptor (``progress_a``) only in
-       ``unit_rings_sva``.
+       clears are checked by the directed cases of ``unit_jobq`` and by the
+       ``top_ring_move`` and ``top_cpl_clear_halted`` tests, and the bounded
+       wait of a descriptor (``progress_a``) only in ``unit_rings_sva``.
    * - Scope of the memory ownership proofs
      - The read-back of ``formal/llr_mem`` is proved for stages 1 to 5 (codes
        up to N = 64). The SRAM macros and the row memories of ``cfec_decmem``
@@ -906,3 +960,48 @@ weaknesses found by review or probe.
        ``unit_encoder``, not in a top-level test, and it has no puncturing,
        shortening, channel interleaving or PC bits (see the row on the
        independent check).
+   * - Request ring moved with a descriptor read in flight
+     - Five ring-move tests fail. With BASE_LO and BASE_HI written
+       (``top_ring_move_dec_two``, ``top_ring_move_blind_two`` and
+       ``top_ring_move_enc_two``), CONS reads 0 right after the move and 4
+       once the read that was in flight at the clear has returned, with
+       nothing posted to the new ring. In ``top_ring_move_blind_one``,
+       ``top_ring_move_blind_two`` and ``top_ring_move_enc_two``, STAT_JOBS
+       and CPL_PROD end one below the number of records written. The design's ring-order assertion (``a_ring_order`` in
+       ``cfec_jobq_result``) fires in all five, and it is the only failure of
+       ``top_ring_move_dec_one``. The runs with three setup writes pass.
+   * - Descriptor read in flight at a ring clear
+     - The specification says that clearing a request ring's enable stops
+       new fetches and that descriptors already fetched still complete, but
+       not what becomes of a descriptor whose read is in flight at the clear.
+       The ring-move tests let such a descriptor, and one posted but not yet
+       read, end without a record, and a record it does get must be the
+       model's. In the current design every descriptor in flight completed
+       and no unread one did.
+   * - LLR_SCALE rewritten with jobs queued
+     - ``top_scale_rewrite`` fails on the design's own assertion
+       (``a_job_stable`` in ``cfec_dec_ctl``), which fires two cycles after
+       the third rewrite. Every record matches one of the two values, in ring
+       order, and the jobs posted after the queue drained use the new value.
+       The dispatch of a job is not seen at the ports, so the test bounds it
+       by the job's doorbell and its record only, and a design that took the
+       value at another point between the two would pass.
+   * - Halted completion ring cleared without ERR_ACK
+     - ``top_cpl_clear_halted``, ``top_cpl_clear_halted_low`` and
+       ``top_cpl_clear_halted_size`` fail. After CPL_EN is cleared, the ring
+       moved and CPL_EN set again, STATUS.CPL_HALTED stays set and the halted
+       record is not written again. The bench writes ERR_ACK about 3,500
+       cycles later to go on, and the record then lands in slot 0 with PHASE
+       1. With ERR_ACK written between the clear and CPL_EN
+       (``top_cpl_clear_halted_ack``) the test passes.
+   * - Payload burst after CPL_EN is cleared
+     - ``top_payload_pause_split`` fails. A payload that crosses a 4 KB
+       boundary went out as two bursts, the first presented 2 cycles after
+       the CTRL write that cleared CPL_EN and the second 6 cycles after it.
+       The test allows 2 cycles for the clear to take effect. The
+       specification says that only a record write can still be in flight
+       after the clear, which excludes the second burst, but it does not say
+       how soon the clear takes effect, and read literally it also excludes a
+       payload burst whose address was accepted before the clear, which the
+       design cannot recall. The tests allow that burst to finish.
+       ``top_payload_pause``, with one burst per payload, passes.
