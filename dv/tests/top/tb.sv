@@ -1446,9 +1446,11 @@ module tb
     foreach (paused[p]) begin
       int held = 0;
       int started = 0;
+      longint nearest = -1;  // the first write presented after the clear, margin included
       for (int i = harness.first_write; i < harness.memory.write_log.size(); i++) begin
         longint valid = harness.memory.write_log[i].valid_cycle;
         longint unsigned address = harness.memory.write_log[i].address;
+        if (valid > paused[p] && valid < resumed[p] && (nearest < 0 || valid < nearest)) nearest = valid;
         if (valid <= paused[p] + 2 || valid >= resumed[p]) continue;
         if (payload_address(address, harness.memory.write_log[i].beats)) begin
           started++;
@@ -1465,8 +1467,8 @@ module tb
             harness.jobs[i].record_cycle > resumed[p])
           held++;
       if (held > held_most) held_most = held;
-      $display("payload_pause: pause %0d from cycle %0d to %0d, %0d writes started in it, %0d jobs loaded and held at its end",
-               p + 1, paused[p], resumed[p], started, held);
+      $display("payload_pause: pause %0d from cycle %0d to %0d, %0d writes started in it, the first %0d cycles after the clear, %0d jobs loaded and held at its end",
+               p + 1, paused[p], resumed[p], started, nearest < 0 ? -1 : nearest - paused[p], held);
     end
     for (int i = harness.first_write; i < harness.memory.write_log.size(); i++)
       bursts += payload_address(harness.memory.write_log[i].address, harness.memory.write_log[i].beats);
