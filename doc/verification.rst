@@ -961,15 +961,20 @@ weaknesses found by review or probe.
        shortening, channel interleaving or PC bits (see the row on the
        independent check).
    * - Request ring moved with a descriptor read in flight
-     - Five ring-move tests fail. With BASE_LO and BASE_HI written
+     - Seven ring-move tests fail. With BASE_LO and BASE_HI written
        (``top_ring_move_dec_two``, ``top_ring_move_blind_two`` and
        ``top_ring_move_enc_two``), CONS reads 0 right after the move and 4
        once the read that was in flight at the clear has returned, with
-       nothing posted to the new ring. In ``top_ring_move_blind_one``,
-       ``top_ring_move_blind_two`` and ``top_ring_move_enc_two``, STAT_JOBS
-       and CPL_PROD end one below the number of records written. The design's ring-order assertion (``a_ring_order`` in
-       ``cfec_jobq_result``) fires in all five, and it is the only failure of
-       ``top_ring_move_dec_one``. The runs with three setup writes pass.
+       nothing posted to the new ring. In every failing blind and encode
+       run, STAT_JOBS and CPL_PROD end one below the number of records
+       written. The design's ring-order assertion (``a_ring_order`` in
+       ``cfec_jobq_result``) fires in the runs with one or two setup writes,
+       and it is the only failure of ``top_ring_move_dec_one``. With three
+       setup writes, ``top_ring_move_dec_three`` passed at its own seed and at
+       five others, and ``top_ring_move_enc_three`` passes at its own seed. At
+       seeds 901 to 903 the encode run failed twice and the blind run twice,
+       and ``top_ring_move_enc_three_seed2`` and ``top_ring_move_blind_three``
+       keep one failing seed of each.
    * - Descriptor read in flight at a ring clear
      - The specification says that clearing a request ring's enable stops
        new fetches and that descriptors already fetched still complete, but
@@ -995,13 +1000,15 @@ weaknesses found by review or probe.
        1. With ERR_ACK written between the clear and CPL_EN
        (``top_cpl_clear_halted_ack``) the test passes.
    * - Payload burst after CPL_EN is cleared
-     - ``top_payload_pause_split`` fails. A payload that crosses a 4 KB
-       boundary went out as two bursts, the first presented 2 cycles after
-       the CTRL write that cleared CPL_EN and the second 6 cycles after it.
-       The test allows 2 cycles for the clear to take effect. The
+     - ``top_payload_pause_split`` fails. When CPL_EN is cleared while a
+       record write is open, the next payload is presented 2 cycles after the
+       CTRL write, in this test and in ``top_payload_pause``, and the test
+       allows 2 cycles for the clear to take effect. A payload that crosses a
+       4 KB boundary then sends its second burst 6 cycles after the CTRL write
+       (3 cycles at seeds 901 to 903, which fail the same way). The
        specification says that only a record write can still be in flight
        after the clear, which excludes the second burst, but it does not say
        how soon the clear takes effect, and read literally it also excludes a
-       payload burst whose address was accepted before the clear, which the
-       design cannot recall. The tests allow that burst to finish.
+       payload burst whose address was accepted before the clear, which
+       cannot be recalled on AXI. The tests allow that burst to finish.
        ``top_payload_pause``, with one burst per payload, passes.
