@@ -961,7 +961,7 @@ weaknesses found by review or probe.
        shortening, channel interleaving or PC bits (see the row on the
        independent check).
    * - Request ring moved with a descriptor read in flight
-     - Seven ring-move tests fail. With BASE_LO and BASE_HI written
+     - Eight ring-move tests are listed as failing. With BASE_LO and BASE_HI written
        (``top_ring_move_dec_two``, ``top_ring_move_blind_two`` and
        ``top_ring_move_enc_two``), CONS reads 0 right after the move and 4
        once the read that was in flight at the clear has returned, with
@@ -970,8 +970,10 @@ weaknesses found by review or probe.
        written. The design's ring-order assertion (``a_ring_order`` in
        ``cfec_jobq_result``) fires in the runs with one or two setup writes,
        and it is the only failure of ``top_ring_move_dec_one``. With three
-       setup writes, ``top_ring_move_dec_three`` passed at its own seed and at
-       five others, and ``top_ring_move_enc_three`` passes at its own seed. At
+       setup writes, ``top_ring_move_dec_three`` passed at its own seed, at
+       five others and in Verilator. ``top_ring_move_enc_three`` passes at its
+       own seed in the simulator but fails in Verilator, whose random draws
+       differ, so it is listed as a known failure and left out of coverage. At
        seeds 901 to 903 the encode run failed twice and the blind run twice,
        and ``top_ring_move_enc_three_seed2`` and ``top_ring_move_blind_three``
        keep one failing seed of each.
