@@ -60,6 +60,14 @@ ranges of their link in the same way, with both addresses checked. Every bit of
 words 0 and 2 outside TAG, LINK and RNTI is reserved. A segmented uplink encode
 descriptor is accepted, because the encoder runs the two blocks itself.
 
+A ring clear can come while descriptor reads of that ring are in flight. The
+fetch unit counts the reads in flight per ring, and at a clear it takes all of
+them as stale. Reads return in request order, so the next returns of that ring
+are exactly the stale ones. They leave CONS and the read position alone, and
+their descriptors still go on as jobs of the old ring. We count rather than tag
+each read with an epoch bit, because a one-bit epoch matches again after two
+clears and a read can stay out for any number of them.
+
 ``cfec_jobq_table`` reads the candidate table of each blind descriptor with one
 request on the table client, up to 1 KB, while the previous descriptor's
 candidates are still leaving. Here the sticky error flag of the DMA is what we

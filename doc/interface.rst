@@ -398,13 +398,26 @@ read, and never reads beyond PROD. The completion ring is full when
 BASE and SIZE of a ring take effect only while the ring is disabled. A write
 to either while the ring's enable bit (or CPL_EN) is set is ignored. A write
 to BASE or SIZE of a disabled ring also sets both of its indices to 0 and, for
-the completion ring, PHASE to 1. Clearing a request ring's enable stops new
-fetches; descriptors already fetched still complete. Clearing CPL_EN holds
-finished jobs in the write-back stage, payload writes included, until it is
-set again. A record write can still be in flight after CPL_EN is cleared. If
-the completion ring is then cleared, that write does not count: its response
-is ignored, CPL_PROD stays at 0, and the record is written again into slot 0
-of the cleared ring with PHASE 1 once CPL_EN is set. A record that halted the
+the completion ring, PHASE to 1. Such a write is called a clear below.
+
+Clearing a request ring's enable stops new descriptor reads, and every
+descriptor whose read was issued still completes. This holds for a read that
+returns after the ring has been cleared, once or several times. Such a
+descriptor completes as a descriptor of the old ring. Its record carries the
+TAG that was read and its slot in the old ring as INDEX, and it comes before
+the record of any descriptor of the cleared ring. Its return moves neither
+CONS nor the read position of the cleared ring, so CONS reads 0 until the
+first descriptor of the cleared ring has been read. Its tail entry is taken
+when its read returns. At most two descriptor reads of a ring are in flight
+at a time, so at most two descriptors complete in this way after a clear.
+
+Clearing CPL_EN holds finished jobs in the write-back stage, payload writes
+included, until it is set again.
+
+A record write can still be in flight after CPL_EN is cleared. If the
+completion ring is then cleared, that write does not count. Its response is
+ignored, CPL_PROD stays at 0, and the record is written again into slot 0 of
+the cleared ring with PHASE 1 once CPL_EN is set. A record that halted the
 ring and is cleared before ERR_ACK is retried the same way. Software should
 not read the old ring after clearing it, because the first copy of such a
 record may still land there.

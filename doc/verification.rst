@@ -59,6 +59,8 @@ Bench          What it checks
                segmented job, the encode path, the tail entry copied at fetch
                with rewrites around the fetch edge, builds without the
                encoder and without tail mode
+``jobq``       directed cases (``unit_jobq_cases``): descriptor reads in
+               flight across one, two and three clears of their ring
 ``blind``      the table reader and result entries: entry addresses and
                count, TABLE_ERR fill, the record after every entry's B
                response, CAND_PASS and CAND_ERR, turn-taking with the decode
@@ -406,7 +408,7 @@ modelled by the harness. The build without the encoder and the build
 without tail mode are not proved. The bounded wait of a tracked descriptor
 under a fair environment (``progress_a``) is checked in ``unit_rings_sva``
 only. Ring clears are left out of ``unit_rings_sva`` as well and are checked
-by the directed cases of ``unit_jobq``.
+by ``unit_jobq`` and ``unit_jobq_cases``.
 
 A one-line fault planted in a copy of the RTL was tried on each side of the
 write-back split, and both made the proof fail. A blind candidate that queues
@@ -892,9 +894,9 @@ weaknesses found by review or probe.
      - The ring proof leaves out ring clears, changes of ring size and base
        while a ring runs, stream jobs, segmented jobs, descriptors of more
        than two candidates, and the decoder-only and no-tail builds. Ring
-       clears are checked only by the directed cases of ``unit_jobq``, and
-       the bounded wait of a descriptor (``progress_a``) only in
-       ``unit_rings_sva``.
+       clears are checked only in simulation (``unit_jobq`` and
+       ``unit_jobq_cases``), and the bounded wait of a descriptor
+       (``progress_a``) only in ``unit_rings_sva``.
    * - Scope of the memory ownership proofs
      - The read-back of ``formal/llr_mem`` is proved for stages 1 to 5 (codes
        up to N = 64). The SRAM macros and the row memories of ``cfec_decmem``

@@ -46,7 +46,6 @@ module cfec_jobq_fetch
   typedef struct packed {
     ring_e                 ring;
     logic [RING_IDX_W-1:0] index;
-    logic                  epoch;
   } fetch_tag_t;
 
   // ---------------------------------------------------------------------------
@@ -57,9 +56,12 @@ module cfec_jobq_fetch
   logic [REQ_RINGS-1:0][RING_IDX_W-1:0] fetch_nxt;
   logic [REQ_RINGS-1:0][RING_IDX_W-1:0] cons_r;
   logic [REQ_RINGS-1:0][RING_IDX_W-1:0] cons_nxt;
-  logic [REQ_RINGS-1:0]                 epoch_r;
   logic [REQ_RINGS-1:0][    HELD_W-1:0] held_r;
   logic [REQ_RINGS-1:0][    HELD_W-1:0] held_nxt;
+  logic [REQ_RINGS-1:0][    HELD_W-1:0] reads_r;  // descriptor reads in flight
+  logic [REQ_RINGS-1:0][    HELD_W-1:0] reads_nxt;
+  logic [REQ_RINGS-1:0][    HELD_W-1:0] stale_r;  // of those, issued before the last clear
+  logic [REQ_RINGS-1:0][    HELD_W-1:0] stale_nxt;
   logic [REQ_RINGS-1:0]                 eligible;
   logic [REQ_RINGS-1:0]                 posted;
   logic [REQ_RINGS-1:0]                 job_pop;
@@ -113,11 +115,9 @@ module cfec_jobq_fetch
   always_comb begin
     tag_push.ring  = ring_e'(pick);
     tag_push.index = '0;
-    tag_push.epoch = 1'b0;
     for (int ring = 0; ring < REQ_RINGS; ring++) begin
       if (pick == RING_SEL_W'(ring)) begin
         tag_push.index = fetch_r[ring];
-        tag_push.epoch = epoch_r[ring];
       end
     end
   end
@@ -469,13 +469,23 @@ module cfec_jobq_fetch
   // ---------------------------------------------------------------------------
   // INDICES AND CREDITS
   // ---------------------------------------------------------------------------
+  // Reads return in request order, so the reads of a ring still in flight at a clear are the next
+  // of that ring to return. Counting them keeps them off the new indices however many clears
+  // follow, and their descriptors still go on as jobs of the old ring.
   always_comb begin
     for (int ring = 0; ring < REQ_RINGS; ring++) begin
-      fetch_nxt[ring] = fetch_r[ring];
-      cons_nxt[ring]  = cons_r[ring];
-      held_nxt[ring]  = held_r[ring];
+      logic issued;
+      logic returned;
+      issued = req_load && (pick == RING_SEL_W'(ring));
+      returned = tag_pop && (tag_head.ring == ring_e'(ring));
 
-      if (req_load && (pick == RING_SEL_W'(ring))) begin
+      fetch_nxt[ring] = fetch_r[ring];
+      cons_nxt[ring] = cons_r[ring];
+      held_nxt[ring] = held_r[ring];
+      reads_nxt[ring] = reads_r[ring] + HELD_W'(issued) - HELD_W'(returned);
+      stale_nxt[ring] = stale_r[ring];
+
+      if (issued) begin
         fetch_nxt[ring] = (fetch_r[ring] + 1'b1) & mask[ring];
         held_nxt[ring]  = held_nxt[ring] + 1'b1;
       end
@@ -484,14 +494,16 @@ module cfec_jobq_fetch
         held_nxt[ring] = held_nxt[ring] - 1'b1;
       end
 
-      // A read issued before a ring clear returns without moving the new indices.
-      if (tag_pop && (tag_head.ring == ring_e'(ring)) && (tag_head.epoch == epoch_r[ring])) begin
+      if (returned && (stale_r[ring] != '0)) begin
+        stale_nxt[ring] = stale_r[ring] - 1'b1;
+      end else if (returned) begin
         cons_nxt[ring] = (tag_head.index + 1'b1) & mask[ring];
       end
 
       if (i_cfg.ring_clear[ring]) begin
         fetch_nxt[ring] = '0;
         cons_nxt[ring]  = '0;
+        stale_nxt[ring] = reads_nxt[ring];
       end
     end
   end
@@ -501,12 +513,14 @@ module cfec_jobq_fetch
       fetch_r <= '0;
       cons_r  <= '0;
       held_r  <= '0;
-      epoch_r <= '0;
+      reads_r <= '0;
+      stale_r <= '0;
     end else begin
       fetch_r <= fetch_nxt;
       cons_r  <= cons_nxt;
       held_r  <= held_nxt;
-      epoch_r <= epoch_r ^ i_cfg.ring_clear[REQ_RINGS-1:0];
+      reads_r <= reads_nxt;
+      stale_r <= stale_nxt;
     end
   end
 
@@ -519,6 +533,44 @@ module cfec_jobq_fetch
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  localparam int unsigned SHADOW_PTR_W = $clog2(OUTSTANDING);
+
+  logic [ OUTSTANDING-1:0]                 shadow_stale_r;
+  logic [ OUTSTANDING-1:0][RING_SEL_W-1:0] shadow_ring_r;
+  logic [SHADOW_PTR_W-1:0]                 shadow_head_r;
+  logic [SHADOW_PTR_W-1:0]                 shadow_tail_r;
+  logic [   REQ_RINGS-1:0][RING_IDX_W-1:0] cons_after_head;
+
+  always_comb begin
+    for (int ring = 0; ring < REQ_RINGS; ring++) begin
+      cons_after_head[ring] = (tag_head.index + 1'b1) & mask[ring];
+    end
+  end
+
+  // Reads in flight, each marked when its ring is cleared behind it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_stale_r <= '0;
+      shadow_ring_r  <= '0;
+      shadow_head_r  <= '0;
+      shadow_tail_r  <= '0;
+    end else begin
+      for (int entry = 0; entry < OUTSTANDING; entry++) begin
+        if (i_cfg.ring_clear[shadow_ring_r[entry]]) begin
+          shadow_stale_r[entry] <= 1'b1;
+        end
+      end
+      if (req_load) begin
+        shadow_stale_r[shadow_tail_r] <= 1'b0;
+        shadow_ring_r[shadow_tail_r] <= pick;
+        shadow_tail_r <= shadow_tail_r + 1'b1;
+      end
+      if (tag_pop) begin
+        shadow_head_r <= shadow_head_r + 1'b1;
+      end
+    end
+  end
+
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rd_req_valid && !i_rd_req_ready |=> o_rd_req_valid && $stable(
@@ -578,6 +630,24 @@ module cfec_jobq_fetch
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         req_load && (pick == RING_SEL_W'(ring)) |->
         i_cfg.ring_en[ring] && ((i_cfg.req_prod[ring] & mask[ring]) != fetch_r[ring]));
+
+    a_reads_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (reads_r[ring] <= held_r[ring]) && (stale_r[ring] <= reads_r[ring]));
+
+    a_stale_keeps_cons :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        tag_pop && (tag_head.ring == ring_e'(ring)) && shadow_stale_r[shadow_head_r] &&
+        !i_cfg.ring_clear[ring] |=> $stable(
+        cons_r[ring]
+    ));
+
+    a_fresh_moves_cons :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        tag_pop && (tag_head.ring == ring_e'(ring)) && !shadow_stale_r[shadow_head_r] &&
+        !i_cfg.ring_clear[ring] |=> (cons_r[ring] == $past(
+        cons_after_head[ring]
+    )));
   end
 
   // The copy matches the table whenever the table held still over the fetch edge.

@@ -380,18 +380,32 @@ module cfec_jobq_result
   logic [REQ_RINGS-1:0]                 order_known_nxt;
   logic [REQ_RINGS-1:0][RING_IDX_W-1:0] order_next_r;
   logic [REQ_RINGS-1:0][RING_IDX_W-1:0] order_next_nxt;
+  logic [REQ_RINGS-1:0][           1:0] order_restarts_r;  // clears not yet followed by slot 0
+  logic [REQ_RINGS-1:0][           1:0] order_restarts_nxt;
+  logic                                 order_ok;
 
-  // Ring order model, advanced by the job that queues the record. A ring clear forgets the
-  // expected index.
+  // Ring order model, advanced by the job that queues the record. Descriptors read before a ring
+  // clear still complete, so after a clear the order either goes on or starts again at slot 0.
   always_comb begin
     order_known_nxt = order_known_r;
-    order_next_nxt  = order_next_r;
+    order_next_nxt = order_next_r;
+    order_restarts_nxt = order_restarts_r;
+    order_ok = (take_rec.index == order_next_r[take_rec.ring]) ||
+        ((take_rec.index == '0) && (order_restarts_r[take_rec.ring] != '0));
     if (p_take && take_push) begin
+      if ((take_rec.index != order_next_r[take_rec.ring]) &&
+          (order_restarts_r[take_rec.ring] != '0)) begin
+        order_restarts_nxt[take_rec.ring] = order_restarts_r[take_rec.ring] - 1'b1;
+      end
       order_known_nxt[take_rec.ring] = 1'b1;
       order_next_nxt[take_rec.ring] = (take_rec.index + 1'b1) &
           ring_mask(i_cfg.ring_log2[take_rec.ring]);
     end
-    order_known_nxt = order_known_nxt & ~i_cfg.ring_clear[REQ_RINGS-1:0];
+    for (int ring = 0; ring < REQ_RINGS; ring++) begin
+      if (i_cfg.ring_clear[ring] && (order_restarts_nxt[ring] != '1)) begin
+        order_restarts_nxt[ring] = order_restarts_nxt[ring] + 1'b1;
+      end
+    end
   end
 
   logic [CAND_IDX_W-1:0] cand_next_r;
@@ -399,11 +413,13 @@ module cfec_jobq_result
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       order_known_r <= '0;
-      order_next_r  <= '0;
-      cand_next_r   <= '0;
+      order_next_r <= '0;
+      order_restarts_r <= '0;
+      cand_next_r <= '0;
     end else begin
       order_known_r <= order_known_nxt;
-      order_next_r  <= order_next_nxt;
+      order_next_r <= order_next_nxt;
+      order_restarts_r <= order_restarts_nxt;
       if (p_take && take_blind) begin
         cand_next_r <= i_dec_res.job.cand_last ? '0 : i_dec_res.job.cand_index + 1'b1;
       end
@@ -412,7 +428,7 @@ module cfec_jobq_result
 
   a_ring_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      p_take && order_known_r[take_rec.ring] |-> (take_rec.index == order_next_r[take_rec.ring]));
+      p_take && order_known_r[take_rec.ring] |-> order_ok);
 
   a_take_ring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

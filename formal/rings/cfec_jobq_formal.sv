@@ -119,7 +119,6 @@ module cfec_jobq_formal
   typedef struct packed {
     ring_e                 ring;
     logic [RING_IDX_W-1:0] index;
-    logic                  epoch;
   } fetch_tag_t;
 
   typedef struct packed {
@@ -1425,7 +1424,8 @@ module cfec_jobq_formal
   logic        [           REQ_RINGS-1:0][RING_IDX_W-1:0] fetch_mask;
   logic        [           REQ_RINGS-1:0][AXI_ADDR_W-1:0] fetch_addr;
   logic        [           REQ_RINGS-1:0][           1:0] fetch_held;
-  logic        [           REQ_RINGS-1:0]                 fetch_epoch;
+  logic        [           REQ_RINGS-1:0][           1:0] fetch_reads;
+  logic        [           REQ_RINGS-1:0][           1:0] fetch_stale;
   logic                                                   fetch_beat;
   logic        [          AXI_DATA_W-1:0]                 fetch_low;
   logic                                                   fetch_low_err;
@@ -1513,7 +1513,8 @@ module cfec_jobq_formal
   assign fetch_mask = u_jobq.u_fetch.mask;
   assign fetch_addr = u_jobq.u_fetch.fetch_addr;
   assign fetch_held = u_jobq.u_fetch.held_r;
-  assign fetch_epoch = u_jobq.u_fetch.epoch_r;
+  assign fetch_reads = u_jobq.u_fetch.reads_r;
+  assign fetch_stale = u_jobq.u_fetch.stale_r;
   assign fetch_beat = u_jobq.u_fetch.beat_r;
   assign fetch_low = u_jobq.u_fetch.low_r;
   assign fetch_low_err = u_jobq.u_fetch.low_err_r;
@@ -1639,6 +1640,11 @@ module cfec_jobq_formal
               (TOTAL_W'(requested - fetched_total_r[ring]) > posted)) begin
         fetch_ok = 1'b0;
       end
+      // reads in flight, none of them from before a clear
+      if ((TOTAL_W'(fetch_reads[ring]) != TOTAL_W'(requested - fetched_total_r[ring])) ||
+          (fetch_stale[ring] != '0)) begin
+        fetch_ok = 1'b0;
+      end
       held = TOTAL_W'(requested - fetched_total_r[ring]) + TOTAL_W'(queued[ring]) +
           TOTAL_W'(fetch_desc_valid && (fetch_desc_ring == ring_e'(ring))) +
           TOTAL_W'(fetch_chk_valid && (fetch_chk_ring == ring_e'(ring)));
@@ -1668,15 +1674,13 @@ module cfec_jobq_formal
         if (4'(step) < 4'(u_readq.count_r)) begin
           if ((read_entry.ring == 2'd3) || (tag_entry.ring != ring_e'(read_entry.ring)) ||
               (tag_entry.index != RING_IDX_W'(read_entry.slot)) ||
-              (tag_entry.epoch != fetch_epoch[read_entry.ring]) ||
               (read_entry.slot != slot_t'(fetched_total_r[read_entry.ring] + rank[read_entry.ring]))) begin
             tags_ok = 1'b0;
           end
           if (read_entry.ring != 2'd3) rank[read_entry.ring] = rank[read_entry.ring] + 1'b1;
         end else if ((4'(step) == 4'(u_readq.count_r)) && fetch_req_valid) begin
           if ((tag_entry.ring != ring_e'(req_ring)) ||
-              (tag_entry.index != RING_IDX_W'(req_slot)) ||
-              (tag_entry.epoch != fetch_epoch[req_ring])) begin
+              (tag_entry.index != RING_IDX_W'(req_slot))) begin
             tags_ok = 1'b0;
           end
         end
