@@ -60,6 +60,12 @@ ranges of their link in the same way, with both addresses checked. Every bit of
 words 0 and 2 outside TAG, LINK and RNTI is reserved. A segmented uplink encode
 descriptor is accepted, because the encoder runs the two blocks itself.
 
+The tail entry and LLR_SCALE are copied at the edge that takes the second beat
+of a descriptor, which is the edge that moves CONS past it, and a job without
+SCALE_OVR carries the copied FACTOR and SHIFT from then on. The job offered to
+the decoder therefore never changes while it waits, and software can tell from
+CONS which descriptors a rewrite still reaches.
+
 A ring clear can come while descriptor reads of that ring are in flight. The
 fetch unit counts the reads in flight per ring, and at a clear it takes all of
 them as stale. Reads return in request order, so the next returns of that ring
@@ -76,7 +82,8 @@ want, because every entry after a failed beat must get ``TABLE_ERR``. Each
 entry address, checked against the downlink ranges. The candidates carry their
 table position and a last flag. ``cfec_jobq`` picks the decode and blind rings
 in turn and holds the blind ring until the last candidate of a descriptor has
-been dispatched. LLR_SCALE is applied there, as each job leaves.
+been dispatched. Every candidate carries the FACTOR and SHIFT of its
+descriptor.
 
 ``cfec_jobq`` also hands checked encode jobs to the encoder, one at a time. An
 empty encode job waits until the encoder has returned its job and then goes

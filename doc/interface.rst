@@ -407,9 +407,10 @@ descriptor completes as a descriptor of the old ring. Its record carries the
 TAG that was read and its slot in the old ring as INDEX, and it comes before
 the record of any descriptor of the cleared ring. Its return moves neither
 CONS nor the read position of the cleared ring, so CONS reads 0 until the
-first descriptor of the cleared ring has been read. Its tail entry is taken
-when its read returns. At most two descriptor reads of a ring are in flight
-at a time, so at most two descriptors complete in this way after a clear.
+first descriptor of the cleared ring has been read. Its tail entry and
+LLR_SCALE are taken when its read returns. At most two descriptor reads of a
+ring are in flight at a time, so at most two descriptors complete in this way
+after a clear.
 
 Clearing CPL_EN holds finished jobs in the write-back stage, payload writes
 included, until it is set again.
@@ -444,7 +445,7 @@ Where requests meet
    * - A tail-table rewrite while jobs are queued
      - A job uses the entry as it stood when CONS moved past its descriptor, as stated under Tail mode.
    * - An LLR_SCALE rewrite while jobs are queued
-     - A job uses the value as it stands when it is dispatched.
+     - A job uses LLR_SCALE as it stood when CONS moved past its descriptor. The value holds every write that took effect before CONS moved and none that took effect with it or later. The candidates of a blind-search descriptor all use the value of their descriptor.
    * - A STREAM_TIMEOUT rewrite while a job waits
      - The new value applies from the next cycle, counted from the job's start of waiting.
    * - ERR_ACK while the completion ring is not halted
@@ -532,8 +533,8 @@ range::
 
     y = clamp(floor((x * f + r) / 2^s), -31, 31),   r = 2^(s-1) if s > 0 else 0
 
-FACTOR and SHIFT come from the descriptor when SCALE_OVR is set and from
-LLR_SCALE otherwise.
+FACTOR and SHIFT come from the descriptor when SCALE_OVR is set and otherwise
+from LLR_SCALE as it stood when CONS moved past the descriptor.
 
 Rate recovery
 -------------

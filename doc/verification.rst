@@ -60,7 +60,9 @@ Bench          What it checks
                with rewrites around the fetch edge, builds without the
                encoder and without tail mode
 ``jobq``       directed cases (``unit_jobq_cases``): descriptor reads in
-               flight across one, two and three clears of their ring
+               flight across one, two and three clears of their ring, and
+               LLR_SCALE rewrites while a job waits at the decoder and around
+               the fetch edge
 ``blind``      the table reader and result entries: entry addresses and
                count, TABLE_ERR fill, the record after every entry's B
                response, CAND_PASS and CAND_ERR, turn-taking with the decode
@@ -403,7 +405,7 @@ completion ring (22).
 
 The proof leaves out ring clears, changes of ring size and base while a ring
 runs, stream jobs, segmented jobs, descriptors of more than two candidates,
-payload contents and LLR_SCALE. The decoder, the encoder and the DMA are
+payload contents and LLR_SCALE rewrites. The decoder, the encoder and the DMA are
 modelled by the harness. The build without the encoder and the build
 without tail mode are not proved. The bounded wait of a tracked descriptor
 under a fair environment (``progress_a``) is checked in ``unit_rings_sva``

@@ -176,14 +176,7 @@ module cfec_jobq
   assign cand_ready = i_dec_job_ready && pick_blind;
   assign dec_job_fire = o_dec_job_valid && i_dec_job_ready;
 
-  // LLR_SCALE is applied as the job leaves, so a rewrite reaches every job not yet dispatched.
-  always_comb begin
-    o_dec_job = pick_blind ? cand_job : fetch_job;
-    if (!o_dec_job.scale_ovr) begin
-      o_dec_job.factor = i_cfg.scale_factor;
-      o_dec_job.shift  = i_cfg.scale_shift;
-    end
-  end
+  assign o_dec_job = pick_blind ? cand_job : fetch_job;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -376,6 +369,12 @@ module cfec_jobq
   a_dec_job_ring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_dec_job_valid |-> (o_dec_job.ring == (pick_blind ? RING_BLIND : RING_DEC)));
+
+  a_dec_job_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_dec_job_valid && !i_dec_job_ready |=> o_dec_job_valid && $stable(
+      o_dec_job
+  ));
 
   a_blind_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -243,13 +243,22 @@ module cfec_jobq_fetch
   end
 
   // ---------------------------------------------------------------------------
-  // TAIL ENTRY
+  // TAIL ENTRY AND LLR SCALE
   // ---------------------------------------------------------------------------
-  tail_entry_t desc_tail;  // entry of desc_r, 0 without TAIL_EN
+  tail_entry_t               desc_tail;  // entry of desc_r, 0 without TAIL_EN
+  logic        [SCALE_W-1:0] scale_factor_r;
+  logic        [SHIFT_W-1:0] scale_shift_r;
 
-  // The entry is copied from word 0 of the first beat at the edge that moves CONS past the
-  // descriptor. CONS then tells software which descriptors a rewrite can still reach, and the
-  // five registers of the entry are taken in one cycle.
+  // Both are copied at the edge that takes the second beat, which is the edge that moves CONS past
+  // the descriptor. CONS then tells software which descriptors a rewrite can still reach, and the
+  // five registers of the tail entry are taken in one cycle.
+  always_ff @(posedge i_clk) begin
+    if (tag_pop) begin
+      scale_factor_r <= i_cfg.scale_factor;
+      scale_shift_r  <= i_cfg.scale_shift;
+    end
+  end
+
   if (TAIL) begin : g_tail_copy
     /* verilator lint_off UNUSEDSIGNAL */
     desc_w0_t    first_w0;  // only TAIL_EN and TAIL_IDX are used here
@@ -342,8 +351,8 @@ module cfec_jobq_fetch
       job_fields.tail_en = desc_r.w0.tail_en;
       job_fields.tail = desc_tail;
       job_fields.rnti_mask = desc_r.w2.rnti_mask;
-      job_fields.factor = desc_r.w2.factor;
-      job_fields.shift = desc_r.w2.shift;
+      job_fields.factor = desc_r.w0.scale_ovr ? desc_r.w2.factor : scale_factor_r;
+      job_fields.shift = desc_r.w0.scale_ovr ? desc_r.w2.shift : scale_shift_r;
       job_fields.in_addr = desc_r.in_addr[AXI_ADDR_W-1:0];
       job_fields.out_addr = desc_r.out_addr[AXI_ADDR_W-1:0];
       job_fields.scale_ovr = desc_r.w0.scale_ovr;

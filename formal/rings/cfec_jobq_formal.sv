@@ -72,6 +72,8 @@ module cfec_jobq_formal
   localparam logic [A_W-1:0] A_DL = A_W'(40);
   localparam logic [A_W-1:0] A_UL = A_W'(200);
   localparam logic [A_W-1:0] A_SHORT = A_W'(4);  // below A_MIN
+  localparam logic [SCALE_W-1:0] SCALE_FACTOR = 8'd3;  // LLR_SCALE, held still
+  localparam logic [SHIFT_W-1:0] SCALE_SHIFT = 4'd1;
 
   // Descriptor kinds, the same four on the decode and blind rings
   localparam logic [1:0] KIND_ONE = 2'd0;  // downlink decode or one candidate
@@ -252,8 +254,8 @@ module cfec_jobq_formal
       job.tail_en = desc.w0.tail_en;
       job.tail = (TAIL && desc.w0.tail_en) ? tail : '0;
       job.rnti_mask = desc.w2.rnti_mask;
-      job.factor = desc.w2.factor;
-      job.shift = desc.w2.shift;
+      job.factor = desc.w0.scale_ovr ? desc.w2.factor : SCALE_FACTOR;
+      job.shift = desc.w0.scale_ovr ? desc.w2.shift : SCALE_SHIFT;
       job.in_addr = desc.in_addr[AXI_ADDR_W-1:0];
       job.out_addr = desc.out_addr[AXI_ADDR_W-1:0];
       job.scale_ovr = desc.w0.scale_ovr;
@@ -538,7 +540,8 @@ module cfec_jobq_formal
       cfg.req_prod[ring] = RING_IDX_W'(slot_t'(post_total_r[ring]));
     end
     cfg.cpl_cons = RING_IDX_W'(sw_cons_r);
-    cfg.scale_factor = 8'd1;
+    cfg.scale_factor = SCALE_FACTOR;
+    cfg.scale_shift = SCALE_SHIFT;
     cfg.err_ack = grant[CH_ERR_ACK];
     // a tail table whose entries all differ, held still
     for (int entry = 0; entry < TAIL_ENTRIES; entry++) begin
@@ -1426,6 +1429,8 @@ module cfec_jobq_formal
   logic        [           REQ_RINGS-1:0][           1:0] fetch_held;
   logic        [           REQ_RINGS-1:0][           1:0] fetch_reads;
   logic        [           REQ_RINGS-1:0][           1:0] fetch_stale;
+  logic        [             SCALE_W-1:0]                 fetch_scale_factor;
+  logic        [             SHIFT_W-1:0]                 fetch_scale_shift;
   logic                                                   fetch_beat;
   logic        [          AXI_DATA_W-1:0]                 fetch_low;
   logic                                                   fetch_low_err;
@@ -1515,6 +1520,8 @@ module cfec_jobq_formal
   assign fetch_held = u_jobq.u_fetch.held_r;
   assign fetch_reads = u_jobq.u_fetch.reads_r;
   assign fetch_stale = u_jobq.u_fetch.stale_r;
+  assign fetch_scale_factor = u_jobq.u_fetch.scale_factor_r;
+  assign fetch_scale_shift = u_jobq.u_fetch.scale_shift_r;
   assign fetch_beat = u_jobq.u_fetch.beat_r;
   assign fetch_low = u_jobq.u_fetch.low_r;
   assign fetch_low_err = u_jobq.u_fetch.low_err_r;
@@ -2485,7 +2492,8 @@ module cfec_jobq_formal
       if ((ring == RING_CPL) || (fetch_desc_index != RING_IDX_W'(slot_t'(ord))) ||
           (fetch_desc != desc) || (fetch_desc_err != read_err_r[ring][ord]) ||
           (fetch_desc_tail != ((TAIL && desc.w0.tail_en) ?
-                                        tail_table[desc.w0.tail_idx] : '0))) begin
+                                        tail_table[desc.w0.tail_idx] : '0)) ||
+          (fetch_scale_factor != SCALE_FACTOR) || (fetch_scale_shift != SCALE_SHIFT)) begin
         checks_ok = 1'b0;
       end
     end

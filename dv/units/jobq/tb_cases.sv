@@ -659,11 +659,70 @@ module tb_cases;
     check_record(2, CPL_BASE, 2, tag_new, 0, 1'b1);
   endtask
 
+  // The first job waits at the decoder while LLR_SCALE is rewritten, and later rewrites land
+  // just before and at the fetch edge of their descriptors. Every job carries the value that
+  // stood when CONS moved past its descriptor, or its own with SCALE_OVR.
+  task automatic case_scale();
+    int unsigned tags[6];
+    start_case("LLR_SCALE rewrites");
+    ring_log2[RING_DEC] <= 4'd3;
+    scale_next = 12'h520;
+    foreach (tags[i]) tags[i] = 'h200 + i;
+    post(DEC_BASE, 0, tags[0], 40);
+    post(DEC_BASE, 1, tags[1], 40);
+    post(DEC_BASE, 2, tags[2], 40);
+    post(DEC_BASE, 3, tags[3], 40);
+    post(DEC_BASE, 4, tags[4], 40, 1'b1, 8'h9C, 4'h6);
+    post(DEC_BASE, 5, tags[5], 40);
+    scale_window[tags[2]] = WINDOW_BEFORE;
+    scale_window[tags[3]] = WINDOW_SAME;
+    scale_window[tags[5]] = WINDOW_SAME;
+    dec_accept = 1'b0;
+    @(posedge clk);
+    set_scale(12'h3_40);
+    @(posedge clk);
+    ring_en[RING_DEC]  <= 1'b1;
+    req_prod[RING_DEC] <= 12'd6;
+    `WAIT_FOR(dec_job_valid, "job offered")
+    wait_cycles(20);
+    set_scale(12'h7_F1);
+    wait_cycles(20);
+    set_scale(12'h2_0A);
+    wait_cycles(20);
+    dec_accept = 1'b1;
+    `WAIT_FOR(taken.size() == 6, "six jobs")
+    foreach (tags[i]) begin
+      logic [SCALE_W+SHIFT_W-1:0] want;
+      if (i >= taken.size()) break;
+      want = (i == 4) ? 12'h6_9C : scale_at(fetch_cycle[tags[i]]);
+      if ((taken[i].tag != 16'(tags[i])) || ({taken[i].shift, taken[i].factor} != want)) begin
+        fail($sformatf(
+             "job %0h has shift %0h factor %0h, expected tag %0h shift %0h factor %0h",
+             taken[i].tag,
+             taken[i].shift,
+             taken[i].factor,
+             tags[i],
+             want[11:8],
+             want[7:0]
+             ));
+      end
+    end
+    // The windows must have landed where they were aimed
+    if (scale_at(fetch_cycle[tags[2]]) == scale_at(fetch_cycle[tags[2]] - 1)) begin
+      fail("no rewrite before the fetch edge of the third descriptor");
+    end
+    if (scale_at(fetch_cycle[tags[3]] + 1) == scale_at(fetch_cycle[tags[3]])) begin
+      fail("no rewrite at the fetch edge of the fourth descriptor");
+    end
+    `WAIT_FOR(records.size() == 6, "six records")
+  endtask
+
   // ---------------------------------------------------------------------------
   // RUN
   // ---------------------------------------------------------------------------
   initial begin
     for (int clears = 1; clears <= 3; clears++) case_stale_reads(clears);
+    case_scale();
     wait_cycles(20);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
