@@ -102,7 +102,9 @@ completion ring, records first when both wait. The next job's payload write
 overlaps the current record write. Write dones return in request order, so
 the done of the last entry write stands for the whole descriptor and carries
 any error of an earlier entry write with it. A record write error halts the
-ring with the record latched. ERR_ACK retries the same slot and phase.
+ring with the record latched. ERR_ACK retries the same slot and phase. A clear
+of the halted ring also ends the halt, and the retry then goes to slot 0 of the
+cleared ring with PHASE 1 once CPL_EN is set.
 
 Decoder job pipeline
 ~~~~~~~~~~~~~~~~~~~~

@@ -419,9 +419,10 @@ A record write can still be in flight after CPL_EN is cleared. If the
 completion ring is then cleared, that write does not count. Its response is
 ignored, CPL_PROD stays at 0, and the record is written again into slot 0 of
 the cleared ring with PHASE 1 once CPL_EN is set. A record that halted the
-ring and is cleared before ERR_ACK is retried the same way. Software should
-not read the old ring after clearing it, because the first copy of such a
-record may still land there.
+ring and is cleared before ERR_ACK is retried the same way, without ERR_ACK
+(see Completion-record write errors). Software should not read the old ring
+after clearing it, because the first copy of such a record may still land
+there.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
@@ -478,8 +479,17 @@ An error response on a completion record write halts the completion ring.
 The record and its slot are latched in ERR_REC0..3 and ERR_SLOT, CPL_PROD does
 not advance, STATUS.CPL_HALTED is set, and CPL_WRITE_ERR is raised. Finished
 jobs wait behind the halted record. Writing 1 to ERR_ACK retries the same
-record in the same slot with the same PHASE; on success the ring resumes and
+record in the same slot with the same PHASE. On success the ring resumes and
 nothing after it is lost.
+
+The ring stays halted until ERR_ACK is written or the ring is cleared, and
+STATUS.CPL_HALTED then reads 0. After a clear the record is written into
+slot 0 of the cleared ring with PHASE 1 once CPL_EN is set, with no ERR_ACK
+needed. An ERR_ACK written after the clear is ignored, as the ring is no
+longer halted. Neither ERR_ACK nor a clear changes ERR_REC0..3, ERR_SLOT or
+IRQ_STATUS, so the latched record stays until the next record write error.
+The retried record counts in STAT_JOBS and towards CPL once its write
+succeeds, and it raises CPL_WRITE_ERR again only if its own write fails.
 
 Stream input
 ------------

@@ -58,11 +58,13 @@ Bench          What it checks
                every PARAM_ERR rule, load errors, the two code blocks of a
                segmented job, the encode path, the tail entry copied at fetch
                with rewrites around the fetch edge, builds without the
-               encoder and without tail mode
+               encoder and without tail mode, and a halted completion ring
+               cleared without ERR_ACK
 ``jobq``       directed cases (``unit_jobq_cases``): descriptor reads in
-               flight across one, two and three clears of their ring, and
+               flight across one, two and three clears of their ring,
                LLR_SCALE rewrites while a job waits at the decoder and around
-               the fetch edge
+               the fetch edge, and a halted completion ring cleared with no
+               ERR_ACK and with one after the clear
 ``blind``      the table reader and result entries: entry addresses and
                count, TABLE_ERR fill, the record after every entry's B
                response, CAND_PASS and CAND_ERR, turn-taking with the decode

@@ -297,8 +297,9 @@ module cfec_jobq_cpl
             stat_error_r <= (rec_r.status != ST_OK) && (rec_r.status != ST_CRC_FAIL);
           end
         end
+        // A clear ends the halt as ERR_ACK does, and the retry then goes to slot 0 of the new ring
         default: begin
-          if (i_cfg.err_ack) begin
+          if (i_cfg.err_ack || i_cfg.ring_clear[RING_CPL]) begin
             rec_state_r <= REC_RETRY;
             halted_r <= 1'b0;
           end
@@ -373,6 +374,19 @@ module cfec_jobq_cpl
       rec_done && (rec_old_ring_r || i_cfg.ring_clear[RING_CPL]) |=>
       (rec_state_r == REC_RETRY) && (prod_r == '0) && phase_r && !stat_job_r &&
       !write_err_event_r && !halted_r);
+
+  a_halt_left_by_ack_or_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (rec_state_r == REC_HALT) && !i_cfg.err_ack && !i_cfg.ring_clear[RING_CPL] |=>
+      (rec_state_r == REC_HALT) && halted_r);
+
+  a_halted_ring_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (rec_state_r == REC_HALT) && i_cfg.ring_clear[RING_CPL] |=>
+      (rec_state_r == REC_RETRY) && !halted_r && (prod_r == '0) && phase_r && !write_err_event_r);
+
+  a_halted_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) halted_r == (rec_state_r == REC_HALT));
 
   a_record_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_issue |=> (rec_r.phase == phase_r));

@@ -1001,7 +1001,7 @@ module tb
   // Each directed clear catches one record write. CLEAR_OKAY and CLEAR_ERROR clear the ring while
   // the caught write waits for its response, which then returns OKAY or an error, and
   // CLEAR_SAME returns OKAY in the cycle of the clear. CLEAR_HALT makes the caught write fail and
-  // clears the halted ring before the acknowledge. In every case the record must be written
+  // clears the halted ring, which is never acknowledged. In every case the record must be written
   // again at slot 0 of the moved ring with PHASE 1, and nothing is counted for the caught write.
   typedef enum int {
     CLEAR_OKAY,
@@ -1179,8 +1179,7 @@ module tb
             clear_wait--;
             if (clear_enable_early && (clear_wait == 1)) cpl_en <= 1'b1;
           end else if (clear_kind == CLEAR_HALT) begin
-            cpl_en  <= 1'b1;
-            err_ack <= 1'b1;
+            cpl_en <= 1'b1;
             halted_seen = 1'b0;
             clear_state = CLEAR_REWRITE;
           end else if (!response_release) begin
@@ -1210,13 +1209,27 @@ module tb
     end
   end
 
-  // Nothing may count the caught write once the ring is cleared
+  // Nothing may count the caught write once the ring is cleared, and the first fault is reported
+  // once for each clear.
+  bit clear_fault_seen = 1'b0;
+
   always @(posedge clk) begin
-    if (rst_n && clear_watch && !cpl_clear) begin
-      if (cpl_prod != '0) fail($sformatf("CPL_PROD %0d after the ring clear", cpl_prod));
-      if (stat_job || cpl_written) fail("record counted after the ring clear");
-      if (cpl_write_err_event) fail("record write error raised after the ring clear");
-      if (cpl_halted && (clear_kind != CLEAR_HALT)) fail("ring halted after the ring clear");
+    if (!clear_watch) begin
+      clear_fault_seen = 1'b0;
+    end else if (rst_n && !cpl_clear && !clear_fault_seen) begin
+      string fault;
+      fault = "";
+      if (cpl_prod != '0) fault = $sformatf("CPL_PROD %0d after the ring clear", cpl_prod);
+      else if (stat_job || cpl_written) fault = "record counted after the ring clear";
+      else if (cpl_write_err_event) fault = "record write error raised after the ring clear";
+      else if (cpl_halted) fault = "ring halted after the ring clear";
+      else if ((clear_kind == CLEAR_HALT) &&
+               ((err_rec != fault_record) || (32'(err_slot) != fault_slot)))
+        fault = "ERR_REC or ERR_SLOT changed by the ring clear";
+      if (fault != "") begin
+        fail(fault);
+        clear_fault_seen = 1'b1;
+      end
     end
   end
 

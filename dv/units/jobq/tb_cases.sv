@@ -717,12 +717,81 @@ module tb_cases;
     `WAIT_FOR(records.size() == 6, "six records")
   endtask
 
+  // A record write fails on the second lap and halts the ring, which is then cleared. Once
+  // CPL_EN is set the record is written again into slot 0 of the moved ring with PHASE 1,
+  // with ERR_ACK never written or written only after the clear.
+  task automatic case_halt_clear(bit ack_after_clear);
+    cpl_t halted_record;
+    logic [RING_IDX_W-1:0] halted_slot;
+    int unsigned jobs;
+    int unsigned write_errors;
+    start_case($sformatf("halted ring cleared, ERR_ACK %s", ack_after_clear ? "after" : "never"));
+    ring_log2[RING_DEC] <= 4'd4;
+    jobs = 11;
+    fail_record = jobs;
+    for (int i = 0; i < jobs; i++) post(DEC_BASE, i, 'h300 + i, 40);
+    @(posedge clk);
+    ring_en[RING_DEC]  <= 1'b1;
+    req_prod[RING_DEC] <= 12'(jobs);
+    `WAIT_FOR(cpl_halted, "halt")
+    wait_cycles(1);
+    halted_record = cpl_t'(records[jobs-1].data);
+    halted_slot   = err_slot;
+    if ((err_slot != 12'd2) || (err_rec != halted_record) || (halted_record.phase != 1'b0)) begin
+      fail($sformatf("ERR_SLOT %0d ERR_REC %h, failed write %h", err_slot, err_rec, halted_record));
+    end
+    check_record(jobs - 1, CPL_BASE, 2, 'h300 + jobs - 1, jobs - 1, 1'b0);
+    write_errors = write_err_events;
+    if (write_errors != 1) fail($sformatf("%0d record write errors raised", write_errors));
+    wait_cycles(10);
+
+    @(posedge clk);
+    ring_en[RING_CPL] <= 1'b0;
+    wait_cycles(3);
+    clear_ring(RING_CPL, CPL_BASE_MOVED);
+    @(posedge clk);
+    if (cpl_halted) fail("CPL_HALTED still set after the ring clear");
+    if (cpl_prod != '0) fail($sformatf("CPL_PROD %0d after the ring clear", cpl_prod));
+    if (ack_after_clear) begin
+      wait_cycles(2);
+      err_ack <= 1'b1;
+      @(posedge clk);
+      err_ack <= 1'b0;
+    end
+    wait_cycles(10);
+    if (records.size() != jobs) fail("record written while CPL_EN was low");
+    @(posedge clk);
+    ring_en[RING_CPL] <= 1'b1;
+    `WAIT_FOR(records.size() == jobs + 1, "record written again")
+    `WAIT_FOR(cpl_prod == 12'd1, "CPL_PROD of 1")
+    wait_cycles(50);
+    halted_record.phase = 1'b1;
+    if (records.size() != jobs + 1)
+      fail($sformatf("%0d records, expected %0d", records.size(), jobs + 1));
+    else if ((records[jobs].addr != CPL_BASE_MOVED) || (cpl_t'(records[jobs].data) != halted_record))
+      fail($sformatf(
+           "record %h at %h written again, expected %h at %h",
+           records[jobs].data,
+           records[jobs].addr,
+           halted_record,
+           CPL_BASE_MOVED
+           ));
+    if (cpl_halted) fail("CPL_HALTED set after the record was written again");
+    if (write_err_events != write_errors) fail("record write error raised after the clear");
+    if ((err_slot != halted_slot) || (err_rec != cpl_t'(records[jobs-1].data))) begin
+      fail("ERR_REC or ERR_SLOT changed by the ring clear");
+    end
+    if (stat_jobs != jobs) fail($sformatf("%0d records counted, expected %0d", stat_jobs, jobs));
+  endtask
+
   // ---------------------------------------------------------------------------
   // RUN
   // ---------------------------------------------------------------------------
   initial begin
     for (int clears = 1; clears <= 3; clears++) case_stale_reads(clears);
     case_scale();
+    case_halt_clear(1'b0);
+    case_halt_clear(1'b1);
     wait_cycles(20);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
