@@ -106,6 +106,12 @@ ring with the record latched. ERR_ACK retries the same slot and phase. A clear
 of the halted ring also ends the halt, and the retry then goes to slot 0 of the
 cleared ring with PHASE 1 once CPL_EN is set.
 
+CPL_EN gates the start of every request on the write client, payload writes
+as well as records, and ``cfec_jobq_result`` takes no new job while it is
+low. A request already made goes out in full. Only one request at a time can
+be waiting for its data, so at most one write reaches the bus after CPL_EN
+falls.
+
 Decoder job pipeline
 ~~~~~~~~~~~~~~~~~~~~
 

@@ -412,8 +412,15 @@ LLR_SCALE are taken when its read returns. At most two descriptor reads of a
 ring are in flight at a time, so at most two descriptors complete in this way
 after a clear.
 
-Clearing CPL_EN holds finished jobs in the write-back stage, payload writes
-included, until it is set again.
+Clearing CPL_EN stops the block from starting payload, result-entry and
+record writes, and finished jobs wait in the write-back stage until CPL_EN is
+set again. A write that had already been started still goes out in full.
+After the B response of the AXI4-Lite write that clears CPL_EN, the bursts of
+at most one more write with AWID 0 therefore appear on the AW channel. That
+write is one payload, result entry or record, in two bursts where it crosses
+a 4 KB boundary. B responses of earlier writes are still taken and counted. The
+encoder's own codeword writes (AWID 1) are not held, so the job in the
+encoder finishes them and then waits in the write-back stage.
 
 A record write can still be in flight after CPL_EN is cleared. If the
 completion ring is then cleared, that write does not count. Its response is

@@ -63,8 +63,9 @@ Bench          What it checks
 ``jobq``       directed cases (``unit_jobq_cases``): descriptor reads in
                flight across one, two and three clears of their ring,
                LLR_SCALE rewrites while a job waits at the decoder and around
-               the fetch edge, and a halted completion ring cleared with no
-               ERR_ACK and with one after the clear
+               the fetch edge, a halted completion ring cleared with no
+               ERR_ACK and with one after the clear, and no write started
+               while CPL_EN is low
 ``blind``      the table reader and result entries: entry addresses and
                count, TABLE_ERR fill, the record after every entry's B
                response, CAND_PASS and CAND_ERR, turn-taking with the decode

@@ -94,7 +94,8 @@ module cfec_jobq_cpl
   assign chan_free = (!wr_req_valid_r || i_wr_req_ready) && (owed_after == '0) && !orderq_full;
 
   // Records go first so that the oldest job reaches the ring without waiting behind a payload.
-  assign pay_issue = !rec_issue && i_pay_write_valid && chan_free;
+  // CPL_EN low holds payload writes as it holds records, and a request already made completes.
+  assign pay_issue = cpl_en && !rec_issue && i_pay_write_valid && chan_free;
   assign o_pay_write_issue = pay_issue;
 
   always_ff @(posedge i_clk) begin
@@ -387,6 +388,10 @@ module cfec_jobq_cpl
 
   a_halted_flag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) halted_r == (rec_state_r == REC_HALT));
+
+  a_no_request_disabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !cpl_en && (!o_wr_req_valid || i_wr_req_ready) |=> !o_wr_req_valid);
 
   a_record_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_issue |=> (rec_r.phase == phase_r));

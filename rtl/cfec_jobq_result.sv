@@ -90,7 +90,7 @@ module cfec_jobq_result
     end
   end
 
-  // CPL_EN low holds new jobs out of write-back, payload writes included.
+  // CPL_EN low holds new jobs out of write-back.
   assign p_take = cpl_en && pick_valid && (!p_valid_r || p_leave);
 
   assign o_dec_res_ready = p_take && (pick == SRC_DEC);

@@ -784,6 +784,44 @@ module tb_cases;
     if (stat_jobs != jobs) fail($sformatf("%0d records counted, expected %0d", stat_jobs, jobs));
   endtask
 
+  // The W channel holds the first payload write while the second job waits in write-back, and
+  // CPL_EN is cleared. Once W moves again the first write completes, and nothing more is
+  // requested until CPL_EN is set.
+  task automatic case_cpl_en_payload();
+    int unsigned writes_before;
+    start_case("payload writes after CPL_EN is cleared");
+    ring_log2[RING_DEC] <= 4'd3;
+    for (int i = 0; i < 3; i++) begin
+      post(DEC_BASE, i, 'h400 + i, 140);
+      result_status['h400+i] = ST_OK;
+    end
+    wr_data_accept = 1'b0;
+    @(posedge clk);
+    ring_en[RING_DEC]  <= 1'b1;
+    req_prod[RING_DEC] <= 12'd3;
+    `WAIT_FOR(results_taken == 2, "second result taken")
+    wait_cycles(10);
+    if (write_q.size() != 1) fail($sformatf("%0d writes waiting for W", write_q.size()));
+    @(posedge clk);
+    ring_en[RING_CPL] <= 1'b0;
+    wait_cycles(5);
+    wr_data_accept = 1'b1;
+    writes_before  = writes.size();
+    `WAIT_FOR(writes.size() == writes_before + 1, "first payload write")
+    wait_cycles(300);
+    if ((writes.size() != 1) || writes[0].record || (write_q.size() != 0)) begin
+      fail($sformatf("%0d writes while CPL_EN was low", writes.size() + write_q.size()));
+    end
+    @(posedge clk);
+    ring_en[RING_CPL] <= 1'b1;
+    `WAIT_FOR(records.size() == 3, "three records")
+    for (int i = 0; i < 3; i++) begin
+      check_record(i, CPL_BASE, i, 'h400 + i, i, 1'b1);
+      check_payload('h400 + i, 140);
+    end
+    if (writes.size() != 6) fail($sformatf("%0d writes, expected 6", writes.size()));
+  endtask
+
   // ---------------------------------------------------------------------------
   // RUN
   // ---------------------------------------------------------------------------
@@ -792,6 +830,7 @@ module tb_cases;
     case_scale();
     case_halt_clear(1'b0);
     case_halt_clear(1'b1);
+    case_cpl_en_payload();
     wait_cycles(20);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
