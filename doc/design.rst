@@ -60,6 +60,20 @@ ranges of their link in the same way, with both addresses checked. Every bit of
 words 0 and 2 outside TAG, LINK and RNTI is reserved. A segmented uplink encode
 descriptor is accepted, because the encoder runs the two blocks itself.
 
+The tail entry and LLR_SCALE are copied at the edge that takes the second beat
+of a descriptor, which is the edge that moves CONS past it, and a job without
+SCALE_OVR carries the copied FACTOR and SHIFT from then on. The job offered to
+the decoder therefore never changes while it waits, and software can tell from
+CONS which descriptors a rewrite still reaches.
+
+A ring clear can come while descriptor reads of that ring are in flight. The
+fetch unit counts the reads in flight per ring, and at a clear it takes all of
+them as stale. Reads return in request order, so the next returns of that ring
+are exactly the stale ones. They leave CONS and the read position alone, and
+their descriptors still go on as jobs of the old ring. We count rather than tag
+each read with an epoch bit, because a one-bit epoch matches again after two
+clears and a read can stay out for any number of them.
+
 ``cfec_jobq_table`` reads the candidate table of each blind descriptor with one
 request on the table client, up to 1 KB, while the previous descriptor's
 candidates are still leaving. Here the sticky error flag of the DMA is what we
@@ -68,7 +82,8 @@ want, because every entry after a failed beat must get ``TABLE_ERR``. Each
 entry address, checked against the downlink ranges. The candidates carry their
 table position and a last flag. ``cfec_jobq`` picks the decode and blind rings
 in turn and holds the blind ring until the last candidate of a descriptor has
-been dispatched. LLR_SCALE is applied there, as each job leaves.
+been dispatched. Every candidate carries the FACTOR and SHIFT of its
+descriptor.
 
 ``cfec_jobq`` also hands checked encode jobs to the encoder, one at a time. An
 empty encode job waits until the encoder has returned its job and then goes
@@ -87,7 +102,15 @@ completion ring, records first when both wait. The next job's payload write
 overlaps the current record write. Write dones return in request order, so
 the done of the last entry write stands for the whole descriptor and carries
 any error of an earlier entry write with it. A record write error halts the
-ring with the record latched. ERR_ACK retries the same slot and phase.
+ring with the record latched. ERR_ACK retries the same slot and phase. A clear
+of the halted ring also ends the halt, and the retry then goes to slot 0 of the
+cleared ring with PHASE 1 once CPL_EN is set.
+
+CPL_EN gates the start of every request on the write client, payload writes
+as well as records, and ``cfec_jobq_result`` takes no new job while it is
+low. A request already made goes out in full. Only one request at a time can
+be waiting for its data, so at most one write reaches the bus after CPL_EN
+falls.
 
 Decoder job pipeline
 ~~~~~~~~~~~~~~~~~~~~

@@ -398,16 +398,38 @@ read, and never reads beyond PROD. The completion ring is full when
 BASE and SIZE of a ring take effect only while the ring is disabled. A write
 to either while the ring's enable bit (or CPL_EN) is set is ignored. A write
 to BASE or SIZE of a disabled ring also sets both of its indices to 0 and, for
-the completion ring, PHASE to 1. Clearing a request ring's enable stops new
-fetches; descriptors already fetched still complete. Clearing CPL_EN holds
-finished jobs in the write-back stage, payload writes included, until it is
-set again. A record write can still be in flight after CPL_EN is cleared. If
-the completion ring is then cleared, that write does not count: its response
-is ignored, CPL_PROD stays at 0, and the record is written again into slot 0
-of the cleared ring with PHASE 1 once CPL_EN is set. A record that halted the
-ring and is cleared before ERR_ACK is retried the same way. Software should
-not read the old ring after clearing it, because the first copy of such a
-record may still land there.
+the completion ring, PHASE to 1. Such a write is called a clear below.
+
+Clearing a request ring's enable stops new descriptor reads, and every
+descriptor whose read was issued still completes. This holds for a read that
+returns after the ring has been cleared, once or several times. Such a
+descriptor completes as a descriptor of the old ring. Its record carries the
+TAG that was read and its slot in the old ring as INDEX, and it comes before
+the record of any descriptor of the cleared ring. Its return moves neither
+CONS nor the read position of the cleared ring, so CONS reads 0 until the
+first descriptor of the cleared ring has been read. Its tail entry and
+LLR_SCALE are taken when its read returns. At most two descriptor reads of a
+ring are in flight at a time, so at most two descriptors complete in this way
+after a clear.
+
+Clearing CPL_EN stops the block from starting payload, result-entry and
+record writes, and finished jobs wait in the write-back stage until CPL_EN is
+set again. A write that had already been started still goes out in full.
+After the B response of the AXI4-Lite write that clears CPL_EN, the bursts of
+at most one more write with AWID 0 therefore appear on the AW channel. That
+write is one payload, result entry or record, in two bursts where it crosses
+a 4 KB boundary. B responses of earlier writes are still taken and counted. The
+encoder's own codeword writes (AWID 1) are not held, so the job in the
+encoder finishes them and then waits in the write-back stage.
+
+A record write can still be in flight after CPL_EN is cleared. If the
+completion ring is then cleared, that write does not count. Its response is
+ignored, CPL_PROD stays at 0, and the record is written again into slot 0 of
+the cleared ring with PHASE 1 once CPL_EN is set. A record that halted the
+ring and is cleared before ERR_ACK is retried the same way, without ERR_ACK
+(see Completion-record write errors). Software should not read the old ring
+after clearing it, because the first copy of such a record may still land
+there.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
@@ -431,7 +453,7 @@ Where requests meet
    * - A tail-table rewrite while jobs are queued
      - A job uses the entry as it stood when CONS moved past its descriptor, as stated under Tail mode.
    * - An LLR_SCALE rewrite while jobs are queued
-     - A job uses the value as it stands when it is dispatched.
+     - A job uses LLR_SCALE as it stood when CONS moved past its descriptor. The value holds every write that took effect before CONS moved and none that took effect with it or later. The candidates of a blind-search descriptor all use the value of their descriptor.
    * - A STREAM_TIMEOUT rewrite while a job waits
      - The new value applies from the next cycle, counted from the job's start of waiting.
    * - ERR_ACK while the completion ring is not halted
@@ -464,8 +486,17 @@ An error response on a completion record write halts the completion ring.
 The record and its slot are latched in ERR_REC0..3 and ERR_SLOT, CPL_PROD does
 not advance, STATUS.CPL_HALTED is set, and CPL_WRITE_ERR is raised. Finished
 jobs wait behind the halted record. Writing 1 to ERR_ACK retries the same
-record in the same slot with the same PHASE; on success the ring resumes and
+record in the same slot with the same PHASE. On success the ring resumes and
 nothing after it is lost.
+
+The ring stays halted until ERR_ACK is written or the ring is cleared, and
+STATUS.CPL_HALTED then reads 0. After a clear the record is written into
+slot 0 of the cleared ring with PHASE 1 once CPL_EN is set, with no ERR_ACK
+needed. An ERR_ACK written after the clear is ignored, as the ring is no
+longer halted. Neither ERR_ACK nor a clear changes ERR_REC0..3, ERR_SLOT or
+IRQ_STATUS, so the latched record stays until the next record write error.
+The retried record counts in STAT_JOBS and towards CPL once its write
+succeeds, and it raises CPL_WRITE_ERR again only if its own write fails.
 
 Stream input
 ------------
@@ -519,8 +550,8 @@ range::
 
     y = clamp(floor((x * f + r) / 2^s), -31, 31),   r = 2^(s-1) if s > 0 else 0
 
-FACTOR and SHIFT come from the descriptor when SCALE_OVR is set and from
-LLR_SCALE otherwise.
+FACTOR and SHIFT come from the descriptor when SCALE_OVR is set and otherwise
+from LLR_SCALE as it stood when CONS moved past the descriptor.
 
 Rate recovery
 -------------

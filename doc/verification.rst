@@ -59,7 +59,14 @@ Bench          What it checks
                every PARAM_ERR rule, load errors, the two code blocks of a
                segmented job, the encode path, the tail entry copied at fetch
                with rewrites around the fetch edge, builds without the
-               encoder and without tail mode
+               encoder and without tail mode, and a halted completion ring
+               cleared without ERR_ACK
+``jobq``       directed cases (``unit_jobq_cases``): descriptor reads in
+               flight across one, two and three clears of their ring,
+               LLR_SCALE rewrites while a job waits at the decoder and around
+               the fetch edge, a halted completion ring cleared with no
+               ERR_ACK and with one after the clear, and no write started
+               while CPL_EN is low
 ``blind``      the table reader and result entries: entry addresses and
                count, TABLE_ERR fill, the record after every entry's B
                response, CAND_PASS and CAND_ERR, turn-taking with the decode
@@ -454,13 +461,13 @@ completion ring (22).
 
 The proof leaves out ring clears, changes of ring size and base while a ring
 runs, stream jobs, segmented jobs, descriptors of more than two candidates,
-payload contents and LLR_SCALE. The decoder, the encoder and the DMA are
+payload contents and LLR_SCALE rewrites. The decoder, the encoder and the DMA are
 modelled by the harness. The build without the encoder and the build
 without tail mode are not proved. The bounded wait of a tracked descriptor
 under a fair environment (``progress_a``) is checked in ``unit_rings_sva``
 only. Ring clears are left out of ``unit_rings_sva`` as well and are checked
-by the directed cases of ``unit_jobq`` and by the ``top_ring_move`` and
-``top_cpl_clear_halted`` tests.
+by the directed cases of ``unit_jobq`` and ``unit_jobq_cases`` and by the
+``top_ring_move`` and ``top_cpl_clear_halted`` tests.
 
 A one-line fault planted in a copy of the RTL was tried on each side of the
 write-back split, and both made the proof fail. A blind candidate that queues
@@ -946,9 +953,10 @@ weaknesses found by review or probe.
      - The ring proof leaves out ring clears, changes of ring size and base
        while a ring runs, stream jobs, segmented jobs, descriptors of more
        than two candidates, and the decoder-only and no-tail builds. Ring
-       clears are checked by the directed cases of ``unit_jobq`` and by the
-       ``top_ring_move`` and ``top_cpl_clear_halted`` tests, and the bounded
-       wait of a descriptor (``progress_a``) only in ``unit_rings_sva``.
+       clears are checked only in simulation (``unit_jobq``,
+       ``unit_jobq_cases``, ``top_ring_move`` and ``top_cpl_clear_halted``
+       tests), and the bounded wait of a descriptor (``progress_a``) only in
+       ``unit_rings_sva``.
    * - Scope of the memory ownership proofs
      - The read-back of ``formal/llr_mem`` is proved for stages 1 to 5 (codes
        up to N = 64). The SRAM macros and the row memories of ``cfec_decmem``

@@ -94,7 +94,8 @@ module cfec_jobq_cpl
   assign chan_free = (!wr_req_valid_r || i_wr_req_ready) && (owed_after == '0) && !orderq_full;
 
   // Records go first so that the oldest job reaches the ring without waiting behind a payload.
-  assign pay_issue = !rec_issue && i_pay_write_valid && chan_free;
+  // CPL_EN low holds payload writes as it holds records, and a request already made completes.
+  assign pay_issue = cpl_en && !rec_issue && i_pay_write_valid && chan_free;
   assign o_pay_write_issue = pay_issue;
 
   always_ff @(posedge i_clk) begin
@@ -297,8 +298,9 @@ module cfec_jobq_cpl
             stat_error_r <= (rec_r.status != ST_OK) && (rec_r.status != ST_CRC_FAIL);
           end
         end
+        // A clear ends the halt as ERR_ACK does, and the retry then goes to slot 0 of the new ring
         default: begin
-          if (i_cfg.err_ack) begin
+          if (i_cfg.err_ack || i_cfg.ring_clear[RING_CPL]) begin
             rec_state_r <= REC_RETRY;
             halted_r <= 1'b0;
           end
@@ -373,6 +375,23 @@ module cfec_jobq_cpl
       rec_done && (rec_old_ring_r || i_cfg.ring_clear[RING_CPL]) |=>
       (rec_state_r == REC_RETRY) && (prod_r == '0) && phase_r && !stat_job_r &&
       !write_err_event_r && !halted_r);
+
+  a_halt_left_by_ack_or_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (rec_state_r == REC_HALT) && !i_cfg.err_ack && !i_cfg.ring_clear[RING_CPL] |=>
+      (rec_state_r == REC_HALT) && halted_r);
+
+  a_halted_ring_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (rec_state_r == REC_HALT) && i_cfg.ring_clear[RING_CPL] |=>
+      (rec_state_r == REC_RETRY) && !halted_r && (prod_r == '0) && phase_r && !write_err_event_r);
+
+  a_halted_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) halted_r == (rec_state_r == REC_HALT));
+
+  a_no_request_disabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !cpl_en && (!o_wr_req_valid || i_wr_req_ready) |=> !o_wr_req_valid);
 
   a_record_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_issue |=> (rec_r.phase == phase_r));

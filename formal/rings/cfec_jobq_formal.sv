@@ -72,6 +72,8 @@ module cfec_jobq_formal
   localparam logic [A_W-1:0] A_DL = A_W'(40);
   localparam logic [A_W-1:0] A_UL = A_W'(200);
   localparam logic [A_W-1:0] A_SHORT = A_W'(4);  // below A_MIN
+  localparam logic [SCALE_W-1:0] SCALE_FACTOR = 8'd3;  // LLR_SCALE, held still
+  localparam logic [SHIFT_W-1:0] SCALE_SHIFT = 4'd1;
 
   // Descriptor kinds, the same four on the decode and blind rings
   localparam logic [1:0] KIND_ONE = 2'd0;  // downlink decode or one candidate
@@ -119,7 +121,6 @@ module cfec_jobq_formal
   typedef struct packed {
     ring_e                 ring;
     logic [RING_IDX_W-1:0] index;
-    logic                  epoch;
   } fetch_tag_t;
 
   typedef struct packed {
@@ -253,8 +254,8 @@ module cfec_jobq_formal
       job.tail_en = desc.w0.tail_en;
       job.tail = (TAIL && desc.w0.tail_en) ? tail : '0;
       job.rnti_mask = desc.w2.rnti_mask;
-      job.factor = desc.w2.factor;
-      job.shift = desc.w2.shift;
+      job.factor = desc.w0.scale_ovr ? desc.w2.factor : SCALE_FACTOR;
+      job.shift = desc.w0.scale_ovr ? desc.w2.shift : SCALE_SHIFT;
       job.in_addr = desc.in_addr[AXI_ADDR_W-1:0];
       job.out_addr = desc.out_addr[AXI_ADDR_W-1:0];
       job.scale_ovr = desc.w0.scale_ovr;
@@ -539,7 +540,8 @@ module cfec_jobq_formal
       cfg.req_prod[ring] = RING_IDX_W'(slot_t'(post_total_r[ring]));
     end
     cfg.cpl_cons = RING_IDX_W'(sw_cons_r);
-    cfg.scale_factor = 8'd1;
+    cfg.scale_factor = SCALE_FACTOR;
+    cfg.scale_shift = SCALE_SHIFT;
     cfg.err_ack = grant[CH_ERR_ACK];
     // a tail table whose entries all differ, held still
     for (int entry = 0; entry < TAIL_ENTRIES; entry++) begin
@@ -1425,7 +1427,10 @@ module cfec_jobq_formal
   logic        [           REQ_RINGS-1:0][RING_IDX_W-1:0] fetch_mask;
   logic        [           REQ_RINGS-1:0][AXI_ADDR_W-1:0] fetch_addr;
   logic        [           REQ_RINGS-1:0][           1:0] fetch_held;
-  logic        [           REQ_RINGS-1:0]                 fetch_epoch;
+  logic        [           REQ_RINGS-1:0][           1:0] fetch_reads;
+  logic        [           REQ_RINGS-1:0][           1:0] fetch_stale;
+  logic        [             SCALE_W-1:0]                 fetch_scale_factor;
+  logic        [             SHIFT_W-1:0]                 fetch_scale_shift;
   logic                                                   fetch_beat;
   logic        [          AXI_DATA_W-1:0]                 fetch_low;
   logic                                                   fetch_low_err;
@@ -1513,7 +1518,10 @@ module cfec_jobq_formal
   assign fetch_mask = u_jobq.u_fetch.mask;
   assign fetch_addr = u_jobq.u_fetch.fetch_addr;
   assign fetch_held = u_jobq.u_fetch.held_r;
-  assign fetch_epoch = u_jobq.u_fetch.epoch_r;
+  assign fetch_reads = u_jobq.u_fetch.reads_r;
+  assign fetch_stale = u_jobq.u_fetch.stale_r;
+  assign fetch_scale_factor = u_jobq.u_fetch.scale_factor_r;
+  assign fetch_scale_shift = u_jobq.u_fetch.scale_shift_r;
   assign fetch_beat = u_jobq.u_fetch.beat_r;
   assign fetch_low = u_jobq.u_fetch.low_r;
   assign fetch_low_err = u_jobq.u_fetch.low_err_r;
@@ -1639,6 +1647,11 @@ module cfec_jobq_formal
               (TOTAL_W'(requested - fetched_total_r[ring]) > posted)) begin
         fetch_ok = 1'b0;
       end
+      // reads in flight, none of them from before a clear
+      if ((TOTAL_W'(fetch_reads[ring]) != TOTAL_W'(requested - fetched_total_r[ring])) ||
+          (fetch_stale[ring] != '0)) begin
+        fetch_ok = 1'b0;
+      end
       held = TOTAL_W'(requested - fetched_total_r[ring]) + TOTAL_W'(queued[ring]) +
           TOTAL_W'(fetch_desc_valid && (fetch_desc_ring == ring_e'(ring))) +
           TOTAL_W'(fetch_chk_valid && (fetch_chk_ring == ring_e'(ring)));
@@ -1668,15 +1681,13 @@ module cfec_jobq_formal
         if (4'(step) < 4'(u_readq.count_r)) begin
           if ((read_entry.ring == 2'd3) || (tag_entry.ring != ring_e'(read_entry.ring)) ||
               (tag_entry.index != RING_IDX_W'(read_entry.slot)) ||
-              (tag_entry.epoch != fetch_epoch[read_entry.ring]) ||
               (read_entry.slot != slot_t'(fetched_total_r[read_entry.ring] + rank[read_entry.ring]))) begin
             tags_ok = 1'b0;
           end
           if (read_entry.ring != 2'd3) rank[read_entry.ring] = rank[read_entry.ring] + 1'b1;
         end else if ((4'(step) == 4'(u_readq.count_r)) && fetch_req_valid) begin
           if ((tag_entry.ring != ring_e'(req_ring)) ||
-              (tag_entry.index != RING_IDX_W'(req_slot)) ||
-              (tag_entry.epoch != fetch_epoch[req_ring])) begin
+              (tag_entry.index != RING_IDX_W'(req_slot))) begin
             tags_ok = 1'b0;
           end
         end
@@ -2481,7 +2492,8 @@ module cfec_jobq_formal
       if ((ring == RING_CPL) || (fetch_desc_index != RING_IDX_W'(slot_t'(ord))) ||
           (fetch_desc != desc) || (fetch_desc_err != read_err_r[ring][ord]) ||
           (fetch_desc_tail != ((TAIL && desc.w0.tail_en) ?
-                                        tail_table[desc.w0.tail_idx] : '0))) begin
+                                        tail_table[desc.w0.tail_idx] : '0)) ||
+          (fetch_scale_factor != SCALE_FACTOR) || (fetch_scale_shift != SCALE_SHIFT)) begin
         checks_ok = 1'b0;
       end
     end
