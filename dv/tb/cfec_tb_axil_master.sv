@@ -118,6 +118,10 @@ module cfec_tb_axil_master
         $error("axil: no B response at %h", address);
         errors++;
       end
+      if (resets == reset_count && $isunknown(i_bresp)) begin
+        $error("axil: unknown B response %b at %h", i_bresp, address);
+        errors++;
+      end
       resp = i_bresp;
       @(posedge i_clk);
       o_bready <= 1'b0;
@@ -177,6 +181,11 @@ module cfec_tb_axil_master
     end
     if (waited >= timeout && resets == reset_count) begin
       $error("axil: no R response at %h", address);
+      errors++;
+    end
+    // Unknown bits would read as 0 in the two-state result
+    if (resets == reset_count && $isunknown({i_rdata, i_rresp})) begin
+      $error("axil: unknown R data %h resp %b at %h", i_rdata, i_rresp, address);
       errors++;
     end
     data = i_rdata;

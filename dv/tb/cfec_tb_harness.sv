@@ -82,11 +82,14 @@ module cfec_tb_harness
   logic                             irq_cpl;
   logic                             irq_err;
 
-  cfec_top #(
-      .L      (L),
-      .ENCODER(ENCODER),
-      .TAIL   (TAIL)
-  ) dut (
+  // The netlist has its parameters built in
+`ifdef CFEC_GATE_LEVEL
+  `define CFEC_TOP_PARAMETERS
+`else
+  `define CFEC_TOP_PARAMETERS .L(L), .ENCODER(ENCODER), .TAIL(TAIL)
+`endif
+
+  cfec_top #(`CFEC_TOP_PARAMETERS) dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
       .i_axil_awvalid(axil_awvalid),
@@ -1266,6 +1269,43 @@ module cfec_tb_harness
   endtask
 
   // ---------------------------------------------------------------------------
+  // CONTROL OUTPUTS
+  // ---------------------------------------------------------------------------
+  localparam int CONTROL_OUTPUTS = 14;
+
+  bit  wlast_idle_known;  // o_axi_wlast must also be known while WVALID is low
+  wire wlast_checked = wlast_idle_known || axi_wvalid !== 1'b0;
+
+  // Outputs that must be known in every cycle out of reset
+  wire [0:CONTROL_OUTPUTS-1] control_outputs = {
+    axil_awready, axil_wready, axil_bvalid, axil_arready, axil_rvalid, axi_awvalid, axi_wvalid,
+    wlast_checked ? axi_wlast : 1'b0, axi_bready, axi_arvalid, axi_rready, llr_tready, irq_cpl, irq_err
+  };
+  string control_names[CONTROL_OUTPUTS] = '{
+      "o_axil_awready", "o_axil_wready", "o_axil_bvalid", "o_axil_arready", "o_axil_rvalid",
+      "o_axi_awvalid", "o_axi_wvalid", "o_axi_wlast", "o_axi_bready", "o_axi_arvalid",
+      "o_axi_rready", "o_llr_tready", "o_irq_cpl", "o_irq_err"
+  };
+  longint checked_cycles;  // cycles out of reset
+  int     unknown_cycles;
+  int     unknown_count[CONTROL_OUTPUTS];  // cycles out of reset with each output unknown
+
+  function automatic string unknown_outputs(logic [0:CONTROL_OUTPUTS-1] value);
+    string names = "";
+    for (int i = 0; i < CONTROL_OUTPUTS; i++) if ($isunknown(value[i])) names = {names, " ", control_names[i]};
+    return names;
+  endfunction
+
+  function automatic string unknown_summary();
+    string text = "";
+    for (int i = 0; i < CONTROL_OUTPUTS; i++)
+      if (unknown_count[i] > 0) text = {text, $sformatf(" %s %0d", control_names[i], unknown_count[i])};
+    return text == "" ? " none" : text;
+  endfunction
+
+  always @(posedge clk) if (rst_n) checked_cycles++;
+
+  // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
   wire dut_handshake_outputs = axil_awready | axil_wready | axil_bvalid | axil_arready | axil_rvalid |
@@ -1281,9 +1321,17 @@ module cfec_tb_harness
   assert property (@(posedge clk) rst_n && rst_previous |-> axi_rready && axi_bready)
   else fail("axi: RREADY or BREADY low out of reset");
 
+  // Checked in every cycle out of reset, the first one included. The first
+  // ten cycles with an unknown output are reported one by one.
   outputs_known :
-  assert property (@(posedge clk) rst_n && rst_previous |-> !$isunknown({dut_handshake_outputs, irq_cpl, irq_err}))
-  else fail("unknown value on a handshake or interrupt output");
+  assert property (@(posedge clk) rst_n |-> !$isunknown(control_outputs))
+  else begin
+    unknown_cycles++;
+    for (int i = 0; i < CONTROL_OUTPUTS; i++) if ($isunknown($sampled(control_outputs[i]))) unknown_count[i]++;
+    if (unknown_cycles <= 10)
+      fail($sformatf("unknown control output at cycle %0d:%s", $sampled(cycle), unknown_outputs($sampled(control_outputs))));
+    else errors++;
+  end
 
   axil_b_stable :
   assert property (@(posedge clk) disable iff (!rst_n) axil_bvalid && !axil_bready |=> axil_bvalid && $stable(axil_bresp))

@@ -406,6 +406,45 @@ module tb
   endtask
 
   // ---------------------------------------------------------------------------
+  // TEST: RESET FROM UNKNOWN STATE
+  // ---------------------------------------------------------------------------
+  // Runs in place of the bench's own first reset, so every flop and macro
+  // output is still unknown when i_rst_n is first sampled low. The harness
+  // checks the control outputs in every cycle after the release.
+  task automatic test_reset_from_x();
+    int reset_cycles = 8;
+    int unsigned id;
+    logic [1:0] resp;
+
+    harness.wlast_idle_known = 1;
+    void'($value$plusargs("reset_cycles=%d", reset_cycles));
+    if (reset_cycles < 1) fail("reset_from_x: +reset_cycles must be at least 1");
+
+    // i_rst_n is low from time 0
+    repeat (reset_cycles) begin
+      @(posedge harness.clk);
+      check(harness.dut_handshake_outputs === 1'b0,
+            $sformatf("reset_from_x: a ready or valid output is %b in reset at cycle %0d", harness.dut_handshake_outputs,
+                      harness.cycle));
+    end
+    harness.rst_n <= 1'b1;
+    harness.release_cycle = harness.cycle + 1;
+
+    // ID read presented in the second cycle after reset
+    harness.axil.read_resp(REG_ID, id, resp, 1);
+    check(resp == RESP_OKAY && id == 32'hCFEC_0100,
+          $sformatf("reset_from_x: ID reads %h with resp %0d, 0xCFEC0100 expected", id, resp));
+
+    check_reset_values("after reset from unknown state");
+    repeat (1000) @(posedge harness.clk);
+
+    check(harness.checked_cycles > 1000, $sformatf("reset_from_x: %0d cycles checked", harness.checked_cycles));
+    $display("reset_from_x: %0d reset cycles, control outputs checked in %0d cycles after the release, unknown in %0d",
+             reset_cycles, harness.checked_cycles, harness.unknown_cycles);
+    $display("reset_from_x: cycles with an unknown output:%s", harness.unknown_summary());
+  endtask
+
+  // ---------------------------------------------------------------------------
   // TEST: INTERRUPT COALESCING
   // ---------------------------------------------------------------------------
   task automatic test_coalescing();
@@ -1123,6 +1162,12 @@ module tb
     if ($test$plusargs("decerr")) harness.fault_resp = RESP_DECERR;
     if ($test$plusargs("verbose")) harness.verbose = 1;
     build_register_table();
+
+    // This test makes the first reset itself
+    if (test_name == "reset_from_x") begin
+      test_reset_from_x();
+      harness.finish_test(test_name);
+    end
 
     harness.apply_reset(8);
     repeat (3) @(posedge harness.clk);
