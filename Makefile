@@ -13,7 +13,7 @@ CASE_L      := 8
 CASE_JOBS   ?= 4
 PYTHON      ?= python3
 
-.PHONY: all lint test elab model cases mutants coverage formal budget fer fer-rtl tailsearch tailcap crosscheck synth synth-units clean
+.PHONY: all lint test elab model cases mutants coverage formal budget fer fer-rtl tailsearch tailcap crosscheck synth synth-units gls clean
 
 all: lint test elab
 
@@ -189,6 +189,21 @@ synth-units:
 	  top=$${unit%%:*}; params=$$(echo $$unit | sed -n 's/^[^:]*://p'); \
 	  $(call synth,$$top,$$top,$$params,$(SYNTH_DIR)/units/$$top) || status=1; \
 	done; exit $$status
+
+# GATE-LEVEL SIMULATION, outside CI
+# The netlist of make synth by default, or a routed one given on the command line
+GLS_NETLIST ?= $(SYNTH_DIR)/default_L8/netlist.v
+GLS_FILES   := build/gls/netlist.f
+GLS_JOBS    ?= 3
+GLS_TIMEOUT ?= 3600
+
+gls: $(CASE_STAMP)
+	@test -f $(GLS_NETLIST) || { echo "FAIL gls (no netlist at $(GLS_NETLIST))"; exit 1; }
+	@$(call gls_list,$(GLS_FILES),$(GLS_NETLIST),dv/tests/gls/gls.f)
+	@status=0; \
+	TEST_JOBS=$(GLS_JOBS) TEST_TIMEOUT=$(GLS_TIMEOUT) dv/tests/run_list.sh dv/tests/gls.txt || status=1; \
+	TEST_JOBS=$(GLS_JOBS) dv/tests/gls/compare_rtl.sh dv/tests/gls.txt dv/tests/tests.txt || status=1; \
+	exit $$status
 
 clean:
 	rm -rf build
