@@ -262,6 +262,8 @@ Test                          Check
                               average saving
 ``top_latency_dci``,          latency of an idle-decoder job against 1,200 and
 ``top_latency_uci``           3,500 cycles, and its CYCLES
+``top_reset_from_x``          the first reset of the run, from unknown flops and
+                              macro outputs (see Gate-level simulation)
 ============================= ==================================================
 
 With the entries of the configured code set, ``top_tail_saving`` measures a
@@ -608,6 +610,91 @@ not part of this measurement and are covered by ``make test``. A run of
 both codes takes 20 to 30 minutes on three processes, depending on the load
 of the machine, after the build of the harness.
 
+Gate-level simulation
+---------------------
+
+``make gls`` runs top-level tests on the synthesized netlist of the default
+build at L = 8, outside CI. The netlist is ``build/synth/default_L8/netlist.v``
+of ``make synth`` (``cfec_top``, 706,948 cells with 103,880 flops, and 26
+macros), or the one that ``GLS_NETLIST`` names, such as a routed netlist. It is
+read as synthesis wrote it, with the ASAP7 RVT cell models of the kit and the
+behavioural macro models of ``dv/macros`` in place of ``rtl/``. The testbench
+is the one of ``make test``. It still reads ``cfec_pkg`` for its types, and
+the define ``CFEC_GATE_LEVEL`` drops the parameters of its ``cfec_top``
+instance, because the netlist has them built in. No delays are annotated, so
+every cell switches in zero time. Every flop and every macro output starts
+unknown.
+
+The runs are listed in ``dv/tests/gls.txt``. A case run checks every record
+and payload against the model's case file, as on the RTL. A run named
+``gls_NAME`` takes the seed and arguments of ``NAME`` in the regular list,
+and ``make gls`` then runs ``NAME`` on the RTL and compares the ``CFEC_`` and
+``TEST`` lines of the two logs. They hold the CYCLES of every record and the
+cycle at which the test ended, so the netlist must also match the RTL cycle
+for cycle on those.
+
+============================== ========================= ====== =========== =====
+Run                            Content                   Cycles Result      Time
+============================== ========================= ====== =========== =====
+``gls_top_reset_from_x``       reset from unknown state  1,829  known issue 10 s
+``gls_reset_from_x_one_cycle`` the same, one reset cycle 1,822  known issue 10 s
+``gls_top_registers``          register map              18,699 pass        29 s
+``gls_top_dci_noiseless``      DCI decode                3,539  pass        63 s
+``gls_top_uci_noisy``          UCI decode on AWGN        7,257  pass        112 s
+``gls_top_random``             mixed codes               14,897 pass        185 s
+``gls_top_stream_basic``       stream input              3,625  pass        95 s
+``gls_top_bus_errors``         AXI error responses       2,977  pass        76 s
+``gls_top_blind_random``       blind search              35,022 pass        167 s
+``gls_top_seg_mixed``          segmented uplink          22,321 pass        114 s
+``gls_top_enc_loop``           encode, then decode       13,224 pass        99 s
+``gls_top_enc_mixed``          encode                    9,405  pass        98 s
+``gls_top_tail_random``        tail mode                 17,020 pass        112 s
+``gls_top_reset_random``       reset in mid-traffic      18,606 pass        107 s
+============================== ========================= ====== =========== =====
+
+All twelve case and register runs pass, and their cycle lines equal those of
+the RTL runs. The two reset runs fail on ``o_axi_wlast`` alone and are listed
+as known issues. Each run compiles in about 7 s and takes up to 1.8 GB. The
+times above are whole runs, three at a time on the shared machine at a load
+average of 18 to 27. Alone, ``gls_top_dci_noiseless`` took 27 s and 1.6 GB.
+The whole ``make gls`` took 691 s on three jobs, the RTL runs included, at a
+load average of about 30.
+
+Reset from unknown state
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_reset_from_x`` runs in ``make test`` on the RTL, and as
+``gls_top_reset_from_x`` on the netlist. The test makes the first reset of
+the run itself, while every flop and macro output is still unknown.
+``i_rst_n`` is low from time 0 for 8 cycles (``+reset_cycles``), because the
+specification sets no minimum. In each cycle of the reset every ready and
+valid output must be 0. The test then reads ID in the second cycle after the
+release and expects 0xCFEC0100, reads every register against its specified
+reset value, and idles for 1,000 cycles.
+
+The harness checks 14 control outputs in every cycle out of reset, from the
+first cycle after the release: ``o_axil_awready``, ``o_axil_wready``,
+``o_axil_bvalid``, ``o_axil_arready``, ``o_axil_rvalid``, ``o_axi_awvalid``,
+``o_axi_wvalid``, ``o_axi_wlast``, ``o_axi_bready``, ``o_axi_arvalid``,
+``o_axi_rready``, ``o_llr_tready``, ``o_irq_cpl`` and ``o_irq_err``. An
+unknown value fails the test, and the log gives the number of cycles in which
+each output was unknown. The same check runs in every top-level test, where
+``o_axi_wlast`` counts only while WVALID is high. The AXI4-Lite master also
+fails on unknown R data or B and R responses.
+
+On the RTL and on the netlist, 13 of the 14 outputs were known in all 1,816
+cycles checked, and ID and every reset value read as specified. ``o_axi_wlast``
+was unknown in all of them (see Known issues). ``gls_reset_from_x_one_cycle``
+holds the reset for a single cycle and gave the same result on the netlist.
+On the RTL a one-cycle reset also trips assertions of ``rtl/`` whose ``$past``
+or sampled values reach back before the reset, so that variant runs on the
+netlist only. A copy of the netlist in which the ``irq_cpl_r`` flop of
+``cfec_irq`` holds its own value instead of resetting failed
+``gls_top_reset_from_x``, with ``o_irq_cpl`` unknown in all 1,816 cycles.
+
+The timing of the netlist is not simulated. Setup and hold are left to
+static timing, and the routed netlist has not been run.
+
 Cross-check with sionna
 -----------------------
 
@@ -765,8 +852,18 @@ built.
        (``syn/cfec.sdc``) until its buffer tree is built at placement.
    * - Layout and equivalence
      - ``make pnr`` (placement, routing, both corners, hold) and the
-       equivalence check of routed netlists are not run, and no synthesized
-       netlist has run a top-level test.
+       equivalence check of routed netlists are not run. The synthesized
+       netlist runs top-level tests in ``make gls``, and no routed netlist has
+       run one yet.
+   * - ``o_axi_wlast`` unknown after reset
+     - ``o_axi_wlast`` is read from the storage of the W output queue in
+       ``cfec_dma_wr``, which has no reset, so it is unknown from reset until
+       the first write beat, on the RTL and on the netlist
+       (``top_reset_from_x``, ``gls_top_reset_from_x`` and
+       ``gls_reset_from_x_one_cycle``). WVALID is low all that time, and
+       every top-level test checks that ``o_axi_wlast`` is known whenever
+       WVALID is high. Gating the output with WVALID, or resetting the last
+       bit of the queue, would close the item. Neither has been made.
    * - Cover properties of the whole test plan
      - ``make coverage`` counts eight items of the cover-point list (see
        Coverage). Records of each kind at a full ring, a path passing on an
