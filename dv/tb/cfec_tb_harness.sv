@@ -1303,6 +1303,14 @@ module cfec_tb_harness
     return text == "" ? " none" : text;
   endfunction
 
+  // The first ten cycles with an unknown output are reported one by one
+  function automatic void report_unknown(logic [0:CONTROL_OUTPUTS-1] value, longint at_cycle);
+    unknown_cycles++;
+    for (int i = 0; i < CONTROL_OUTPUTS; i++) if ($isunknown(value[i])) unknown_count[i]++;
+    if (unknown_cycles <= 10) fail($sformatf("unknown control output at cycle %0d:%s", at_cycle, unknown_outputs(value)));
+    else errors++;
+  endfunction
+
   always @(posedge clk) if (rst_n) checked_cycles++;
 
   // ---------------------------------------------------------------------------
@@ -1321,17 +1329,10 @@ module cfec_tb_harness
   assert property (@(posedge clk) rst_n && rst_previous |-> axi_rready && axi_bready)
   else fail("axi: RREADY or BREADY low out of reset");
 
-  // Checked in every cycle out of reset, the first one included. The first
-  // ten cycles with an unknown output are reported one by one.
+  // Checked in every cycle out of reset, the first one included
   outputs_known :
   assert property (@(posedge clk) rst_n |-> !$isunknown(control_outputs))
-  else begin
-    unknown_cycles++;
-    for (int i = 0; i < CONTROL_OUTPUTS; i++) if ($isunknown($sampled(control_outputs[i]))) unknown_count[i]++;
-    if (unknown_cycles <= 10)
-      fail($sformatf("unknown control output at cycle %0d:%s", $sampled(cycle), unknown_outputs($sampled(control_outputs))));
-    else errors++;
-  end
+  else report_unknown($sampled(control_outputs), $sampled(cycle));
 
   axil_b_stable :
   assert property (@(posedge clk) disable iff (!rst_n) axil_bvalid && !axil_bready |=> axil_bvalid && $stable(axil_bresp))
