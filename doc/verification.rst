@@ -658,7 +658,7 @@ as known issues. Each run compiles in about 7 s and takes up to 1.8 GB. The
 times above are whole runs, three at a time on the shared machine at a load
 average of 18 to 27. Alone, ``gls_top_dci_noiseless`` took 27 s and 1.6 GB.
 The whole ``make gls`` took 691 s and 472 s in two runs on three jobs, the
-RTL runs included, at load averages of 20 to 33.
+RTL runs included, at load averages of 10 to 33.
 
 Reset from unknown state
 ~~~~~~~~~~~~~~~~~~~~~~~~
