@@ -279,7 +279,8 @@ module cfec_dma_wr
   assign o_axi_wvalid = !wout_empty;
   assign o_axi_wdata  = wbeat_out.data;
   assign o_axi_wstrb  = wbeat_out.strb;
-  assign o_axi_wlast  = wbeat_out.last;
+  // The queue storage has no reset, so WLAST is gated to stay known while WVALID is low
+  assign o_axi_wlast  = o_axi_wvalid && wbeat_out.last;
 
   // ---------------------------------------------------------------------------
   // RESPONSE CHANNEL
