@@ -33,6 +33,7 @@ module cfec_tb_axil_master
   bit     read_busy;
   longint last_write_cycle;  // W handshake of the latest write
   longint last_aw_cycle;
+  longint last_b_cycle;  // B handshake of the latest write
   longint last_ar_cycle;
   int     errors;
   int     reset_count;
@@ -123,6 +124,7 @@ module cfec_tb_axil_master
         errors++;
       end
       resp = i_bresp;
+      last_b_cycle = i_cycle;
       @(posedge i_clk);
       o_bready <= 1'b0;
     end

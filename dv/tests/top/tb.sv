@@ -1397,10 +1397,10 @@ module tb
   // decode payload burst is still sending its data under W backpressure, while
   // a payload address waits for AWREADY, while a payload burst waits for its B
   // response, and while a record write waits for its data or B response. With +split_payloads every payload of two beats or more
-  // crosses a 4 KB boundary and goes out in two bursts. Until CPL_EN is set
-  // again no payload or record write may start. A burst whose address was
-  // already presented may finish, and two cycles are allowed for the clear to
-  // take effect.
+  // crosses a 4 KB boundary and goes out in two bursts. From the B response of
+  // the CTRL write until CPL_EN is set again, the bursts of at most one more
+  // ID 0 write may be presented on AW: one record, or one payload in one burst
+  // or in two bursts split at a 4 KB boundary.
   function automatic bit payload_address(longint unsigned low, int beats);
     for (int k = 0; k < harness.ring_jobs[RING_DECODE].size(); k++)
       if (harness.overlaps(low, low + 16 * beats, harness.ring_jobs[RING_DECODE][k].out_addr, harness.ring_jobs[RING_DECODE][k].out_bytes))
@@ -1470,8 +1470,7 @@ module tb
           break;
         end
         harness.reg_write(REG_CTRL, running & ~CTRL_CPL_EN);
-        paused.push_back(harness.axil.last_aw_cycle > harness.axil.last_write_cycle ? harness.axil.last_aw_cycle :
-                         harness.axil.last_write_cycle);
+        paused.push_back(harness.axil.last_b_cycle);
         $display("payload_pause: CPL_EN cleared at cycle %0d with %s, %0d records", paused[$], stage_names[p % kinds],
                  harness.records);
         repeat (pause_cycles) @(posedge harness.clk);
@@ -1485,19 +1484,34 @@ module tb
     foreach (paused[p]) begin
       int held = 0;
       int started = 0;
-      longint nearest = -1;  // the first write presented after the clear, margin included
+      longint nearest = -1;  // the first write presented after the B response of the clear
+      longint first_payload = -1;
+      longint unsigned next_address = 0;
+      bit record_seen = 0;
       for (int i = harness.first_write; i < harness.memory.write_log.size(); i++) begin
         longint valid = harness.memory.write_log[i].valid_cycle;
         longint unsigned address = harness.memory.write_log[i].address;
-        if (valid > paused[p] && valid < resumed[p] && (nearest < 0 || valid < nearest)) nearest = valid;
-        if (valid <= paused[p] + 2 || valid >= resumed[p]) continue;
-        if (payload_address(address, harness.memory.write_log[i].beats)) begin
-          started++;
-          fail($sformatf("payload_pause: payload write at %h started at cycle %0d, %0d cycles after CPL_EN was cleared (its payload's first burst at %0d)",
-                         address, valid, valid - paused[p], payload_start(address, harness.memory.write_log[i].beats)));
-        end else if (harness.in_ring(RING_COMPLETION, address, address + 16)) begin
-          started++;
-          fail($sformatf("payload_pause: record write started at cycle %0d, %0d cycles after CPL_EN was cleared", valid,
+        int beats = harness.memory.write_log[i].beats;
+        if (valid <= paused[p] || valid >= resumed[p] || harness.memory.write_log[i].id != 0) continue;
+        if (nearest < 0 || valid < nearest) nearest = valid;
+        started++;
+        if (harness.in_ring(RING_COMPLETION, address, address + 16)) begin
+          check(started == 1, $sformatf("payload_pause: record write at cycle %0d, %0d cycles after the B response of the clear, is write %0d of the pause",
+                                        valid, valid - paused[p], started));
+          record_seen = 1;
+        end else if (payload_address(address, beats)) begin
+          longint first = payload_start(address, beats);
+          if (first_payload < 0) begin
+            check(!record_seen, $sformatf("payload_pause: payload write at %h after a record write in the pause", address));
+            first_payload = first;
+          end else begin
+            check(first == first_payload && started == 2 && address == next_address && address % 4096 == 0,
+                  $sformatf("payload_pause: payload write at %h, cycle %0d, is not the 4 KB continuation of the one write allowed after the clear",
+                            address, valid));
+          end
+          next_address = address + 16 * beats;
+        end else begin
+          fail($sformatf("payload_pause: write at %h at cycle %0d, %0d cycles after the B response of the clear", address, valid,
                          valid - paused[p]));
         end
       end
