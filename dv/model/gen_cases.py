@@ -9,8 +9,8 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from cfec_model.code import (A_MAX, INFO, LINK_DL, LINK_UL, MODE_PUNCTURE, MODE_REPEAT,
-                             MODE_SHORTEN, code_params, construct)
+from cfec_model.code import (A_MAX, INFO, LINK_DL, LINK_UL, MODE_NAMES, MODE_PUNCTURE,
+                             MODE_REPEAT, MODE_SHORTEN, code_params, construct)
 from cfec_model.decoder import LLR_MAX, path_leaves
 from cfec_model.encoder import codeword_llrs, encode
 from cfec_model.job import (RING_BLIND, RING_ENCODE, ST_CAND_ERR, ST_CRC_FAIL,
@@ -66,6 +66,7 @@ def build_job(rng, link, a, e, rnti=0, snr=None, raw_magnitude=31, step=4, flips
               **fields):
     payload = random_payload(rng, a)
     params = code_params(link, a, e)
+    sent = rnti if params.valid and link == LINK_DL else None
     if params.valid:
         codeword, _, _ = encode(link, a, e, payload, rnti)
         if snr is None:
@@ -77,7 +78,7 @@ def build_job(rng, link, a, e, rnti=0, snr=None, raw_magnitude=31, step=4, flips
             raw = quantize(channel_llrs(rng, codeword, snr), step)
     else:
         raw = rng.integers(-31, 32, max(e, 0)).astype(np.int16)
-    return Job(link=link, a=a, e=e, llrs=raw, **fields), payload
+    return Job(link=link, a=a, e=e, llrs=raw, sent_rnti=sent, **fields), payload
 
 
 def add_job(case, job, payload):
@@ -104,6 +105,7 @@ def blind_candidate(rng, a, e, rnti=0, note="", faults=(), **stimulus):
 def noise_candidate(rng, a, e, note="random strong LLRs", faults=()):
     candidate, payload = blind_candidate(rng, a, e, note=note, faults=faults)
     candidate.llrs = rng.choice(np.array([-31, 31]), max(e, 0)).astype(np.int16)
+    candidate.sent_rnti = None
     return candidate, payload
 
 
@@ -127,6 +129,7 @@ def make_loop(case, rng, link, a, e, rnti=0, src_stream=0, stream_tag=0, magnitu
     codeword, _, _ = encode(link, a, e, source.payload, source.rnti)
     job = Job(link=link, a=a, e=e, llrs=codeword_llrs(codeword, magnitude), source=source.tag,
               src_stream=src_stream, stream_tag=stream_tag,
+              sent_rnti=source.rnti if link == LINK_DL else None,
               note="decodes the codeword of job %d%s" % (
                   source.tag - 1, ", stream tag %d" % stream_tag if src_stream else ""))
     return add_job(case, job, source.payload)
@@ -242,12 +245,28 @@ def expect_line(result, rnti=None):
         result.path, result.metric, payload)
 
 
+def stimulus_lines(job, result):
+    """What the testbench cannot see at the ports: the RNTI the LLRs were
+    encoded with, the code of an encode job and the outcome of each code block."""
+    lines = []
+    if job.sent_rnti is not None:
+        lines.append("sent %04x" % job.sent_rnti)
+    params = code_params(job.link, job.a, job.e)
+    if job.ring == RING_ENCODE and params.valid:
+        lines.append("code %d %s" % (params.n, MODE_NAMES[params.mode]))
+    if job.ring == 0 and len(result.blocks) > 1:
+        lines.append("blocks " + " ".join("pass" if block["choice"] >= 0 else "fail"
+                                          for block in result.blocks))
+    return lines
+
+
 def job_lines(job, result):
     """An encode job carries its payload on llr lines and its RNTI in the
     RNTI field of its expect line, whose payload is the codeword."""
     if job.ring == RING_BLIND:
         return blind_lines(job, result)
     lines = [descriptor_line(job, job.a, job.e)]
+    lines.extend(stimulus_lines(job, result))
     if job.ring == 0 and job.llrs is not None and len(job.llrs):
         lines.extend(llr_lines(job.llrs))
     if job.ring == RING_ENCODE and job.payload is not None:
@@ -268,13 +287,14 @@ def blind_lines(job, result):
         if candidate.note:
             lines.append("# candidate %d: %s" % (index, candidate.note))
         lines.append(descriptor_line(job, candidate.a, candidate.e))
+        entry = result.entries[index] if result.entries else Result(status=result.status)
+        lines.extend(stimulus_lines(candidate, entry))
         if candidate.llrs is not None and len(candidate.llrs):
             lines.extend(llr_lines(candidate.llrs))
         if index == 0:
             lines.extend(fault_lines(job.faults))
             lines.append("blind %02x %d" % (result.status, result.cand_pass))
         lines.extend(fault_lines(candidate.faults))
-        entry = result.entries[index] if result.entries else Result(status=result.status)
         lines.append(expect_line(entry))
         lines.append("end")
     return lines
@@ -386,6 +406,7 @@ def case_all_fail(case, rng, paths):
     for link, a, e in ((LINK_DL, 40, 432), (LINK_UL, 200, 1024), (LINK_UL, 16, 216)):
         job = make_job(case, rng, link, a, e, rntis[0])
         job.llrs = rng.choice(np.array([-31, 31]), e).astype(np.int16)
+        job.sent_rnti = None
         job.note = "random strong LLRs"
 
 
@@ -416,6 +437,30 @@ def case_equal_metric_tie(case, rng, paths):
     raise RuntimeError("no equal-metric tie found")
 
 
+def other_rnti_job(case, rng, a, e, sent, other, **fields):
+    """A job sent on one RNTI whose best passing path matches another.
+
+    The LLRs are those of the codeword of sent, erased where it differs from
+    the codeword of other, and one of those bits is received weakly as in the
+    codeword of other.
+    """
+    for attempt in range(400):
+        payload = random_payload(rng, a)
+        one, _, _ = encode(LINK_DL, a, e, payload, sent)
+        two, _, _ = encode(LINK_DL, a, e, payload, other)
+        differ = np.flatnonzero(one != two)
+        if not len(differ):
+            continue
+        raw = codeword_llrs(one, 31)
+        raw[differ] = 0
+        raw[differ[0]] = 4 * (1 - 2 * int(two[differ[0]]))
+        job = Job(link=LINK_DL, a=a, e=e, llrs=raw, sent_rnti=sent, **fields)
+        result = decode_job(job, case.registers, case.paths, fast=case.fast)
+        if result.status == ST_OK and result.rnti == other:
+            return job, payload
+    raise RuntimeError("no job sent on %04x that passes on %04x" % (sent, other))
+
+
 def case_unprogrammed_rnti(case, rng, paths):
     program_rnti(case, 0, 0x4601)
     program_rnti(case, 1, 0x8A52, enable=False)
@@ -427,6 +472,12 @@ def case_unprogrammed_rnti(case, rng, paths):
     make_job(case, rng, LINK_DL, 40, 432, 0x13C7, rnti_mask=0x04, note="RNTI selected")
     make_job(case, rng, LINK_DL, 40, 432, 0x13C7, rnti_mask=0x0B,
              note="RNTI masked off, entry 3 one bit away")
+    # RNTIs whose codewords differ in few positions: 27 for bit 15 at A = 40,
+    # E = 432 and 32 for bit 0 at A = 64, E = 200
+    job = add_job(case, *other_rnti_job(case, rng, 40, 432, 0x93C7, 0x13C7))
+    job.note = "RNTI 93c7 in no entry, passes on entry 2"
+    job = add_job(case, *other_rnti_job(case, rng, 64, 200, 0x13C7, 0x13C6, rnti_mask=0x08))
+    job.note = "RNTI masked off, passes on entry 3"
 
 
 def case_saturated_llrs(case, rng, paths):
@@ -437,6 +488,7 @@ def case_saturated_llrs(case, rng, paths):
         job.note = "raw LLRs -128 and 127"
     job = make_job(case, rng, LINK_DL, 40, 432, rntis[0])
     job.llrs = np.full(432, 127, dtype=np.int16)
+    job.sent_rnti = None
     job.note = "every LLR 127"
 
 
@@ -656,6 +708,14 @@ def case_blind_rnti(case, rng, paths):
     plan = ((0x4601, "RNTI masked off"), (0x13C7, "entry 2"), (0x8A52, "RNTI in a disabled entry"))
     add_blind(case, [blind_candidate(rng, 64, 200, rnti, note=note) for rnti, note in plan],
               rnti_mask=0x06, note="RNTI_MASK 0x06")
+    candidates = []
+    for a, e, sent, other, note in ((40, 432, 0x93C7, 0x13C7, "RNTI 93c7 in no entry, passes on entry 2"),
+                                    (64, 200, 0x13C7, 0x13C6, "sent on entry 2, passes on entry 3")):
+        candidate, payload = other_rnti_job(case, rng, a, e, sent, other, rnti_mask=0x0C)
+        candidate.ring = RING_BLIND
+        candidate.note = note
+        candidates.append((candidate, payload))
+    add_blind(case, candidates, rnti_mask=0x0C, note="RNTI_MASK 0x0C, paths pass on RNTIs not sent")
 
 
 def case_blind_two_pass(case, rng, paths):
@@ -2061,7 +2121,9 @@ CHECKS = {
     "all_fail": lambda r: all(x.status == ST_CRC_FAIL for x in r),
     "latency_dci": lambda r: all(x.status == ST_OK for x in r),
     "latency_uci": lambda r: all(x.status == ST_OK for x in r),
-    "unprogrammed_rnti": lambda r: [x.status for x in r][:4] == [1, 1, 1, 0],
+    "unprogrammed_rnti": lambda r: ([x.status for x in r][:4] == [1, 1, 1, 0]
+                                    and [(x.status, x.rnti) for x in r[5:]] == [(0, 0x13C7),
+                                                                                (0, 0x13C6)]),
     "blind_mixed_codes": lambda r: (r[0].status == r[1].status == ST_OK
                                     and r[0].cand_pass + r[1].cand_pass >= 8),
     "blind_llr_error": lambda r: (r[0].status == ST_CAND_ERR
@@ -2075,7 +2137,9 @@ CHECKS = {
                                     and r[4].status == ST_OK),
     "blind_rnti": lambda r: (entry_statuses(r[0]) == [1, 1, 1, 0, 0]
                              and [x.rnti_idx for x in r[0].entries[3:]] == [0, 3]
-                             and entry_statuses(r[1]) == [1, 0, 1]),
+                             and entry_statuses(r[1]) == [1, 0, 1]
+                             and [(x.status, x.rnti) for x in r[2].entries] == [(0, 0x13C7),
+                                                                               (0, 0x13C6)]),
     "blind_two_pass": lambda r: r[0].status == ST_OK and r[0].cand_pass == 2,
     "blind_param": lambda r: ([x.status for x in r] == [ST_PARAM_ERR] * 7 + [
         ST_DESC_READ_ERR, ST_OK, ST_CAND_ERR, ST_WRITE_ERR, ST_OK]

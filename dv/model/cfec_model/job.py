@@ -74,6 +74,7 @@ class Job:
     rnti: int = 0                 # encode: scrambles the CRC (downlink)
     payload: np.ndarray = None    # encode: payload bits
     source: int = 0               # decode: tag of the encode job whose codeword it carries
+    sent_rnti: int = None         # decode: RNTI of the codeword the LLRs were made from
 
     def fault(self, kind):
         """Arguments of the first fault of this kind, or None."""
