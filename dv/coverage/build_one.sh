@@ -4,7 +4,8 @@ out=$1; build=$2; list=$3; top=$4; shift 4
 dir=$out/build/$build
 log=$out/logs/build_$build.log
 covers="dv/coverage/cfec_cover_cpl.sv dv/coverage/cfec_cover_codecon.sv
-        dv/coverage/cfec_cover_stream.sv dv/coverage/cfec_cover_select.sv"
+        dv/coverage/cfec_cover_stream.sv dv/coverage/cfec_cover_select.sv
+        dv/coverage/cfec_cover_records.sv"
 start=$(date +%s)
 rm -f "$dir.status"
 

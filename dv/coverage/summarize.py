@@ -18,6 +18,19 @@ PLAN = [
     ("a stale stream frame", r"cfec_cover_stream\.c_stale_frame$", 1),
     ("a lost frame, or a frame ahead of the waiting job", r"cfec_cover_stream\.c_frame_ahead$", 1),
     ("two passing paths of equal metric", r"cfec_cover_select\.c_equal_metric$", 1),
+    ("every rate-matching mode on both links through the encoder",
+     r"cfec_cover_records\.c_enc_(dl|ul)_", 6),
+    ("N from 32 to 1,024 through the encoder", r"cfec_cover_records\.c_enc_n\d+$", 6),
+    ("records of every kind held by a full completion ring", r"cfec_cover_records\.c_full_", 5),
+    ("records of every kind after the completion ring wraps", r"cfec_cover_records\.c_wrap_", 5),
+    ("a path that passes on an RNTI that was not sent", r"cfec_cover_records\.c_other_rnti", 2),
+    ("blind descriptors of 1, 2 to 63 and 64 candidates, and a table read failing on entry 0",
+     r"cfec_cover_records\.c_blind_", 4),
+    ("segmented jobs at both thresholds, and one-block jobs one below each",
+     r"cfec_cover_records\.c_(seg_at|one_block)_", 5),
+    ("segmented jobs with odd and even A, odd E, from the stream and with either block failing",
+     r"cfec_cover_records\.c_seg_(odd|even|stream|block)", 6),
+    ("segmented encode jobs with odd and even A and odd E", r"cfec_cover_records\.c_seg_encode_", 3),
 ]
 
 

@@ -377,6 +377,30 @@ module cfec_tb_harness
           if (job.expect_has_payload) hex_bytes(payload, job.expect_payload);
         end
 
+      end else if (keyword == "sent") begin
+        if (job == null || $sscanf(line, "sent %h", job.sent_rnti) != 1)
+          fail($sformatf("case line %0d: %s", line_number, line));
+
+      end else if (keyword == "code") begin
+        string mode;
+        if (job == null || $sscanf(line, "code %d %s", job.code_n, mode) != 2)
+          fail($sformatf("case line %0d: %s", line_number, line));
+        else if (mode == "puncture") job.code_mode = MODE_PUNCTURE;
+        else if (mode == "shorten") job.code_mode = MODE_SHORTEN;
+        else if (mode == "repeat") job.code_mode = MODE_REPEAT;
+        else fail($sformatf("case line %0d: unknown mode %s", line_number, mode));
+
+      end else if (keyword == "blocks") begin
+        string outcome[2];
+        int words = $sscanf(line, "blocks %s %s", outcome[0], outcome[1]);
+        if (job == null || words < 1) fail($sformatf("case line %0d: %s", line_number, line));
+        else begin
+          job.block_fail = 0;
+          for (int b = 0; b < words; b++)
+            if (outcome[b] == "fail") job.block_fail |= 1 << b;
+            else if (outcome[b] != "pass") fail($sformatf("case line %0d: %s", line_number, line));
+        end
+
       end else if (keyword == "source") begin
         if (job == null || job.ring != RING_DECODE || $sscanf(line, "source %d", job.source_tag) != 1)
           fail($sformatf("case line %0d: %s", line_number, line));
@@ -947,6 +971,7 @@ module cfec_tb_harness
     end else begin
       longint record_aw = memory.write_log[log_index].request_cycle;
       job.record_cycle = memory.write_log[log_index].last_data_cycle;
+      job.record_request = record_aw;
       foreach (memory.write_log[i]) begin
         longint unsigned low = memory.write_log[i].address;
         longint unsigned high = low + 16 * memory.write_log[i].beats;
@@ -962,6 +987,8 @@ module cfec_tb_harness
     end
     for (int i = 0; i < 16; i++)
       check(memory.was_written(ring_base[RING_COMPLETION] + 16 * slot + i), $sformatf("%s: record byte %0d not written", name, i));
+    observe_record(job, word, log_index);
+    if (ring == RING_BLIND_SEARCH && !blind_whole(job)) observe_entries(job);
 
     // Latency and decode cycles
     job.last_llr_cycle = last_llr_cycle(job);
@@ -1046,6 +1073,102 @@ module cfec_tb_harness
   endfunction
 
   // ---------------------------------------------------------------------------
+  // COVER OBSERVATIONS
+  // ---------------------------------------------------------------------------
+  // Records and result entries go out one a cycle, because software may read
+  // several in one time step
+  cover_seen_t cover_queue[$];
+  cover_seen_t cover_seen;
+  logic        cover_valid = 1'b0;
+  int          held_records[3];  // per ring
+
+  always @(posedge clk) begin
+    cover_valid <= cover_queue.size() > 0;
+    if (cover_queue.size() > 0) cover_seen <= cover_queue.pop_front();
+  end
+
+  function automatic bit is_record_write(int index);
+    longint unsigned low = ring_base[RING_COMPLETION];
+    longint unsigned high = low + (16 << ring_log2[RING_COMPLETION]);
+    return memory.write_log[index].address >= low && memory.write_log[index].address < high &&
+        memory.write_log[index].resp == RESP_OKAY;
+  endfunction
+
+  // The completion ring is full at a cycle when the records written by then
+  // reach the slot before CPL_CONS. A record counts as held when the ring was
+  // full at some cycle between the last B response of its job's writes and its
+  // own AW. Jobs that write nothing cannot be told apart and count as not held.
+  function automatic bit record_held(cfec_tb_job job, int record_index);
+    int size = 1 << ring_log2[RING_COMPLETION];
+    longint record_aw = memory.write_log[record_index].request_cycle;
+    longint ready = -1;
+    int written = 0;
+
+    for (int i = first_write; i < record_index; i++)
+      if (overlaps(memory.write_log[i].address, memory.write_log[i].address + 16 * memory.write_log[i].beats,
+                   job.out_addr, job.out_bytes) && memory.write_log[i].response_cycle > ready)
+        ready = memory.write_log[i].response_cycle;
+    if (ready < 0 || ready >= record_aw) return 0;
+
+    for (int i = first_write; i < record_index; i++)
+      if (is_record_write(i) && memory.write_log[i].request_cycle <= ready) written++;
+    if ((written + 1) % size == consumer_at(ready + 1)) return 1;
+    for (int i = first_write; i < record_index; i++) begin
+      if (!is_record_write(i) || memory.write_log[i].request_cycle <= ready) continue;
+      written++;
+      if ((written + 1) % size == consumer_at(memory.write_log[i].request_cycle + 1)) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic cover_seen_t stimulus_seen(cfec_tb_job job);
+    cover_seen_t seen = '0;
+    seen.ring = 2'(job.ring);
+    seen.link = job.ring == RING_BLIND_SEARCH ? 1'b0 : 1'(job.link);
+    seen.stream = job.ring == RING_DECODE && job.src_stream;
+    seen.a = 11'(job.a);
+    seen.e = 14'(job.e);
+    seen.sent_known = job.sent_rnti >= 0;
+    seen.sent_rnti = 16'(job.sent_rnti);
+    seen.block_fail = job.block_fail >= 0 ? 2'(job.block_fail) : 2'b00;
+    seen.code_known = job.code_n > 0;
+    seen.log2n = job.code_n > 0 ? 4'($clog2(job.code_n)) : 4'd0;
+    seen.mode = 2'(job.code_mode);
+    return seen;
+  endfunction
+
+  function automatic void observe_record(cfec_tb_job job, int unsigned word[4], int record_index);
+    cover_seen_t seen = stimulus_seen(job);
+    seen.status = word[1][7:0];
+    seen.rnti_hit = word[1][11];
+    seen.rnti = word[2][15:0];
+    seen.held = record_index >= 0 && record_held(job, record_index);
+    if (seen.held) held_records[job.ring]++;
+    seen.later_lap = records > (1 << ring_log2[RING_COMPLETION]);
+    seen.first_status = 8'hFF;
+    if (job.ring == RING_BLIND_SEARCH) begin
+      seen.count = job.has_fault("count") ? 8'(job.fault_value("count")) : 8'(job.candidates.size());
+      if (memory.was_written(job.out_addr)) seen.first_status = memory.peek(job.out_addr);
+    end
+    cover_queue.push_back(seen);
+  endfunction
+
+  function automatic void observe_entries(cfec_tb_job job);
+    foreach (job.candidates[c]) begin
+      longint unsigned entry = job.out_addr + 32 * c;
+      int unsigned w0 = memory.peek_word(entry);
+      cover_seen_t seen = stimulus_seen(job.candidates[c]);
+      if (!memory.was_written(entry)) continue;
+      seen.entry = 1'b1;
+      seen.ring = 2'(RING_BLIND_SEARCH);
+      seen.status = w0[7:0];
+      seen.rnti_hit = w0[11];
+      seen.rnti = 16'(memory.peek_word(entry + 4));
+      cover_queue.push_back(seen);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // COMPLETION RING MONITOR
   // ---------------------------------------------------------------------------
   // Every record write must land in the next slot and never in a slot that
@@ -1089,6 +1212,7 @@ module cfec_tb_harness
     outstanding = 0;
     latched_valid = 0;
     ring_done = '{0, 0, 0};
+    held_records = '{0, 0, 0};
     consumer_cycle.delete();
     consumer_value.delete();
     monitor_index = memory.write_log.size();

@@ -77,6 +77,37 @@ package cfec_tb_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // COVER OBSERVATIONS
+  // ---------------------------------------------------------------------------
+  localparam int MODE_PUNCTURE = 0;
+  localparam int MODE_SHORTEN = 1;
+  localparam int MODE_REPEAT = 2;
+
+  // A completion record or blind result entry as software read it back, with
+  // what the case file says of its stimulus
+  typedef struct packed {
+    logic        entry;         // blind result entry, else completion record
+    logic [1:0]  ring;
+    logic [7:0]  status;
+    logic        link;
+    logic        stream;
+    logic [10:0] a;
+    logic [13:0] e;
+    logic [7:0]  count;         // candidates in word 1 of a blind descriptor
+    logic [7:0]  first_status;  // STATUS of result entry 0, 0xFF if not written
+    logic        held;          // waited while the completion ring was full
+    logic        later_lap;     // written after the completion ring wrapped
+    logic        rnti_hit;
+    logic [15:0] rnti;
+    logic        sent_known;
+    logic [15:0] sent_rnti;
+    logic [1:0]  block_fail;    // code blocks in which no path passed
+    logic        code_known;
+    logic [3:0]  log2n;
+    logic [1:0]  mode;
+  } cover_seen_t;
+
+  // ---------------------------------------------------------------------------
   // JOB RECORD
   // ---------------------------------------------------------------------------
   // One request descriptor as read from a case file, with its layout in memory
@@ -116,6 +147,10 @@ package cfec_tb_pkg;
 
     cfec_tb_job        candidates[$];
     int                source_tag;       // encode job whose codeword this decode job carries
+    int                sent_rnti = -1;   // RNTI of the codeword its LLRs were made from
+    int                code_n = -1;      // mother code length of an encode job
+    int                code_mode = -1;
+    int                block_fail = -1;  // per code block, 1 where no path passed
     cfec_tb_job        source;
     cfec_tb_job        alternate;        // a second outcome the specification allows
     bit                took_alternate;
@@ -136,6 +171,7 @@ package cfec_tb_pkg;
     int                descriptor_bytes_read;
     longint            last_llr_cycle;
     longint            record_cycle;
+    longint            record_request = -1;  // AW handshake of its record write
     int                cycles;
     int                slot_record;      // completion ring slot of its record
 
