@@ -226,7 +226,7 @@ module cfec_tb_harness
   int     drain_batch = 2;  // records per CPL_CONS write
   bit     full_wait;  // hold CPL_CONS until the completion ring is full
   int     full_seen;
-  int     full_hold = 400;
+  int     full_hold = 6000;  // longer than the longest job of the cases, so that records wait
   bit     page_aligned;  // ring bases on 4 KB pages
   bit     abort;
   bit     verbose;
@@ -1059,7 +1059,9 @@ module cfec_tb_harness
   endtask
 
   // With full_wait, records are taken only once the ring holds size - 1 of
-  // them or every remaining job has finished.
+  // them, every remaining job has finished, or every posted job has its record
+  // there. The last case comes up when a decode job waits to be posted until
+  // the record of the encode job whose codeword it carries has been read.
   function automatic bit ring_full(int slot, int size, int total);
     int present = 0;
     for (int k = 0; k < size - 1; k++) begin
@@ -1069,7 +1071,7 @@ module cfec_tb_harness
       if (int'(w0 >> 31) == lap_phase) present++;
       else break;
     end
-    return (present == size - 1) || (records + present == total);
+    return (present == size - 1) || (records + present == total) || (present > 0 && present == outstanding);
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -536,13 +536,13 @@ module tb
   // TEST: BLIND RECORD HELD BY A FULL COMPLETION RING
   // ---------------------------------------------------------------------------
   // A blind record that waits for a slot comes long after the B response of
-  // its last result entry.
+  // its last result entry. The wait is taken to the AW of the record's own
+  // write, because a later lap writes the same slot again.
   task automatic check_blind_held();
     longint longest = -1;
     foreach (harness.jobs[i]) begin
       cfec_tb_job job = harness.jobs[i];
       longint last_entry = -1;
-      int record_index;
       if (job.ring != RING_BLIND_SEARCH || !job.done || harness.blind_whole(job)) continue;
       foreach (harness.memory.write_log[w])
         if (harness.overlaps(harness.memory.write_log[w].address,
@@ -550,13 +550,13 @@ module tb
                              job.out_addr, job.out_bytes) &&
             harness.memory.write_log[w].response_cycle > last_entry)
           last_entry = harness.memory.write_log[w].response_cycle;
-      record_index = harness.find_write(harness.ring_base[RING_COMPLETION] + 16 * job.slot_record);
-      if (last_entry >= 0 && record_index >= 0 &&
-          harness.memory.write_log[record_index].request_cycle - last_entry > longest)
-        longest = harness.memory.write_log[record_index].request_cycle - last_entry;
+      if (last_entry >= 0 && job.record_request >= 0 && job.record_request - last_entry > longest)
+        longest = job.record_request - last_entry;
     end
-    $display("completion_full: longest wait of a blind record after its last entry %0d cycles", longest);
-    check(longest > harness.full_hold / 2, "completion_full: no blind record waited for the full completion ring");
+    $display("completion_full: longest wait of a blind record after its last entry %0d cycles, %0d blind records held",
+             longest, harness.held_records[RING_BLIND_SEARCH]);
+    check(harness.held_records[RING_BLIND_SEARCH] > 0,
+          "completion_full: no blind record waited while the completion ring was full");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1177,6 +1177,10 @@ module tb
         if (harness.jobs.size() < 4) fail("completion_full: the case needs at least 4 jobs");
         harness.run_case();
         check(harness.full_seen > 0, "completion_full: the completion ring never filled");
+        $display("completion_full: records held while the ring was full: %0d decode, %0d blind, %0d encode",
+                 harness.held_records[RING_DECODE], harness.held_records[RING_BLIND_SEARCH],
+                 harness.held_records[RING_ENCODE]);
+        check(harness.held_records.sum() > 0, "completion_full: no record waited while the completion ring was full");
         if ($test$plusargs("blind_held")) check_blind_held();
       end
 
