@@ -9,44 +9,43 @@ module cfec_cover_records
 );
 
   logic record;
+  logic decode_record;
+  logic blind_record;
+  logic encode_record;
   logic segmented;
   logic decoded;
   logic passed;
   logic searched;
   logic uplink_job;
+  logic split_decode;
+  logic split_encode;
+  logic other_rnti;
 
   always_comb begin
     record = i_valid && !i_seen.entry;
-    segmented = i_seen.link && ((i_seen.a >= 11'd1013) || ((i_seen.a >= 11'd360) && (i_seen.e >= 14'd1088)));
+    decode_record = record && (i_seen.ring == 2'(RING_DECODE));
+    blind_record = record && (i_seen.ring == 2'(RING_BLIND_SEARCH));
+    encode_record = record && (i_seen.ring == 2'(RING_ENCODE));
+    segmented = i_seen.link &&
+        ((i_seen.a >= 11'd1013) || ((i_seen.a >= 11'd360) && (i_seen.e >= 14'd1088)));
     decoded = (i_seen.status == 8'(STATUS_OK)) || (i_seen.status == 8'(STATUS_CRC_FAIL));
     passed = i_seen.status == 8'(STATUS_OK);
-    searched = !(i_seen.status inside {8'(STATUS_DESC_READ_ERR), 8'(STATUS_PARAM_ERR), 8'(STATUS_UNSUPPORTED)});
-    uplink_job = record && (i_seen.ring == 2'(RING_DECODE)) && i_seen.link && decoded;
+    searched = !(i_seen.status inside
+        {8'(STATUS_DESC_READ_ERR), 8'(STATUS_PARAM_ERR), 8'(STATUS_UNSUPPORTED)});
+    uplink_job = decode_record && i_seen.link && decoded;
+    split_decode = decode_record && segmented && decoded;
+    split_encode = encode_record && segmented && passed;
+    other_rnti = passed && i_seen.rnti_hit && i_seen.sent_known &&
+        (i_seen.rnti != i_seen.sent_rnti);
   end
 
-  function automatic logic record_of(int ring);
-    return record && (i_seen.ring == 2'(ring));
-  endfunction
-
   function automatic logic encoded(logic link, int mode);
-    return record_of(RING_ENCODE) && passed && i_seen.code_known && (i_seen.link == link) &&
+    return encode_record && passed && i_seen.code_known && (i_seen.link == link) &&
         (i_seen.mode == 2'(mode));
   endfunction
 
   function automatic logic encoded_size(int log2n);
-    return record_of(RING_ENCODE) && passed && i_seen.code_known && (i_seen.log2n == 4'(log2n));
-  endfunction
-
-  function automatic logic other_rnti();
-    return passed && i_seen.rnti_hit && i_seen.sent_known && (i_seen.rnti != i_seen.sent_rnti);
-  endfunction
-
-  function automatic logic split_decode();
-    return record_of(RING_DECODE) && segmented && decoded;
-  endfunction
-
-  function automatic logic split_encode();
-    return record_of(RING_ENCODE) && segmented && passed;
+    return encode_record && passed && i_seen.code_known && (i_seen.log2n == 4'(log2n));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -54,83 +53,84 @@ module cfec_cover_records
   // ---------------------------------------------------------------------------
   c_full_decode :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      record_of(RING_DECODE) && !segmented && i_seen.held);
+      decode_record && !segmented && i_seen.held);
 
   c_full_segmented :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      record_of(RING_DECODE) && segmented && i_seen.held);
+      decode_record && segmented && i_seen.held);
 
   c_full_blind :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) record_of(RING_BLIND_SEARCH) && i_seen.held);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) blind_record && i_seen.held);
 
   c_full_encode :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      record_of(RING_ENCODE) && !segmented && i_seen.held);
+      encode_record && !segmented && i_seen.held);
 
   c_full_segmented_encode :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      record_of(RING_ENCODE) && segmented && i_seen.held);
+      encode_record && segmented && i_seen.held);
 
   c_wrap_decode :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      record_of(RING_DECODE) && !segmented && i_seen.later_lap);
+      decode_record && !segmented && i_seen.later_lap);
 
   c_wrap_segmented :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      record_of(RING_DECODE) && segmented && i_seen.later_lap);
+      decode_record && segmented && i_seen.later_lap);
 
   c_wrap_blind :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) record_of(RING_BLIND_SEARCH) && i_seen.later_lap);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) blind_record && i_seen.later_lap);
 
   c_wrap_encode :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      record_of(RING_ENCODE) && !segmented && i_seen.later_lap);
+      encode_record && !segmented && i_seen.later_lap);
 
   c_wrap_segmented_encode :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      record_of(RING_ENCODE) && segmented && i_seen.later_lap);
+      encode_record && segmented && i_seen.later_lap);
 
   // ---------------------------------------------------------------------------
   // RNTI NOT SENT
   // ---------------------------------------------------------------------------
   c_other_rnti :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) record_of(RING_DECODE) && other_rnti());
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) decode_record && other_rnti);
 
   c_other_rnti_blind :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_seen.entry && other_rnti());
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_seen.entry && other_rnti);
 
   // ---------------------------------------------------------------------------
   // BLIND DESCRIPTORS
   // ---------------------------------------------------------------------------
   c_blind_one :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      record_of(RING_BLIND_SEARCH) && searched && (i_seen.count == 8'd1));
+      blind_record && searched && (i_seen.count == 8'd1));
 
   c_blind_several :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      record_of(RING_BLIND_SEARCH) && searched && (i_seen.count inside {[8'd2 : 8'd63]}));
+      blind_record && searched && (i_seen.count inside {[8'd2 : 8'd63]}));
 
   c_blind_all :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      record_of(RING_BLIND_SEARCH) && searched && (i_seen.count == 8'd64));
+      blind_record && searched && (i_seen.count == 8'd64));
 
   // An entry 0 with TABLE_ERR failed its own read, as no entry comes before it
   c_blind_first_entry_fails :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      record_of(RING_BLIND_SEARCH) && (i_seen.first_status == 8'(STATUS_TABLE_ERR)));
+      blind_record && (i_seen.first_status == 8'(STATUS_TABLE_ERR)));
 
   // ---------------------------------------------------------------------------
   // SEGMENTATION THRESHOLDS
   // ---------------------------------------------------------------------------
   c_seg_at_a_threshold :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) split_decode() && (i_seen.a == 11'd1013));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) split_decode && (i_seen.a == 11'd1013));
 
   c_seg_at_both_thresholds :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      split_decode() && (i_seen.a == 11'd360) && (i_seen.e == 14'd1088));
+      split_decode && (i_seen.a == 11'd360) && (i_seen.e == 14'd1088));
 
   c_one_block_below_a :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) uplink_job && !segmented && (i_seen.a == 11'd1012));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      uplink_job && !segmented && (i_seen.a == 11'd1012));
 
   c_one_block_below_e :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -144,37 +144,37 @@ module cfec_cover_records
   // SEGMENTED DECODE
   // ---------------------------------------------------------------------------
   c_seg_odd_a :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) split_decode() && passed && i_seen.a[0]);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) split_decode && passed && i_seen.a[0]);
 
   c_seg_even_a :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) split_decode() && passed && !i_seen.a[0]);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) split_decode && passed && !i_seen.a[0]);
 
   c_seg_odd_e :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) split_decode() && passed && i_seen.e[0]);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) split_decode && passed && i_seen.e[0]);
 
   c_seg_stream :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) split_decode() && passed && i_seen.stream);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) split_decode && passed && i_seen.stream);
 
   // Which block failed comes from the model, because one record covers both
   c_seg_block0_fail :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      split_decode() && !passed && (i_seen.block_fail == 2'b01));
+      split_decode && !passed && (i_seen.block_fail == 2'b01));
 
   c_seg_block1_fail :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      split_decode() && !passed && (i_seen.block_fail == 2'b10));
+      split_decode && !passed && (i_seen.block_fail == 2'b10));
 
   // ---------------------------------------------------------------------------
   // ENCODER
   // ---------------------------------------------------------------------------
   c_seg_encode_odd_a :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) split_encode() && i_seen.a[0]);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) split_encode && i_seen.a[0]);
 
   c_seg_encode_even_a :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) split_encode() && !i_seen.a[0]);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) split_encode && !i_seen.a[0]);
 
   c_seg_encode_odd_e :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) split_encode() && i_seen.e[0]);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) split_encode && i_seen.e[0]);
 
   c_enc_dl_puncture :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) encoded(1'b0, MODE_PUNCTURE));
