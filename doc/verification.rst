@@ -124,7 +124,9 @@ boundary              E at the puncture and shortening boundary
 repetition_n_plus_1   E = N + 1
 all_fail              no path passes
 equal_metric_tie      two paths pass with equal metrics on two RNTIs
-unprogrammed_rnti     a CRC that matches an RNTI not programmed
+unprogrammed_rnti     a CRC that matches an RNTI not programmed, and two jobs
+                      sent on one RNTI whose best passing path matches
+                      another (the sent RNTI in no entry, or masked off)
 saturated_llrs        every channel LLR saturated
 back_to_back          jobs that switch N
 random                mixed downlink and uplink codes
@@ -144,7 +146,9 @@ blind_mixed_codes     candidates of different A, E and N back to back, with
 blind_llr_error       the LLR read of candidate 10 of 64 fails
 blind_table_error     the table read fails in mid-table, on entry 0 and on
                       the first entry of the second burst
-blind_rnti            candidates on unprogrammed, disabled and masked RNTIs
+blind_rnti            candidates on unprogrammed, disabled and masked RNTIs,
+                      and two candidates that pass on an RNTI they were not
+                      sent on
 blind_two_pass        two candidates pass
 blind_param           descriptor and entry range errors, SCALE_OVR, TAIL_EN,
                       descriptor read and result write errors
@@ -223,6 +227,9 @@ Test                          Check
                               written and two or more still to come, and an
                               access in the first cycle after it
 ``top_blind_completion_full`` a blind record held behind a full completion ring
+``top_completion_full``,      at least one record held behind a full completion
+``top_enc_completion_full``,  ring. Once the ring is full, CPL_CONS is held for
+``top_seg_completion_full``   6,000 cycles, longer than any job of the cases.
 ``top_seg_completion_pause``  write-back held for 30,000 cycles with three
                               segmented jobs loaded behind it
 ``top_seg_load_overlap``      the job behind a segmented job is loaded before
@@ -285,15 +292,17 @@ fails, or a tie case without two passing paths of equal metric):
 * every rate-matching mode on both links, N from 32 to 1,024, through the
   decoder and the encoder;
 * every status code, TABLE_ERR and CAND_ERR included;
-* a completion ring that is full and one that wraps, with blind, encode and
-  segmented records;
+* a completion ring that is full and one that wraps, with decode, blind,
+  encode, segmented decode and segmented encode records;
 * a stale stream frame, a lost frame and a frame ahead of the waiting job;
 * two passing paths of equal metric, and a path that passes on an RNTI that
   is not the transmitted one;
-* a blind descriptor of 64 candidates, of one candidate, and one whose table
-  read fails on its first entry;
-* segmented jobs at both thresholds, with odd A and odd E, and with either
-  block failing.
+* a blind descriptor of 64 candidates, of one candidate, of 2 to 63, and one
+  whose table read fails on its first entry;
+* segmented jobs at both thresholds, and one-block jobs one below each;
+* segmented jobs with odd and even A, with odd E, from the stream, and with
+  either block failing;
+* segmented encode jobs with odd and even A and with odd E.
 
 Invariants
 ~~~~~~~~~~
@@ -451,12 +460,40 @@ flop storage of ``cfec_ram_1r1w``, which no build elaborates. Verilator gives
 no points to package functions, continuous assigns and generate branches that
 a build does not elaborate. A file of ``rtl/cfec.f`` that has an always block
 but no points in any run therefore fails the report unless an exclusion names
-it, so that a module cannot drop out of the totals unseen. The cover points
-are cover properties bound into ``cfec_jobq`` (reaching into
+it, so that a module cannot drop out of the totals unseen. The report
+(``build/coverage/report.txt``) lists the figures per module, the uncovered
+lines, the exclusions and the hits of every cover point.
+
+The cover points are cover properties in the top-level builds. Those of the
+design's own events are bound into ``cfec_jobq`` (reaching into
 ``cfec_jobq_result`` and ``cfec_jobq_cpl``), ``cfec_codecon``,
-``cfec_ingress_stream`` and ``cfec_decision_select`` in the top-level builds.
-The report (``build/coverage/report.txt``) lists the figures per module, the
-uncovered lines, the exclusions and the hits of every cover point.
+``cfec_ingress_stream`` and ``cfec_decision_select``. The others are in
+``cfec_cover_records``, which is bound into the testbench harness. It sees
+every completion record and blind result entry as software reads it back,
+together with the descriptor fields and the stimulus lines of its job in the
+case file. The harness passes them on one a cycle. From these we decide the
+following:
+
+* A record is held by a full ring when, at some cycle between the last B
+  response of its job's payload, codeword or result writes and the AW of its
+  own write, the records written so far reach the slot before CPL_CONS. The
+  bus log of the memory model gives both. A job that writes nothing
+  (CRC_FAIL and most errors) never counts as held.
+* A record is written after a wrap when a full lap of records came before it.
+* A job is segmented by the rule of the specification, from LINK, A and E of
+  its descriptor.
+* The RNTI that the LLRs were sent on comes from the ``sent`` line that the
+  generator writes for a downlink job or candidate whose LLRs come from a
+  codeword. Random LLRs, the equal-metric tie and the two-RNTI candidates of
+  blind_mixed_codes have none, because their LLRs are weak or erased where
+  the codewords of two RNTIs differ. The jobs of unprogrammed_rnti and
+  blind_rnti that pass on another RNTI carry the codeword of their sent RNTI,
+  erased where it differs from the codeword of the other RNTI except for one
+  bit, which is received weakly as in the other codeword.
+* N and the rate-matching mode of an encode job come from its ``code`` line,
+  and which block of a segmented job failed from its ``blocks`` line. Both
+  are written from the model, because the record carries one status for the
+  whole job.
 
 The status-code cover point was missed in the first measurement for two
 reasons. The run list was written before the top-level tests of blind search
@@ -475,20 +512,99 @@ no-tail tests and the extra run without tail mode.
 =========================== ==================== ======
 Figure (``make coverage``)  Measured             Target
 =========================== ==================== ======
-Lines of ``rtl/``           99.4% (4,572/4,601)  90%
-Branches of ``rtl/``        98.7% (1,607/1,628)  90%
-Test-plan cover points      8 of 8 items         all
+Lines of ``rtl/``           99.3% (4,686/4,718)  90%
+Branches of ``rtl/``        98.4% (1,633/1,659)  90%
+Test-plan cover points      17 of 17 items       all
 =========================== ==================== ======
 
-The figures come from the CI run below, with 123 passing runs: 25 unit-bench
-runs, 97 top-level tests and the extra run without tail mode. The cover
-points measured are those of ``dv/coverage/summarize.py``: every rate-matching
-mode on both links, N from 32 to 1,024, every status code, a full and a
-wrapping completion ring, a stale stream frame, a frame ahead of the waiting
-job and two passing paths of equal metric. The other items of the list above
-(records of each kind at a full ring, an RNTI that is not the transmitted
-one, the blind descriptor sizes, the segmentation cases) have no cover
-property yet, so ``make coverage`` does not count them.
+The figures come from one ``make coverage`` run with ``COVERAGE_JOBS`` = 4,
+which took 2,083 s on a machine shared with other work. It had 130 passing
+runs: 25 unit-bench runs, 104 top-level tests and the extra run without tail
+mode. Every item of the cover-point list of the test plan has cover
+properties, and each property was hit in these runs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Item
+     - Cover properties
+     - Hit by
+   * - Every rate-matching mode on both links, codes built by ``cfec_codecon``
+     - ``c_dl_*``, ``c_ul_*`` (6) in ``cfec_cover_codecon``
+     - 36 to 75 runs each
+   * - N from 32 to 1,024, codes built by ``cfec_codecon``
+     - ``c_n32`` to ``c_n1024`` (6) in ``cfec_cover_codecon``
+     - 9 to 87 runs each, N = 32 in ``top_shorten``, ``top_uci_noiseless``
+       and seven tests of the back_to_back case
+   * - Every status code
+     - one per status (12) in ``cfec_cover_cpl``
+     - LENGTH_ERR, MISSING_FRAME and TIMEOUT in ``top_stream_faults`` only,
+       TABLE_ERR in ``top_blind_table_error``, its slow-memory twin and
+       ``top_blind_random``, the others in 5 to 94 runs
+   * - A completion ring that is full
+     - ``c_ring_full`` in ``cfec_cover_cpl``
+     - the four ``*_completion_full`` tests
+   * - A completion ring that wraps
+     - ``c_ring_wrap`` in ``cfec_cover_cpl``
+     - 59 runs
+   * - A stale stream frame
+     - ``c_stale_frame`` in ``cfec_cover_stream``
+     - ``top_stream_faults``
+   * - A lost frame, or a frame ahead of the waiting job
+     - ``c_frame_ahead`` in ``cfec_cover_stream``
+     - ``top_stream_faults``
+   * - Two passing paths of equal metric
+     - ``c_equal_metric`` in ``cfec_cover_select``
+     - ``top_equal_metric_tie``, ``top_blind_mixed_codes``,
+       ``top_blind_ring_wrap``
+   * - Every rate-matching mode on both links through the encoder
+     - ``c_enc_dl_*``, ``c_enc_ul_*`` (6) in ``cfec_cover_records``
+     - all six in ``top_enc_codewords``, ``top_enc_loop`` and
+       ``top_enc_loop_slow``
+   * - N from 32 to 1,024 through the encoder
+     - ``c_enc_n32`` to ``c_enc_n1024`` (6) in ``cfec_cover_records``
+     - N = 32 in ``top_enc_codewords`` only, the others in 3 to 11 runs
+   * - Records of every kind held by a full completion ring
+     - ``c_full_decode``, ``c_full_segmented``, ``c_full_blind``,
+       ``c_full_encode``, ``c_full_segmented_encode`` in
+       ``cfec_cover_records``
+     - decode in ``top_completion_full``, ``top_blind_completion_full`` and
+       ``top_enc_completion_full``, blind in ``top_blind_completion_full``
+       and ``top_enc_completion_full``, both encode kinds in
+       ``top_enc_completion_full`` only, segmented decode in
+       ``top_seg_completion_full`` only
+   * - Records of every kind after the completion ring wraps
+     - ``c_wrap_*`` (5) in ``cfec_cover_records``
+     - 10 to 41 runs each
+   * - A path that passes on an RNTI it was not sent on
+     - ``c_other_rnti`` (record), ``c_other_rnti_blind`` (result entry) in
+       ``cfec_cover_records``
+     - ``top_unprogrammed_rnti`` and ``top_blind_rnti`` only, two jobs each
+   * - Blind descriptors of 1, 2 to 63 and 64 candidates, and one whose table
+       read fails on its first entry
+     - ``c_blind_one``, ``c_blind_several``, ``c_blind_all``,
+       ``c_blind_first_entry_fails`` in ``cfec_cover_records``
+     - one candidate in 6 runs, 64 in ``top_blind_llr_error`` and its DECERR
+       twin, a failed entry 0 in ``top_blind_table_error``, its slow-memory
+       twin and ``top_blind_random``
+   * - Segmented jobs at both thresholds, and one-block jobs one below each
+     - ``c_seg_at_a_threshold``, ``c_seg_at_both_thresholds``,
+       ``c_one_block_below_a``, ``c_one_block_below_e``,
+       ``c_one_block_below_360`` in ``cfec_cover_records``
+     - the one-block points in ``top_seg_sizes`` only, A = 360 with
+       E = 1,088 in 5 runs, A = 1,013 in 15
+   * - Segmented jobs with odd and even A, odd E, from the stream and with
+       either block failing
+     - ``c_seg_odd_a``, ``c_seg_even_a``, ``c_seg_odd_e``, ``c_seg_stream``,
+       ``c_seg_block0_fail``, ``c_seg_block1_fail`` in ``cfec_cover_records``
+     - either block failing in ``top_seg_block_fail``,
+       ``top_seg_fail_cycles`` and ``top_tail_segmented``, the others in 6 to
+       19 runs
+   * - Segmented encode jobs with odd and even A and odd E
+     - ``c_seg_encode_*`` (3) in ``cfec_cover_records``
+     - odd E in ``top_enc_codewords``, ``top_enc_loop`` and
+       ``top_enc_loop_slow``, odd and even A in 6 runs each
 
 CI run
 ------
@@ -767,12 +883,6 @@ built.
      - ``make pnr`` (placement, routing, both corners, hold) and the
        equivalence check of routed netlists are not run, and no synthesized
        netlist has run a top-level test.
-   * - Cover properties of the whole test plan
-     - ``make coverage`` counts eight items of the cover-point list (see
-       Coverage). Records of each kind at a full ring, a path passing on an
-       RNTI that was not transmitted, the blind descriptor sizes and the
-       segmentation cases have no cover property, so their hits are not
-       measured.
    * - Independent check of puncturing, shortening, channel interleaving and
        PC bits
      - Partly open. sionna matches the model's encoder and rate recovery
