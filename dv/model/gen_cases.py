@@ -1967,6 +1967,373 @@ TAIL_TABLE_CASES = {
 }
 
 
+# MIXED-TRAFFIC CASES
+
+# RNTI entries 4 to 7 stay disabled and tail entries 4 to 15 stay empty, so that a test may
+# rewrite them while the jobs run
+MIXED_RNTI_ENTRIES = 4
+MIXED_TAIL_ENTRIES = 4
+MIXED_CPL_FAULTS = 2
+
+
+def mixed_code(rng, link, segmented=False):
+    """A valid code of the link, split in two blocks when segmented is set."""
+    while True:
+        if segmented:
+            a = int(rng.integers(360, 1200))
+            e = int(rng.integers(1088, 2600))
+        else:
+            a = int(rng.integers(12, (141 if link == LINK_DL else 400)))
+            k = code_params(link, a, 8192).k + (3 if link == LINK_UL and a < 20 else 0)
+            e = int(rng.integers(k, min(8192, 4 * k + 200) + 1))
+        params = code_params(link, a, e)
+        if params.valid and params.segmented == segmented:
+            return a, e
+
+
+class Deck:
+    """Kinds drawn in a shuffled order, every kind once before any repeats."""
+
+    def __init__(self, rng, kinds):
+        self.rng = rng
+        self.kinds = list(kinds)
+        self.left = []
+        self.drawn = set()
+
+    def draw(self):
+        if not self.left:
+            self.left = [self.kinds[i] for i in self.rng.permutation(len(self.kinds))]
+        kind = self.left.pop()
+        self.drawn.add(kind)
+        return kind
+
+    def unseen(self):
+        return [kind for kind in self.kinds if kind not in self.drawn]
+
+
+class MixedStream:
+    """Stream tags in decode-ring order, and which stream jobs may carry a frame fault."""
+
+    def __init__(self, rng):
+        self.tag = int(rng.integers(200, 256))
+
+    def next(self):
+        tag = self.tag % 256
+        self.tag += 1
+        return tag
+
+
+def mixed_decode(case, rng, rntis, stream, link, segmented=False, source_stream=False, tail=True):
+    a, e = mixed_code(rng, link, segmented)
+    fields = {}
+    if source_stream:
+        fields = {"src_stream": 1, "stream_tag": stream.next()}
+    if link == LINK_DL and rng.random() < 0.3:
+        fields["rnti_mask"] = int(rng.integers(1, 16))
+    if rng.random() < 0.25 and tail:
+        fields.update(tail_en=1, tail_idx=int(rng.integers(0, MIXED_TAIL_ENTRIES)))
+    if rng.random() < 0.15:
+        fields.update(scale_ovr=1, factor=int(rng.integers(1, 9)), shift=int(rng.integers(1, 5)))
+    draw = rng.random()
+    if draw < 0.4:
+        snr = None
+        magnitude = int(rng.integers(20, 125))
+    else:
+        snr = float(rng.uniform(-6.5, 0.5) if link == LINK_DL else rng.uniform(-4.5, 1.0))
+        magnitude = 31
+    rnti = rntis[int(rng.integers(0, MIXED_RNTI_ENTRIES))]
+    job = make_job(case, rng, link, a, e, rnti, snr=snr, raw_magnitude=magnitude, **fields)
+    job.note = "%s A=%d E=%d%s%s%s%s" % (
+        "UL" if link else "DL", a, e, ", segmented" if segmented else "",
+        ", stream tag %d" % job.stream_tag if source_stream else ", memory",
+        ", Es/N0 %.1f dB" % snr if snr is not None else ", raw LLRs of %d" % magnitude,
+        ", tail entry %d" % job.tail_idx if job.tail_en else "")
+    return job
+
+
+def mixed_blind(case, rng, rntis, faults=False):
+    count = int(rng.integers(17, 41)) if rng.random() < 0.15 else int(rng.integers(1, 9))
+    candidates = []
+    for index in range(count):
+        a = int(rng.integers(12, 141))
+        e = int(rng.integers(a + 24, 4 * a + 200))
+        if rng.random() < 0.3:
+            candidates.append(noise_candidate(rng, a, e))
+        else:
+            snr = float(rng.uniform(-6.0, 1.0))
+            entry = int(rng.integers(0, MIXED_RNTI_ENTRIES))
+            candidates.append(blind_candidate(rng, a, e, rntis[entry], snr=snr,
+                                              note="A=%d E=%d Es/N0 %.1f dB RNTI entry %d" % (
+                                                  a, e, snr, entry)))
+    fields = {}
+    if rng.random() < 0.2:
+        fields.update(tail_en=1, tail_idx=int(rng.integers(0, MIXED_TAIL_ENTRIES)))
+    if rng.random() < 0.3:
+        fields["rnti_mask"] = int(rng.integers(1, 16))
+    notes = []
+    descriptor_faults = []
+    if faults:
+        kind = int(rng.integers(0, 4))
+        if kind == 0:
+            index = int(rng.integers(0, count))
+            descriptor_faults.append(("table_read", index))
+            notes.append("table read error on entry %d" % index)
+        elif kind == 1:
+            victim = candidates[int(rng.integers(0, count))][0]
+            victim.faults.append(("llr_read", int(rng.integers(0, -(-victim.e // 16)))))
+            victim.note += ", LLR read error"
+            notes.append("candidate LLR read error")
+        elif kind == 2:
+            index = int(rng.integers(0, count))
+            descriptor_faults.append(("result_write", index))
+            notes.append("result write error on entry %d" % index)
+        else:
+            victim = candidates[int(rng.integers(0, count))][0]
+            victim.faults.append((str(rng.choice(["entry_reserved", "llr_misalign", "llr_high"])),))
+            victim.note += ", entry out of range"
+            notes.append("candidate entry out of range")
+    if fields.get("tail_en"):
+        notes.insert(0, "tail entry %d" % fields["tail_idx"])
+    add_blind(case, candidates, faults=descriptor_faults,
+              note="%d candidate%s%s" % (count, "s" if count > 1 else "",
+                                         "".join(", " + note for note in notes)), **fields)
+
+
+def mixed_encode(case, rng, faults=False):
+    link = int(rng.integers(0, 2))
+    segmented = link == LINK_UL and rng.random() < 0.25
+    if segmented:
+        a, e = mixed_code(rng, link, True)
+    else:
+        a, e = random_code(rng, link, a_max=None if link == LINK_DL else 600)
+    job_faults = []
+    if faults:
+        job_faults = [[("llr_read", 0)], [("payload_write",)], [("in_misalign",)],
+                      [("out_high",)], [("reserved",)]][int(rng.integers(0, 5))]
+    rnti = int(rng.integers(0, 0x10000))
+    job = make_encode(case, rng, link, a, e, rnti, faults=job_faults)
+    job.note += "%s%s" % (", segmented" if code_params(link, a, e).segmented else "",
+                          "".join(", " + fault[0] for fault in job_faults))
+    return job
+
+
+def mixed_error_decode(case, rng, rntis, deck, cpl_faults, kind=None):
+    """A decode descriptor that fails its checks or meets a bus error."""
+    kind = kind or deck.draw()
+    if kind == "cpl_write" and cpl_faults >= MIXED_CPL_FAULTS:
+        kind = "desc_read"
+    link = int(rng.integers(0, 2))
+    if kind == "a_range":
+        a = 141 if link == LINK_DL else 1707
+        job = make_job(case, rng, link, a, 1500, rntis[0])
+    elif kind == "e_short":
+        a = int(rng.integers(20, 120))
+        k = code_params(link, a, 8192).k
+        job = make_job(case, rng, link, a, int(rng.integers(1, k)), rntis[0])
+    else:
+        a, e = mixed_code(rng, link)
+        job = make_job(case, rng, link, a, e, rntis[0])
+        if kind == "llr_read":
+            job.faults = [("llr_read", int(rng.integers(0, -(-e // 16))))]
+        else:
+            job.faults = [(kind,)]
+    job.note = "%s A=%d E=%d, memory, %s" % ("UL" if link else "DL", job.a, job.e, kind)
+    return job, kind == "cpl_write"
+
+
+def mixed_stream_fault(case, rng, rntis, stream):
+    """A stream job whose frame is wrong, followed by a clean stream job."""
+    link = int(rng.integers(0, 2))
+    a, e = mixed_code(rng, link)
+    kind = ["stale_frame", "wrong_tag", "frame_short", "frame_long", "frame_drop",
+            "no_tlast"][int(rng.integers(0, 6))]
+    job = make_job(case, rng, link, a, e, rntis[0], src_stream=1, stream_tag=stream.next())
+    if kind == "stale_frame":
+        job.faults = [(kind, (job.stream_tag - int(rng.integers(1, 100))) % 256)]
+    elif kind == "wrong_tag":
+        job.faults = [(kind, (job.stream_tag + int(rng.integers(129, 255))) % 256)]
+    elif kind == "frame_short":
+        job.faults = [(kind, int(rng.integers(1, e)))]
+    elif kind == "frame_long":
+        job.faults = [(kind, int(rng.integers(1, 40)))]
+    else:
+        job.faults = [(kind,)]
+    job.note = "%s A=%d E=%d, stream tag %d, %s" % ("UL" if link else "DL", a, e, job.stream_tag,
+                                                  " ".join(str(x) for x in job.faults[0]))
+    follower = mixed_decode(case, rng, rntis, stream, int(rng.integers(0, 2)),
+                            source_stream=True, tail=False)
+    follower.note += ", after a frame fault"
+
+
+def mixed_case(case, rng, paths, count, faults=True, loops=True):
+    """Decode, blind and encode descriptors in one random order: memory and stream jobs of both
+    links, segmented jobs, blind searches, encode jobs, decodes of encoded codewords, tail
+    entries, and descriptors that fail their checks or meet bus errors."""
+    rntis = dl_table(case, rng, MIXED_RNTI_ENTRIES)
+    case.registers.scale_shift = 2
+    for entry, code in enumerate(((LINK_DL, 40, 432), (LINK_UL, 200, 1024))):
+        t, s, forks = TAIL_TABLE[code]
+        case.registers.tail[entry] = TailEntry(t=t, s=s, forks=forks)
+    case.registers.tail[2] = random_tail_entry(rng, 512)
+    case.registers.tail[3] = random_tail_entry(rng, 256)
+    stream = MixedStream(rng)
+    error_deck = Deck(rng, ("a_range", "e_short", "reserved", "out_misalign", "in_high",
+                            "desc_read", "llr_read", "payload_write", "cpl_write"))
+    cpl_faults = 0
+    clean_stream = False
+    while len(case.jobs) < count:
+        draw = rng.random()
+        link = int(rng.integers(0, 2))
+        if draw < 0.22:
+            mixed_decode(case, rng, rntis, stream, link)
+        elif draw < 0.36 or not clean_stream:
+            # the first stream job is clean, for the reset test
+            mixed_decode(case, rng, rntis, stream, link, source_stream=True, tail=clean_stream)
+            clean_stream = True
+        elif draw < 0.44:
+            mixed_decode(case, rng, rntis, stream, LINK_UL, segmented=True,
+                         source_stream=rng.random() < 0.4)
+        elif draw < 0.58:
+            mixed_blind(case, rng, rntis, faults=faults and rng.random() < 0.3)
+        elif draw < 0.74:
+            mixed_encode(case, rng, faults=faults and rng.random() < 0.15)
+        elif draw < 0.80 and loops:
+            a, e = mixed_code(rng, link, segmented=link == LINK_UL and rng.random() < 0.3)
+            source_stream = rng.random() < 0.5
+            make_loop(case, rng, link, a, e, rntis[int(rng.integers(0, MIXED_RNTI_ENTRIES))],
+                      src_stream=int(source_stream),
+                      stream_tag=stream.next() if source_stream else 0)
+        elif draw < 0.92 and faults:
+            job, cpl = mixed_error_decode(case, rng, rntis, error_deck, cpl_faults)
+            cpl_faults += cpl
+        elif faults:
+            mixed_stream_fault(case, rng, rntis, stream)
+        else:
+            mixed_decode(case, rng, rntis, stream, link, source_stream=rng.random() < 0.5)
+    # every error kind at least once, placed in the first half
+    for kind in error_deck.unseen() if faults else ():
+        mixed_error_decode(case, rng, rntis, error_deck, 0, kind)
+        where = int(rng.integers(count // 8, count // 2))
+        case.jobs.insert(where, case.jobs.pop())
+        case.payloads.insert(where, case.payloads.pop())
+    assert {job.ring for job in case.jobs} == {0, 1, 2}, case.name
+    counts = {}
+    for job in case.jobs:
+        kind = ("decode", "blind", "encode")[job.ring]
+        if job.ring == 0 and job.src_stream:
+            kind = "stream decode"
+        if job.ring == 0 and code_params(job.link, job.a, job.e).segmented:
+            kind += " segmented"
+        counts[kind] = counts.get(kind, 0) + 1
+    case.notes.append("descriptors: " + ", ".join("%d %s" % (counts[kind], kind)
+                                                  for kind in sorted(counts)))
+
+
+def case_mixed_1(case, rng, paths):
+    mixed_case(case, rng, paths, 80)
+
+
+def case_mixed_2(case, rng, paths):
+    mixed_case(case, rng, paths, 80)
+
+
+def case_mixed_3(case, rng, paths):
+    """No decode of an encoded codeword, so that the decoder-only build can run it too."""
+    mixed_case(case, rng, paths, 80, loops=False)
+
+
+def case_mixed_clean(case, rng, paths):
+    """No fault at all, for tests that own the error paths themselves."""
+    mixed_case(case, rng, paths, 60, faults=False)
+
+
+def mixed_rewrite_case(case, rng, paths, tail):
+    """The jobs of the tail_rewrite pair, with blind searches on entry 6 and on no entry and
+    encode jobs behind them in the other two rings."""
+    rewrite_case(case, rng, paths, tail)
+    rntis = [value for value, _ in case.registers.rnti]
+    for number in range(4):
+        count = int(rng.integers(6, 16))
+        candidates = [blind_candidate(rng, 40, 432, rntis[0], snr=REWRITE_SNR,
+                                      note="A=40 E=432 Es/N0 %.1f dB" % REWRITE_SNR)
+                      for _ in range(count)]
+        fields = {"tail_en": 1, "tail_idx": REWRITE_OTHER} if number % 2 else {}
+        add_blind(case, candidates, note="%d candidates%s" % (
+            count, ", tail entry %d" % REWRITE_OTHER if number % 2 else ""), **fields)
+    for number in range(12):
+        link = number % 2
+        a, e = random_code(rng, link, a_max=None if link == LINK_DL else 600)
+        make_encode(case, rng, link, a, e, int(rng.integers(0, 0x10000)))
+
+
+def case_mixed_tail_rewrite(case, rng, paths):
+    mixed_rewrite_case(case, rng, paths, REWRITE_OLD)
+
+
+def case_mixed_tail_rewrite_new(case, rng, paths):
+    mixed_rewrite_case(case, rng, paths, REWRITE_NEW)
+
+
+# RNTI entry 2 holds MIXED_RNTI_OLD in one file of the pair and MIXED_RNTI_NEW in the other
+MIXED_RNTI_ENTRY = 2
+MIXED_RNTI_OLD = 0x5A3C
+MIXED_RNTI_NEW = 0x5A3D
+
+
+def mixed_rnti_case(case, rng, paths, value):
+    """DL jobs on both values of entry 2 and on entries 0 and 1, between UL, blind and encode
+    jobs that no value of entry 2 changes."""
+    rntis = dl_table(case, rng, 2)
+    program_rnti(case, MIXED_RNTI_ENTRY, value)
+    case.registers.scale_shift = 2
+    stream = MixedStream(rng)
+    choices = (rntis[0], rntis[1], MIXED_RNTI_OLD, MIXED_RNTI_NEW)
+    while len(case.jobs) < 60:
+        draw = rng.random()
+        if draw < 0.55:
+            rnti = choices[int(rng.choice(4, p=(0.15, 0.15, 0.35, 0.35)))]
+            a, e = mixed_code(rng, LINK_DL)
+            source_stream = rng.random() < 0.4
+            fields = {"src_stream": 1, "stream_tag": stream.next()} if source_stream else {}
+            snr = float(rng.uniform(-4.0, 1.0)) if rng.random() < 0.3 else None
+            job = make_job(case, rng, LINK_DL, a, e, rnti, snr=snr, raw_magnitude=60, **fields)
+            job.note = "DL A=%d E=%d, %s, RNTI %04x%s" % (
+                a, e, "stream tag %d" % job.stream_tag if source_stream else "memory", rnti,
+                ", Es/N0 %.1f dB" % snr if snr is not None else "")
+        elif draw < 0.7:
+            mixed_decode(case, rng, rntis * 2, stream, LINK_UL, source_stream=rng.random() < 0.3,
+                         tail=False)
+        elif draw < 0.82:
+            count = int(rng.integers(2, 10))
+            candidates = [blind_candidate(rng, 40, 432, rntis[int(rng.integers(0, 2))])
+                          for _ in range(count)]
+            add_blind(case, candidates, note="%d candidates on entries 0 and 1" % count)
+        else:
+            mixed_encode(case, rng)
+    case.notes.append("RNTI entry %d holds %04x, the other file of the pair %04x" % (
+        MIXED_RNTI_ENTRY, value, MIXED_RNTI_OLD if value == MIXED_RNTI_NEW else MIXED_RNTI_NEW))
+
+
+def case_mixed_rnti(case, rng, paths):
+    mixed_rnti_case(case, rng, paths, MIXED_RNTI_OLD)
+
+
+def case_mixed_rnti_new(case, rng, paths):
+    mixed_rnti_case(case, rng, paths, MIXED_RNTI_NEW)
+
+
+MIXED_CASES = {
+    "mixed_1": case_mixed_1,
+    "mixed_2": case_mixed_2,
+    "mixed_3": case_mixed_3,
+    "mixed_clean": case_mixed_clean,
+    "mixed_tail_rewrite": case_mixed_tail_rewrite,
+    "mixed_tail_rewrite_new": case_mixed_tail_rewrite_new,
+    "mixed_rnti": case_mixed_rnti,
+    "mixed_rnti_new": case_mixed_rnti_new,
+}
+
+
 # LATENCY CASES
 
 def case_latency_dci(case, rng, paths):
@@ -2053,7 +2420,7 @@ LATENCY_CASES = {
 }
 
 ALL_CASES = {**CASES, **FAST_CASES, **BLIND_CASES, **SEGMENTATION_CASES, **ENCODER_CASES,
-             **LATENCY_CASES, **TAIL_CASES, **TAIL_TABLE_CASES}
+             **LATENCY_CASES, **TAIL_CASES, **TAIL_TABLE_CASES, **MIXED_CASES}
 
 CHECKS = {
     "dci_noiseless": lambda r: all(x.status == ST_OK for x in r),
@@ -2092,7 +2459,20 @@ CHECKS = {
     "enc_errors": lambda r: [x.status for x in r] == [ST_PARAM_ERR] * 7 + [ST_OK] + [
         ST_PARAM_ERR] * 5 + [ST_DESC_READ_ERR, ST_LLR_READ_ERR, ST_WRITE_ERR, ST_OK, ST_OK, ST_OK],
     "enc_throughput": lambda r: all(x.status == ST_OK for x in r),
+    "mixed_1": lambda r: mixed_statuses(r, True),
+    "mixed_2": lambda r: mixed_statuses(r, True),
+    "mixed_3": lambda r: mixed_statuses(r, True),
+    "mixed_clean": lambda r: mixed_statuses(r, False),
 }
+
+
+def mixed_statuses(results, faults):
+    """Passing and failing decodes, and with faults, error completions of several kinds."""
+    statuses = {result.status for result in results}
+    wanted = {ST_OK, ST_CRC_FAIL}
+    if faults:
+        wanted |= {ST_PARAM_ERR, ST_DESC_READ_ERR, ST_LLR_READ_ERR, ST_WRITE_ERR, ST_CAND_ERR}
+    return wanted <= statuses
 
 
 def entry_statuses(result):
@@ -2107,6 +2487,12 @@ def default_seed(name):
         return 4000 + sorted(TAIL_CASES).index(name.replace("_new", ""))
     if name in LATENCY_CASES:
         return 3000 + sorted(LATENCY_CASES).index(name)
+    if name in MIXED_CASES:
+        if name.startswith("mixed_tail_rewrite"):
+            # the decode jobs of tail_rewrite, which the search finds at its seed
+            return default_seed("tail_rewrite")
+        # the pairs share their jobs
+        return 8000 + sorted(MIXED_CASES).index(name.replace("_new", ""))
     if name in FAST_CASES:
         return 2000 + sorted(FAST_CASES).index(name)
     if name in BLIND_CASES:

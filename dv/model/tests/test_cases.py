@@ -166,3 +166,27 @@ def test_encode_loop_case():
     for job, result in zip(case.jobs, case.expected):
         if job.source:
             assert np.array_equal(result.payload, sources[job.source].payload)
+
+
+def test_mixed_case_rules():
+    case = gen_cases.build_case("mixed_3", gen_cases.default_seed("mixed_3"), 2)
+    stream = [job for job in case.jobs if job.ring == 0 and job.src_stream]
+    tags = [job.stream_tag for job in stream]
+    assert tags == [(tags[0] + i) % 256 for i in range(len(tags))]
+    assert not stream[0].faults
+    assert {job.ring for job in case.jobs} == {0, RING_BLIND, RING_ENCODE}
+    kinds = {fault[0] for job in case.jobs for fault in job.faults}
+    assert {"desc_read", "llr_read", "payload_write", "cpl_write", "in_high", "out_misalign",
+            "reserved"} <= kinds
+    assert not any(job.tail_idx >= gen_cases.MIXED_TAIL_ENTRIES for job in case.jobs
+                   if job.tail_en)
+
+
+def test_mixed_rnti_pair_differs_in_one_register():
+    old = gen_cases.build_case("mixed_rnti", gen_cases.default_seed("mixed_rnti"), 2)
+    new = gen_cases.build_case("mixed_rnti_new", gen_cases.default_seed("mixed_rnti_new"), 2)
+    assert [job.tag for job in old.jobs] == [job.tag for job in new.jobs]
+    changed = [entry for entry in range(8) if old.registers.rnti[entry] != new.registers.rnti[entry]]
+    assert changed == [gen_cases.MIXED_RNTI_ENTRY]
+    differ = [o.status != n.status for o, n in zip(old.expected, new.expected)]
+    assert sum(differ) >= 10
