@@ -234,6 +234,12 @@ module cfec_tb_harness
   int     latency_idle_count;  // idle-decoder latencies measured
   int     latency_queued_count;
   int     hold_at = -1;  // decode-ring position that waits until cleared
+  bit     irq_driven;  // records are collected only after o_irq_cpl
+  bit     halt_hold;  // a halted completion ring is left halted
+  int     doorbell_repeat;  // percent of doorbells written twice, and of idle rings rung again
+  longint stall_limit;  // cycles without a record before the bench gives up, 0 for none
+  int     relocate_every;  // descriptors posted between moves of every ring, 0 for none
+  bit     relocate_sizes;  // moved rings take new sizes
 
   // ---------------------------------------------------------------------------
   // CHECKS
@@ -627,15 +633,75 @@ module cfec_tb_harness
   // SOFTWARE: POSTING
   // ---------------------------------------------------------------------------
   int outstanding;  // posted and not yet collected
+  int posted_total;
+  int relocations;
+  int ring_posted_base[3];  // jobs of each ring posted before the latest move
+  int records_base;  // records before the latest move
+  int unacknowledged;  // records taken and not yet passed to CPL_CONS
+
+  // Every ring is disabled, given a new base (and size) and enabled again,
+  // once every posted job has its record and CPL_CONS is written. Writing the
+  // bases clears the indices and the completion phase.
+  task automatic relocate_rings();
+    int sizes[4];
+    longint unsigned bases[4];
+    while ((outstanding > 0 || unacknowledged > 0) && !abort) @(posedge clk);
+    if (abort) return;
+    reg_write(REG_CTRL, 0);
+    check_bus_use(first_read, first_write);
+    for (int r = 0; r < 4; r++) begin
+      sizes[r] = relocate_sizes ? $urandom_range(4, 1) : ring_log2[r];
+      bases[r] = 40'h11_0000_0000 + longint'(r) * 40'h0100_0000 + 40'h1_0000 * (relocations + 1) +
+          40'h1000 * $urandom_range(15, 0) + 16 * $urandom_range(255, 0);
+    end
+
+    // The collector starts again at slot 0 with PHASE 1 once it sees the count move
+    relocations++;
+    ring_base = bases;
+    ring_log2 = sizes;
+    for (int r = 0; r < 3; r++) begin
+      ring_posted_base[r] = 0;
+      foreach (ring_jobs[r][k]) ring_posted_base[r] += ring_jobs[r][k].posted;
+    end
+    records_base = records;
+    memory.clear_range(ring_base[RING_COMPLETION], 16 << ring_log2[RING_COMPLETION]);
+    first_read = memory.read_log.size();
+    first_write = memory.write_log.size();
+    monitor_index = memory.write_log.size();
+    monitor_producer = 0;
+
+    for (int r = 0; r < 4; r++) begin
+      reg_write(ring_register(r, RING_BASE_LO), int'(ring_base[r]) & 32'hFFFF_FFF0);
+      reg_write(ring_register(r, RING_BASE_HI), int'(ring_base[r] >> 32) & 32'hFF);
+      reg_write(ring_register(r, RING_SIZE), ring_log2[r]);
+    end
+    consumer_cycle.push_back(axil.last_write_cycle);
+    consumer_value.push_back(0);
+    for (int r = 0; r < 4; r++) begin
+      int unsigned value;
+      reg_read(ring_register(r, r == RING_COMPLETION ? RING_PROD : RING_CONS), value);
+      check((value & 'hFFF) == 0, $sformatf("relocation: index of ring %0d is %0d after its base was written", r, value & 'hFFF));
+    end
+    reg_write(REG_CTRL, CTRL_DEC_EN | CTRL_BLIND_EN | CTRL_ENC_EN | CTRL_CPL_EN);
+    $display("relocation %0d at cycle %0d after %0d descriptors: ring sizes %0d %0d %0d %0d", relocations, cycle,
+             posted_total, 1 << sizes[0], 1 << sizes[1], 1 << sizes[2], 1 << sizes[3]);
+  endtask
 
   task automatic post_jobs();
     int next[3] = '{0, 0, 0};
     int producer[3] = '{0, 0, 0};
     int consumer[3] = '{0, 0, 0};
+    int mark = relocate_every;
     bit left;
 
     do begin
       left = 0;
+      if (relocate_every > 0 && posted_total >= mark) begin
+        relocate_rings();
+        producer = '{0, 0, 0};
+        consumer = '{0, 0, 0};
+        mark += relocate_every;
+      end
       for (int r = 0; r < 3 && !abort; r++) begin
         int size = 1 << ring_log2[r];
         int batch = $urandom_range(batch_max, 1);
@@ -643,6 +709,7 @@ module cfec_tb_harness
         if (serial) batch = serial_batch;
         while (posted < batch && next[r] < ring_jobs[r].size() && !abort) begin
           cfec_tb_job job = ring_jobs[r][next[r]];
+          if (relocate_every > 0 && posted_total >= mark) break;
           if (r == RING_DECODE && hold_at >= 0 && next[r] >= hold_at) break;
           if (serial && outstanding > 0 && posted == 0) break;
           if (job.source != null && !job.source.done) break;
@@ -658,6 +725,7 @@ module cfec_tb_harness
           job.posted = 1;
           job.queued = outstanding > 0;
           outstanding++;
+          posted_total++;
           push_frames(job);
           producer[r] = (producer[r] + 1) % size;
           next[r]++;
@@ -666,6 +734,11 @@ module cfec_tb_harness
         if (posted > 0 && !abort) begin
           reg_write(ring_register(r, RING_PROD), producer[r]);
           for (int k = next[r] - posted; k < next[r]; k++) ring_jobs[r][k].doorbell_cycle = axil.last_write_cycle;
+        end
+        // The same producer index again, with or without new descriptors
+        if (!abort && $urandom_range(99, 0) < doorbell_repeat) begin
+          repeat ($urandom_range(40, 0)) @(posedge clk);
+          reg_write(ring_register(r, RING_PROD), producer[r]);
         end
         if (next[r] < ring_jobs[r].size()) left = 1;
       end
@@ -679,6 +752,7 @@ module cfec_tb_harness
   int          first_read;  // log entries of the current run start here
   int          first_write;
   int          records;
+  int          interrupts;  // o_irq_cpl rises taken by the software
   int          ring_done[3];
   int          halts;
   longint      consumer_cycle[$];  // CPL_CONS writes: W handshake cycle and value
@@ -699,10 +773,14 @@ module cfec_tb_harness
     consumer_value.push_back(value);
   endtask
 
-  // Halted completion ring: check the latched record, then retry it
+  // Halted completion ring: check the latched record, then retry it. The
+  // failed write went to the slot after the last record written, which is
+  // ahead of the software's slot when it holds records back (full_wait).
   task automatic service_halt(int slot, int phase);
     int unsigned value;
     int unsigned status_value;
+    int failed_slot = monitor_producer;
+    int failed_phase = failed_slot >= slot ? phase : phase ^ 1;
     reg_read(REG_STATUS, status_value);
     if (!(status_value & STATUS_CPL_HALTED)) return;
     halts++;
@@ -710,10 +788,11 @@ module cfec_tb_harness
     reg_read(REG_ERR_SLOT, value);
     latched_slot = int'(value & 'hFFF);
     latched_valid = 1;
-    check(latched_slot == slot, $sformatf("halt: ERR_SLOT %0d, expected %0d", latched_slot, slot));
-    check(int'(latched[0] >> 31) == phase, $sformatf("halt: latched PHASE %0d, expected %0d", latched[0] >> 31, phase));
+    check(latched_slot == failed_slot, $sformatf("halt: ERR_SLOT %0d, expected %0d", latched_slot, failed_slot));
+    check(int'(latched[0] >> 31) == failed_phase, $sformatf("halt: latched PHASE %0d, expected %0d", latched[0] >> 31,
+                                                          failed_phase));
     reg_read(ring_register(RING_COMPLETION, RING_PROD), value);
-    check(int'(value & 'hFFF) == slot, $sformatf("halt: CPL_PROD %0d, expected %0d", value & 'hFFF, slot));
+    check(int'(value & 'hFFF) == failed_slot, $sformatf("halt: CPL_PROD %0d, expected %0d", value & 'hFFF, failed_slot));
     reg_read(REG_IRQ_STATUS, value);
     check((value & IRQ_STATUS_CPL_WRITE_ERR) != 0, "halt: CPL_WRITE_ERR not set");
     check(irq_err === 1'b1, "halt: o_irq_err low with CPL_WRITE_ERR enabled");
@@ -983,7 +1062,7 @@ module cfec_tb_harness
       $display("CFEC_CYCLES tag=%0d ring=%0d status=%02h cycles=%0d", job.tag, job.ring, status, cycles);
     end
 
-    if (latched_valid) begin
+    if (latched_valid && slot == latched_slot) begin
       for (int i = 0; i < 4; i++)
         check(latched[i] == word[i], $sformatf("%s: ERR_REC%0d %h, record %h", name, i, latched[i], word[i]));
       latched_valid = 0;
@@ -992,15 +1071,58 @@ module cfec_tb_harness
   endtask
 
   task automatic collect_records(int total);
+    if (irq_driven) collect_on_interrupt(total);
+    else collect_by_polling(total);
+  endtask
+
+  // The record ring is read only after o_irq_cpl rises. CPL is cleared before
+  // the ring is read, so a record written meanwhile raises it again.
+  task automatic collect_on_interrupt(int total);
     int size = 1 << ring_log2[RING_COMPLETION];
     int slot = 0;
     int phase = 1;
-    int unacknowledged = 0;
-    int idle_cycles = 0;
+    longint waited = 0;
 
     while (records < total && !abort) begin
-      longint unsigned address = ring_base[RING_COMPLETION] + 16 * slot;
+      while (irq_cpl !== 1'b1 && !abort) begin
+        @(posedge clk);
+        waited++;
+        if (!halt_hold && ((irq_err === 1'b1 && pending_cpl_faults() > 0) || waited % 4000 == 0)) service_halt(slot, phase);
+      end
+      if (abort) break;
+      interrupts++;
+      reg_write(REG_IRQ_STATUS, IRQ_STATUS_CPL);
+      forever begin
+        int unsigned word[4];
+        for (int i = 0; i < 4; i++) word[i] = memory.peek_word(ring_base[RING_COMPLETION] + 16 * slot + 4 * i);
+        if (int'(word[0] >> 31) != phase || records >= total) break;
+        process_record(word, slot, phase);
+        slot = (slot + 1) % size;
+        if (slot == 0) phase ^= 1;
+      end
+      write_consumer(slot);
+      waited = 0;
+    end
+  endtask
+
+  task automatic collect_by_polling(int total);
+    int size = 1 << ring_log2[RING_COMPLETION];
+    int slot = 0;
+    int phase = 1;
+    int idle_cycles = 0;
+    int moved = relocations;
+    unacknowledged = 0;
+
+    while (records < total && !abort) begin
+      longint unsigned address;
       int unsigned word[4];
+      if (moved != relocations) begin
+        moved = relocations;
+        size = 1 << ring_log2[RING_COMPLETION];
+        slot = 0;
+        phase = 1;
+      end
+      address = ring_base[RING_COMPLETION] + 16 * slot;
       for (int i = 0; i < 4; i++) word[i] = memory.peek_word(address + 4 * i);
 
       if (int'(word[0] >> 31) == phase && (!full_wait || unacknowledged > 0 || ring_full(slot, size, total))) begin
@@ -1026,7 +1148,8 @@ module cfec_tb_harness
           write_consumer(slot);
           unacknowledged = 0;
         end
-        if ((irq_err === 1'b1 && pending_cpl_faults() > 0) || idle_cycles % 4000 == 0) service_halt(slot, phase);
+        if (!halt_hold && ((irq_err === 1'b1 && pending_cpl_faults() > 0) || idle_cycles % 4000 == 0))
+          service_halt(slot, phase);
       end
     end
   endtask
@@ -1081,10 +1204,36 @@ module cfec_tb_harness
   end
 
   // ---------------------------------------------------------------------------
+  // PROGRESS WATCHDOG
+  // ---------------------------------------------------------------------------
+  // No record for stall_limit cycles with jobs still outstanding
+  longint last_progress;
+  int     progress_records;
+
+  always @(posedge clk) begin
+    if (!monitor_enable || abort || records != progress_records || records >= jobs.size()) begin
+      last_progress <= cycle;
+      progress_records <= records;
+    end else if (stall_limit > 0 && cycle - last_progress > stall_limit) begin
+      $error("watchdog: no record for %0d cycles, %0d of %0d records collected", stall_limit, records, jobs.size());
+      foreach (jobs[i])
+        if (jobs[i].posted && !jobs[i].done)
+          $display("watchdog: job %0d (ring %0d tag %0d slot %0d) posted at cycle %0d has no record", i, jobs[i].ring,
+                   jobs[i].tag, jobs[i].slot, jobs[i].doorbell_cycle);
+      $finish;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // CASE RUN
   // ---------------------------------------------------------------------------
   task automatic reset_software();
     records = 0;
+    interrupts = 0;
+    posted_total = 0;
+    records_base = 0;
+    ring_posted_base = '{0, 0, 0};
+    unacknowledged = 0;
     halts = 0;
     outstanding = 0;
     latched_valid = 0;
@@ -1131,8 +1280,8 @@ module cfec_tb_harness
 
     // Nothing more arrives
     repeat (300) @(posedge clk);
-    check(memory.peek_word(ring_base[RING_COMPLETION] + 16 * (records % (1 << ring_log2[RING_COMPLETION]))) >> 31
-              != ((records / (1 << ring_log2[RING_COMPLETION])) % 2 == 0 ? 1 : 0),
+    check(memory.peek_word(ring_base[RING_COMPLETION] + 16 * ((records - records_base) % (1 << ring_log2[RING_COMPLETION]))) >> 31
+              != (((records - records_base) / (1 << ring_log2[RING_COMPLETION])) % 2 == 0 ? 1 : 0),
           "a record beyond the last job was written");
     check(monitor_written == records, $sformatf("%0d record writes for %0d records", monitor_written, records));
 
@@ -1153,14 +1302,16 @@ module cfec_tb_harness
     reg_expect(REG_STAT_JOBS, 32'hFFFF_FFFF, records, "STAT_JOBS");
     reg_expect(REG_STAT_CRC_FAIL, 32'hFFFF_FFFF, expect_crc_fail, "STAT_CRC_FAIL");
     reg_expect(REG_STAT_ERRORS, 32'hFFFF_FFFF, expect_errors, "STAT_ERRORS");
-    reg_expect(ring_register(RING_COMPLETION, RING_PROD), 32'hFFF, records % (1 << ring_log2[RING_COMPLETION]), "CPL_PROD");
+    reg_expect(ring_register(RING_COMPLETION, RING_PROD), 32'hFFF, (records - records_base) % (1 << ring_log2[RING_COMPLETION]),
+               "CPL_PROD");
     for (int r = 0; r < 3; r++)
-      reg_expect(ring_register(r, RING_CONS), 32'hFFF, ring_jobs[r].size() % (1 << ring_log2[r]), $sformatf("CONS of ring %0d", r));
+      reg_expect(ring_register(r, RING_CONS), 32'hFFF, (ring_jobs[r].size() - ring_posted_base[r]) % (1 << ring_log2[r]),
+                 $sformatf("CONS of ring %0d", r));
     reg_expect(REG_STATUS, STATUS_CPL_HALTED, 0, "STATUS.CPL_HALTED");
 
     // Interrupt state
     reg_read(REG_IRQ_STATUS, value);
-    check((value & IRQ_STATUS_CPL) != 0 || records == 0, "IRQ_STATUS.CPL clear after records with COAL_COUNT 1");
+    if (!irq_driven) check((value & IRQ_STATUS_CPL) != 0 || records == 0, "IRQ_STATUS.CPL clear after records with COAL_COUNT 1");
     check(((value & IRQ_STATUS_JOB_ERR) != 0) == (expect_errors > 0),
           $sformatf("IRQ_STATUS.JOB_ERR %0d with %0d error completions", (value >> 3) & 1, expect_errors));
     check((value & IRQ_STATUS_CPL_WRITE_ERR) == 0, "IRQ_STATUS.CPL_WRITE_ERR still set after it was cleared");
