@@ -296,7 +296,17 @@ module tb
     int beats_before;
     int first_stream = -1;
     int waited = 0;
+    int first_low = 6;  // reset cycles before the stream is flushed
+    int middle_low = 2;
+    int low;
     bit busy;
+
+    // The reset lasts exactly +reset_cycles when given
+    if ($value$plusargs("reset_cycles=%d", low)) begin
+      first_low = low > 3 ? low - 3 : 0;
+      middle_low = low >= 3 ? 2 : low - 1;
+    end
+    if ($test$plusargs("reset_in_halt")) harness.halt_hold = 1;
 
     foreach (harness.jobs[i])
       if (first_stream < 0 && harness.jobs[i].ring == RING_DECODE && harness.jobs[i].src_stream) first_stream = i;
@@ -323,8 +333,21 @@ module tb
           if (!blind_in_progress()) fail("reset test: no blind search in progress to reset under");
           else repeat ($urandom_range(200, 0)) @(posedge harness.clk);
         end
+        if ($test$plusargs("reset_in_halt")) begin
+          int unsigned status_value = 0;
+          waited = 0;
+          // Polled with gaps, so that the software's own accesses get the bus
+          while (!(status_value & STATUS_CPL_HALTED) && waited < 20000) begin
+            repeat (20) @(posedge harness.clk);
+            harness.reg_read(REG_STATUS, status_value);
+            waited++;
+          end
+          if (!(status_value & STATUS_CPL_HALTED)) fail("reset test: the completion ring never halted");
+          repeat ($urandom_range(300, 0)) @(posedge harness.clk);
+          harness.reg_expect(REG_STATUS, STATUS_CPL_HALTED, STATUS_CPL_HALTED, "STATUS.CPL_HALTED before the reset");
+        end
         waited = 0;
-        busy = 0;
+        busy = $test$plusargs("reset_in_halt");
         while (!busy && waited < 2000) begin
           int unsigned status_value;
           harness.reg_read(REG_STATUS, status_value);
@@ -344,11 +367,15 @@ module tb
         harness.abort = 1;
         @(posedge harness.clk);
         harness.rst_n <= 1'b0;
-        repeat (6) @(posedge harness.clk);
+        repeat (first_low) @(posedge harness.clk);
       end
     join
     harness.stream.flush();
-    repeat (2) @(posedge harness.clk);
+    repeat (middle_low) @(posedge harness.clk);
+    // Past the edge that lowered the reset, so that the access below is not
+    // counted as cut by it
+    if (middle_low == 0) #1;
+    harness.halt_hold = 0;
 
     // Access and stream beat in the first cycle after reset
     harness.stream.valid_percent = 100;
@@ -777,6 +804,263 @@ module tb
   endtask
 
   // ---------------------------------------------------------------------------
+  // TEST: REGISTER ACCESSES DURING TRAFFIC
+  // ---------------------------------------------------------------------------
+  // Software takes records on the completion interrupt, while a second thread
+  // changes the coalescing, pauses rings through CTRL, writes RNTI and tail
+  // entries that no job reads (and the others with their own values), writes
+  // read-only registers and the bases and sizes of enabled rings, and reads
+  // registers. No record may change.
+  bit churn_stop;
+
+  function automatic int unsigned setup_value_of(int offset, int unsigned fallback);
+    int unsigned value = fallback;
+    foreach (harness.setup_offset[i]) if (harness.setup_offset[i] == offset) value = harness.setup_value[i];
+    return value;
+  endfunction
+
+  function automatic bit tail_entry_used(int entry);
+    foreach (harness.jobs[i]) if (harness.jobs[i].tail_en && harness.jobs[i].tail_idx == entry) return 1;
+    return 0;
+  endfunction
+
+  function automatic int unsigned ring_field(int ring, int field);
+    case (field)
+      RING_BASE_LO: return int'(harness.ring_base[ring]) & 32'hFFFF_FFF0;
+      RING_BASE_HI: return int'(harness.ring_base[ring] >> 32) & 32'hFF;
+      default: return harness.ring_log2[ring];
+    endcase
+  endfunction
+
+  task automatic register_churn(bit error_ack, ref int operations[12]);
+    int unsigned all_enabled = CTRL_DEC_EN | CTRL_BLIND_EN | CTRL_ENC_EN | CTRL_CPL_EN;
+    int unsigned value;
+    logic [1:0] resp;
+    int read_only[$] = '{REG_ID, REG_CAP, REG_STATUS, REG_ERR_REC0, REG_ERR_REC0 + 4, REG_ERR_REC0 + 8,
+                         REG_ERR_REC0 + 12, REG_ERR_SLOT, REG_STAT_JOBS, REG_STAT_CRC_FAIL, REG_STAT_STREAM_DROP,
+                         REG_STAT_ERRORS, ring_register(RING_DECODE, RING_CONS),
+                         ring_register(RING_BLIND_SEARCH, RING_CONS), ring_register(RING_ENCODE, RING_CONS),
+                         ring_register(RING_COMPLETION, RING_PROD)};
+    int unmapped[$] = '{'h018, 'h034, 'h058, 'h070, 'h114, 'h134, 'h154, 'h174, 'h180, 'h220, 'h2FC, 'h314, 'h500, 'hFFC};
+
+    while (!churn_stop) begin
+      int operation = $urandom_range(error_ack ? 11 : 10, 0);
+      repeat ($urandom_range(50, 0)) @(posedge harness.clk);
+      if (churn_stop) break;
+      operations[operation]++;
+      case (operation)
+        // Coalescing, never without a timer so that every record raises CPL
+        0: begin
+          harness.reg_write(REG_COAL_COUNT, $urandom_range(4, 0) == 0 ? $urandom_range(255, 0) : $urandom_range(6, 0));
+          harness.reg_write(REG_COAL_TIMER, $urandom_range(2000, 1));
+        end
+
+        // Rings paused and resumed
+        1: begin
+          int unsigned paused = all_enabled & ~(int'($urandom_range(15, 1)));
+          harness.reg_write(REG_CTRL, paused);
+          repeat ($urandom_range(400, 0)) @(posedge harness.clk);
+          harness.reg_write(REG_CTRL, all_enabled);
+        end
+
+        // RNTI entries, disabled ones with any value
+        2: begin
+          int entry = $urandom_range(7, 0);
+          int unsigned programmed = setup_value_of(REG_RNTI0 + 4 * entry, 0);
+          if (programmed[16]) harness.reg_write(REG_RNTI0 + 4 * entry, programmed);
+          else harness.reg_write(REG_RNTI0 + 4 * entry, $urandom() & 32'hFFFF);
+          harness.reg_expect(REG_RNTI0 + 4 * entry, 32'h1_0000, programmed & 32'h1_0000, "RNTI ENABLE after a rewrite");
+        end
+
+        // Tail entries, those no job names with any value
+        3: begin
+          int entry = $urandom_range(15, 0);
+          int word = $urandom_range(TAIL_WORDS - 1, 0);
+          int offset = tail_offset(entry, word);
+          if (tail_entry_used(entry)) harness.reg_write(offset, setup_value_of(offset, 0));
+          else harness.reg_write(offset, $urandom());
+        end
+
+        // Rewrites with the same value, some through byte strobes
+        4: begin
+          harness.reg_write(REG_LLR_SCALE, setup_value_of(REG_LLR_SCALE, 1));
+          harness.axil.write_strobe(REG_STREAM_TIMEOUT, setup_value_of(REG_STREAM_TIMEOUT, 0), 4'($urandom_range(15, 0)), resp);
+          check(resp == RESP_OKAY, "register churn: STREAM_TIMEOUT write answered an error");
+          harness.reg_write(REG_IRQ_ENABLE, 32'hF);
+          harness.reg_write(REG_IRQ_STATUS, 0);
+        end
+
+        // Read-only registers
+        5: begin
+          int offset = read_only[$urandom_range(read_only.size() - 1, 0)];
+          harness.reg_write(offset, $urandom());
+          harness.reg_expect(REG_ID, 32'hFFFF_FFFF, 32'hCFEC_0100, "ID after a write to a read-only register");
+        end
+
+        // Base and size of enabled rings
+        6: begin
+          int ring = $urandom_range(3, 0);
+          int fields[3] = '{RING_BASE_LO, RING_BASE_HI, RING_SIZE};
+          int field = fields[$urandom_range(2, 0)];
+          harness.reg_write(ring_register(ring, field), $urandom());
+          harness.reg_expect(ring_register(ring, field), 32'hFFFF_FFFF, ring_field(ring, field),
+                             $sformatf("field %h of enabled ring %0d after a write", field, ring));
+        end
+
+        // Unmapped offsets
+        7: begin
+          int offset = unmapped[$urandom_range(unmapped.size() - 1, 0)];
+          harness.axil.write_expect(offset, $urandom(), RESP_SLVERR);
+          harness.axil.read_expect_resp(offset, RESP_SLVERR);
+        end
+
+        // Reads
+        8: begin
+          harness.reg_read(registers[$urandom_range(registers.size() - 1, 0)].offset, value);
+          harness.reg_read(REG_IRQ_STATUS, value);
+          harness.reg_read(REG_STATUS, value);
+        end
+
+        // Ring indices
+        9: begin
+          for (int r = 0; r < 3; r++) harness.reg_read(ring_register(r, RING_CONS), value);
+          harness.reg_read(ring_register(RING_COMPLETION, RING_PROD), value);
+        end
+
+        // CTRL rewritten with its own value
+        10: harness.reg_write(REG_CTRL, all_enabled);
+
+        // ERR_ACK with no halted record
+        11: harness.reg_write(REG_ERR_ACK, 1);
+      endcase
+    end
+  endtask
+
+  task automatic test_busy_registers();
+    int operations[12] = '{default: 0};
+    int total = 0;
+    bit error_ack = 1;
+    foreach (harness.jobs[i]) if (harness.jobs[i].has_fault("cpl_write")) error_ack = 0;
+
+    harness.irq_driven = 1;
+    churn_stop = 0;
+    harness.start_case();
+    harness.reg_write(REG_COAL_COUNT, 4);
+    harness.reg_write(REG_COAL_TIMER, 300);
+    fork
+      begin
+        harness.run_software();
+        churn_stop = 1;
+      end
+      register_churn(error_ack, operations);
+    join
+    harness.finish_case();
+    foreach (operations[i]) total += operations[i];
+    $display("busy_registers: %0d register operations (%0d pauses, %0d base or size writes, %0d read-only writes), %0d interrupts for %0d records",
+             total, operations[1], operations[6], operations[5], harness.interrupts, harness.records);
+    check(total >= 50, $sformatf("busy_registers: only %0d register operations during the case", total));
+    check(harness.interrupts > 1, "busy_registers: fewer than two completion interrupts");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TEST: RNTI ENTRY REWRITTEN WHILE JOBS RUN
+  // ---------------------------------------------------------------------------
+  // Two case files hold the same jobs and differ in one RNTI register. The
+  // register is switched between its two values at random times while the
+  // jobs run. A job takes the table as it stands when its decision starts, so
+  // its record must be that of a value the register held between its doorbell
+  // and its record.
+  task automatic test_rnti_toggle();
+    string       alternate_path;
+    cfec_tb_job  alternates[$];
+    int          alternate_offset[$];
+    int unsigned alternate_value[$];
+    int          offset = -1;
+    int unsigned values[2];
+    longint      switch_cycle[$];
+    int          switch_state[$];
+    bit          stop = 0;
+    int          differ = 0;
+    int          taken[2] = '{0, 0};
+
+    if (!$value$plusargs("alternate=%s", alternate_path)) fail("rnti_toggle: no +alternate=PATH given");
+    if (harness.errors > 0) return;
+    harness.load_case(alternate_path);
+    alternates = harness.jobs;
+    alternate_offset = harness.setup_offset;
+    alternate_value = harness.setup_value;
+    harness.load_case(case_path);
+    foreach (alternate_offset[j])
+      foreach (harness.setup_offset[i])
+        if (harness.setup_offset[i] == alternate_offset[j] && harness.setup_value[i] != alternate_value[j]) begin
+          if (offset >= 0) fail("rnti_toggle: the case files differ in more than one register");
+          offset = alternate_offset[j];
+          values[0] = harness.setup_value[i];
+          values[1] = alternate_value[j];
+        end
+    if (offset < REG_RNTI0 || offset >= REG_RNTI0 + 32) fail($sformatf("rnti_toggle: the case files differ at %h, not in an RNTI register", offset));
+    if (alternates.size() != harness.jobs.size()) fail("rnti_toggle: the case files hold different jobs");
+    if (harness.errors > 0) return;
+
+    foreach (harness.jobs[i]) begin
+      cfec_tb_job job = harness.jobs[i];
+      bit same = job.expects(alternates[i].expect_status, alternates[i].expect_path, alternates[i].expect_metric) &&
+          same_bytes(job.expect_payload, alternates[i].expect_payload) && job.expect_rnti == alternates[i].expect_rnti &&
+          job.expect_rnti_idx == alternates[i].expect_rnti_idx;
+      if (job.ring == RING_BLIND_SEARCH) begin
+        check(same && job.expect_blind_status == alternates[i].expect_blind_status &&
+              job.expect_cand_pass == alternates[i].expect_cand_pass,
+              $sformatf("rnti_toggle: blind job %0d differs between the files", i));
+        foreach (job.candidates[c])
+          check(job.candidates[c].expects(alternates[i].candidates[c].expect_status, alternates[i].candidates[c].expect_path,
+                                          alternates[i].candidates[c].expect_metric),
+                $sformatf("rnti_toggle: candidate %0d of blind job %0d differs between the files", c, i));
+      end else if (!same) begin
+        job.alternate = alternates[i];
+        differ++;
+      end
+    end
+    check(differ > 0, "rnti_toggle: no job depends on the register");
+
+    harness.start_case();
+    switch_cycle.push_back(harness.cycle);
+    switch_state.push_back(0);
+    fork
+      begin
+        harness.run_software();
+        stop = 1;
+      end
+      while (!stop) begin
+        repeat ($urandom_range(600, 10)) @(posedge harness.clk);
+        if (stop) break;
+        harness.reg_write(offset, values[switch_state[$] ^ 1]);
+        switch_cycle.push_back(harness.axil.last_write_cycle);
+        switch_state.push_back(switch_state[$] ^ 1);
+      end
+    join
+    harness.finish_case();
+
+    // The value taken must be one the register held while the job was in flight
+    foreach (harness.jobs[i]) begin
+      cfec_tb_job job = harness.jobs[i];
+      int held[2] = '{0, 0};
+      int state;
+      if (job.alternate == null || !job.done) continue;
+      state = job.took_alternate ? 1 : 0;
+      taken[state]++;
+      foreach (switch_cycle[k]) begin
+        longint ended = k + 1 < switch_cycle.size() ? switch_cycle[k + 1] : harness.cycle;
+        if (ended + 2 >= job.doorbell_cycle && switch_cycle[k] <= job.record_cycle + 2) held[switch_state[k]] = 1;
+      end
+      check(held[state], $sformatf("rnti_toggle: job %0d (tag %0d) took value %h, which the register never held between its doorbell at %0d and its record at %0d",
+                                   i, job.tag, values[state], job.doorbell_cycle, job.record_cycle));
+    end
+    $display("rnti_toggle: register %h switched %0d times, %0d jobs depend on it, %0d took %h and %0d took %h", offset,
+             switch_cycle.size() - 1, differ, taken[0], values[0], taken[1], values[1]);
+    check(switch_cycle.size() > 3, "rnti_toggle: the register was switched fewer than three times");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // TEST: TAIL-MODE SAVING
   // ---------------------------------------------------------------------------
   // The case holds each code twice, without and then with its tail entry.
@@ -833,11 +1117,12 @@ module tb
   // TEST: TAIL-TABLE REWRITE WITH JOBS QUEUED
   // ---------------------------------------------------------------------------
   // Two case files hold the same jobs and differ in the five registers of one
-  // tail entry. The first +rewrite_after jobs are posted, and once CONS has
-  // passed every one of them that names the entry, the entry is rewritten and
-  // the rest are posted. A job posted before must use the old entry, also when
-  // it is decoded after the rewrite, and a job posted after must use the new
-  // one. Jobs on other entries may still wait for their fetch.
+  // tail entry. The first +rewrite_after jobs of the decode ring are posted,
+  // and once CONS has passed every one of them that names the entry, the entry
+  // is rewritten and the rest are posted. A job posted before must use the old
+  // entry, also when it is decoded after the rewrite, and a job posted after
+  // must use the new one. Jobs on other entries may still wait for their fetch,
+  // and the blind and encode rings run throughout.
   function automatic bit same_bytes(byte unsigned one[$], byte unsigned other[$]);
     if (one.size() != other.size()) return 0;
     foreach (one[i]) if (one[i] != other[i]) return 0;
@@ -888,10 +1173,13 @@ module tb
     end
     if (offsets.size() != TAIL_WORDS)
       fail($sformatf("tail_rewrite: the case files differ in %0d registers, not the %0d of one entry", offsets.size(), TAIL_WORDS));
-    if (alternates.size() != harness.jobs.size() || harness.ring_jobs[RING_DECODE].size() != harness.jobs.size())
-      fail("tail_rewrite: the case files hold different jobs, or jobs outside the decode ring");
-    if (rewrite_after <= 0 || rewrite_after >= harness.jobs.size())
-      fail($sformatf("tail_rewrite: +rewrite_after=%0d with %0d jobs", rewrite_after, harness.jobs.size()));
+    if (alternates.size() != harness.jobs.size()) fail("tail_rewrite: the case files hold different jobs");
+    foreach (harness.jobs[i])
+      if (harness.jobs[i].ring != RING_DECODE && harness.jobs[i].tail_en && harness.jobs[i].tail_idx == entry)
+        fail($sformatf("tail_rewrite: job %0d outside the decode ring names the rewritten entry", i));
+    if (rewrite_after <= 0 || rewrite_after >= harness.ring_jobs[RING_DECODE].size())
+      fail($sformatf("tail_rewrite: +rewrite_after=%0d with %0d decode jobs", rewrite_after,
+                     harness.ring_jobs[RING_DECODE].size()));
     if (harness.errors > 0) return;
 
     // Expected entry of each job
@@ -902,7 +1190,7 @@ module tb
         check(job.expects(alternates[i].expect_status, alternates[i].expect_path, alternates[i].expect_metric) &&
               same_bytes(job.expect_payload, alternates[i].expect_payload),
               $sformatf("tail_rewrite: job %0d names no rewritten entry, but the files expect different records", i));
-      end else if (i < rewrite_after) begin
+      end else if (job.position < rewrite_after) begin
         passed = job.position + 1;
       end else begin
         job.alternate = alternates[i];
@@ -917,7 +1205,8 @@ module tb
     fork
       harness.run_software();
       begin
-        while (consumer < passed && waited < 2000) begin
+        while (consumer < passed && waited < 20000) begin
+          repeat (2) @(posedge harness.clk);
           harness.reg_read(ring_register(RING_DECODE, RING_CONS), consumer);
           consumer &= 'hFFF;
           waited++;
@@ -940,7 +1229,9 @@ module tb
       if (!job.tail_en) continue;
       $display("TAIL_REWRITE job %0d: entry %0d, doorbell %0d, record %0d, expects the %s entry", i, job.tail_idx,
                job.doorbell_cycle, job.record_cycle, job.took_alternate ? "new" : "old");
-      if (job.tail_idx == entry && i < rewrite_after && job.record_cycle > rewrite_end) queued++;
+      if (job.ring == RING_DECODE && job.tail_idx == entry && job.position < rewrite_after &&
+          job.record_cycle > rewrite_end)
+        queued++;
     end
     check(queued > 0, "tail_rewrite: no job on the rewritten entry was decoded after the rewrite");
     check(consumer_after < rewrite_after,
@@ -1122,6 +1413,8 @@ module tb
     if ($test$plusargs("page_aligned")) harness.page_aligned = 1;
     if ($test$plusargs("decerr")) harness.fault_resp = RESP_DECERR;
     if ($test$plusargs("verbose")) harness.verbose = 1;
+    if ($value$plusargs("stall_limit=%d", value)) harness.stall_limit = value;
+    if ($value$plusargs("doorbell_repeat=%d", value)) harness.doorbell_repeat = value;
     build_register_table();
 
     harness.apply_reset(8);
@@ -1209,6 +1502,20 @@ module tb
       "completion_pause": test_completion_pause();
 
       "reset": test_reset();
+
+      "busy_registers": test_busy_registers();
+
+      // Every ring moved after each +relocate_every descriptors
+      "relocate": begin
+        if (!$value$plusargs("relocate_every=%d", value)) fail("relocate: no +relocate_every=DESCRIPTORS given");
+        harness.relocate_every = value;
+        harness.relocate_sizes = $test$plusargs("relocate_sizes");
+        harness.run_case();
+        check(harness.relocations > 0, "relocate: the rings were never moved");
+        harness.relocate_every = 0;
+      end
+
+      "rnti_toggle": test_rnti_toggle();
 
       "registers": test_registers();
 
