@@ -31,8 +31,12 @@ The testbench is module-based SystemVerilog with tasks (``dv/tb``):
   TID tags and framing faults;
 * ``cfec_tb_harness``: reads a case file, builds the rings, drives the
   registers, doorbells and stream, collects completion records and compares
-  them and the payloads in memory with the model's expectations. A cycle
-  watchdog fails a test that stops making progress.
+  them and the payloads in memory with the model's expectations. Software
+  polls the completion ring, or with ``busy_registers`` reads it only after
+  ``o_irq_cpl`` rises. A cycle watchdog fails a test that runs past its cycle
+  budget (3,000,000 cycles), and with ``+stall_limit`` a second one fails it
+  when no record arrives for that many cycles while jobs are outstanding, and
+  lists the jobs without a record.
 
 Every bench ends with a ``TEST PASSED`` line, or with ``TEST FAILED`` and a
 non-zero exit.
@@ -194,6 +198,25 @@ tail_forks            the same noisy frames with FORKS of 0, 1, 2, 3, 7 and
 tail_segmented        segmented UL jobs (A = 361, 400 and 1,013) on AWGN in
                       tail mode with FORKS, with either block failing, and a
                       job of each block code on the same entry
+mixed_1, mixed_2,     80 decode, blind and encode descriptors in one random
+mixed_3               order, on three seeds: memory and stream jobs of both
+                      links, segmented jobs, blind searches of 1 to 40
+                      candidates, encode jobs of both links (segmented
+                      included), decodes of encoded codewords (not in
+                      mixed_3) and jobs on four tail entries, among
+                      descriptors with every kind of fault: range errors,
+                      descriptor, LLR and payload read errors, payload,
+                      result and record write errors, table and candidate
+                      errors, and stream frames that are stale, short, long,
+                      missing or without TLAST
+mixed_clean           60 descriptors of the same kinds without faults
+mixed_tail_rewrite    the jobs of tail_rewrite, with four blind descriptors
+                      (two on entry 6) and twelve encode jobs in the other
+                      rings
+mixed_rnti            DL jobs on both values of RNTI entry 2 (0x5A3C in one
+                      file of the pair, 0x5A3D in the other) and on entries 0
+                      and 1, between UL, blind and encode jobs that entry 2
+                      does not change
 ===================== =======================================================
 
 tail_random and tail_blind also run in the build with ``TAIL`` = 0, where
@@ -268,6 +291,83 @@ With the entries of the configured code set, ``top_tail_saving`` measures a
 mean decode-cycle saving of 13.5% at L = 8 (``make test``), from 0% on UL
 100/576, which keeps tail mode off, to 27.2% on DL 40/108. The model's replay
 gives the same cycles (``make budget``).
+
+Mixed traffic
+~~~~~~~~~~~~~
+
+The ``top_mixed_*`` tests keep the three request rings, the stream port and
+the completion ring busy together, with random memory latency and
+backpressure. Every record, result entry, payload and codeword is compared
+with the model as in the other case tests, and every test fails after
+200,000 cycles without a record. The mixed cases leave RNTI entries 4 to 7
+disabled and tail entries 4 to 15 unused, so that a test may write them
+while jobs run.
+
+============================== ================== =============================================
+Test                           Case               Conditions and checks
+============================== ================== =============================================
+``top_mixed_traffic``          mixed_1            completion ring of 4 slots, memory ready 30%
+                                                  of cycles, stream valid 30%, latency up to
+                                                  120 cycles
+``top_mixed_decerr``           mixed_2            completion ring of 4 slots, faults answered
+                                                  with DECERR
+``top_mixed_backpressure``     mixed_3            completion ring of 2 slots, memory ready 20%,
+                                                  stream valid 15%, latency up to 200 cycles
+``top_mixed_ring_wrap``        mixed_1            every ring of 2 entries
+``top_mixed_small_rings``      mixed_2            rings of 2 entries on 4 KB pages, read data
+                                                  not interleaved
+``top_mixed_completion_full``  mixed_3            CPL_CONS held until the completion ring of 4
+                                                  slots is full, record write errors among the
+                                                  held records
+``top_mixed_registers``        mixed_1            records taken on the completion interrupt,
+                                                  while a second thread changes COAL_COUNT and
+                                                  COAL_TIMER (never 0), pauses rings through
+                                                  CTRL for up to 400 cycles, writes unused RNTI
+                                                  and tail entries with any value and used ones
+                                                  with their own, writes read-only registers
+                                                  and the bases and sizes of enabled rings
+                                                  (read back unchanged) and reaches unmapped
+                                                  offsets, and 30% of doorbells are repeated
+``top_mixed_registers_clean``  mixed_clean        the same, with ERR_ACK written while no record
+                                                  is halted
+``top_mixed_tail_rewrite``     mixed_tail_rewrite ``top_tail_rewrite`` with the blind and encode
+                                                  rings running
+``top_mixed_rnti_toggle``      mixed_rnti         entry 2 switched between its two values every
+                                                  10 to 600 cycles: each record must be that of
+                                                  a value the entry held between the job's
+                                                  doorbell and its record
+``top_mixed_relocate``         mixed_2            after every 13 descriptors, once their
+                                                  records are in, every ring is disabled, moved
+                                                  to a new base with a new size of 2 to 16
+                                                  entries and enabled again: the indices read
+                                                  0 and records restart at slot 0 with PHASE 1
+``top_mixed_reset``            mixed_2            reset in mid-traffic and an access in the
+                                                  first cycle after it, then the case again
+``top_mixed_reset_halted``     mixed_3            the same, with the completion ring halted by
+                                                  a record write error
+``top_mixed_reset_one_cycle``, mixed_clean,       the same, with a reset of exactly one and two
+``top_mixed_reset_two_cycles`` mixed_1            cycles
+``top_mixed_decoder_only``     mixed_3            ``ENCODER`` = 0, encode descriptors complete
+                                                  with UNSUPPORTED
+``top_mixed_no_tail``          mixed_1            ``TAIL`` = 0, TAIL_EN descriptors complete
+                                                  with UNSUPPORTED, slow memory
+============================== ================== =============================================
+
+We ran the 17 tests at their seeds of ``tests.txt`` (``make test``) and at
+four more seeds each, with 1,000 to 4,000 added to the seed, through
+``dv/tests/run_list.sh``. Of the 85 runs, 80 passed and the 5 runs of
+``top_mixed_reset_one_cycle`` failed on RTL assertions (see Known issues).
+No run lost, repeated or corrupted a record, payload, result entry or
+codeword, and none stalled. The 14 tests of the default build also passed in
+the Verilator build of ``make coverage``. On the shared machine a test took
+under a minute.
+
+The interrupt-driven software took 35 to 67 interrupts for the 60 or 82
+records of a run, and the register thread made 1,085 to 1,870 accesses, of
+which 88 to 190 paused rings. In ``top_mixed_rnti_toggle`` the entry
+switched 125 to 157 times and 26 jobs depend on it. Because most jobs stay
+in flight across several switches, the check on the time of the value taken
+is weak there, and the test mainly shows that no record mixes the two values.
 
 Planned cases
 ~~~~~~~~~~~~~
@@ -798,6 +898,23 @@ built.
        was optimistic where the tail-mode curve is flatter. UL 100/576 runs
        with tail mode off (T = 0), because every state of its search lost
        more than allowed.
+   * - Assertions after a one-cycle reset
+     - ``top_mixed_reset_one_cycle`` fails on every seed run (142 and 1,142
+       to 4,142), although every record, payload and register after the
+       reset matches the model. With ``i_rst_n`` low for exactly one cycle, 1
+       to 12 RTL assertions fail at the first edge after the reset edge:
+       ``a_leaf_count_rises`` and ``a_rows_in_order`` in ``cfec_codecon``,
+       ``start_hold_a`` and ``sorter_latency_a`` in the decoder core,
+       ``a_dec_start_stable`` and ``a_job_stable`` in ``cfec_dec_ctl``, the
+       job and blind hold checks of ``cfec_jobq_fetch`` and
+       ``cfec_jobq_table``, and ``a_tdata_stable`` in
+       ``cfec_ingress_stream``. A one-cycle reset with the block idle after
+       six DL 40/432 jobs already trips ``a_leaf_count_rises``. This is what
+       an assertion does whose disable condition sees the reset already
+       released in the cycle that samples it, so that it compares the state
+       before the reset with the state after it. The specification sets no
+       minimum reset length. A reset of two cycles passes
+       (``top_mixed_reset_two_cycles``, five seeds).
    * - Fork caps of 2 and 3 at the top level
      - In ``top_tail_forks`` no record depends on FORKS of 2 or 3, because
        capping changed about one frame in a hundred in the model at those
