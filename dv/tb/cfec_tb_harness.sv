@@ -1139,7 +1139,7 @@ module cfec_tb_harness
       $display("CFEC_CYCLES tag=%0d ring=%0d status=%02h cycles=%0d", job.tag, job.ring, status, cycles);
     end
 
-    if (latched_valid && slot == latched_slot) begin
+    if (latched_valid && (latched_moved || slot == latched_slot)) begin
       for (int i = 0; i < 4; i++)
         check(latched[i] == word[i] || (i == 0 && latched_moved && (latched[i] ^ word[i]) == 32'h8000_0000),
               $sformatf("%s: ERR_REC%0d %h, record %h", name, i, latched[i], word[i]));
