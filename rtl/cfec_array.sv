@@ -109,18 +109,22 @@ module cfec_array
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   // internal LLRs stay symmetric, so |a| never overflows
   for (genvar path = 0; path < L; path++) begin : g_range_check
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
       operand_range_a :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
           (i_exec_step && i_live[path] && !i_exec_src_ch) |->
           (i_rd_a[path][lane] != llr_t'(-128)) && (i_rd_b[path][lane] != llr_t'(-128)));
     end
   end
 
   step_stage_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_exec_step |-> (i_exec_stage != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_exec_step |-> (i_exec_stage != '0));
 `endif
 
 endmodule

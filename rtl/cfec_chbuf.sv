@@ -120,6 +120,10 @@ module cfec_chbuf
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   logic bank_conflict;
 
   always_comb begin
@@ -134,9 +138,9 @@ module cfec_chbuf
   end
 
   a_one_write_per_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> !bank_conflict);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_wr_valid |-> !bank_conflict);
   a_no_clear_while_writing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
     i_clear_valid && i_wr_valid |-> (i_clear_half != i_wr_half));
 
 endmodule

@@ -498,6 +498,10 @@ module cfec_codecon
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   function automatic int info_ones(input logic [CTX_W-1:0] slot, input logic [LOG2_W-1:0] log2n);
     int ones;
     ones = 0;
@@ -524,66 +528,66 @@ module cfec_codecon
   endfunction
 
   a_build_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_build_valid && !o_build_ready |=> i_build_valid && $stable(
       i_build
   ));
 
   a_build_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_build_valid |-> (i_build.slot < CTX_W'(DEC_CTX)) && i_build.code.valid);
 
   // A build without the encoder ignores the encoder port.
   a_enc_build_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !ENCODER)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n || !ENCODER)
       i_enc_build_valid && !o_enc_build_ready |=> i_enc_build_valid && $stable(
       i_enc_build_code
   ));
 
   a_enc_build_code :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !ENCODER)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n || !ENCODER)
       i_enc_build_valid |-> i_enc_build_code.valid);
 
   a_builds_alternate :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       accept && i_build_valid && i_enc_build_valid |-> (grant_enc == enc_turn_r));
 
   a_one_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_build_ready && o_enc_build_ready));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) !(o_build_ready && o_enc_build_ready));
 
   a_build_done_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_build_done_valid |=> !o_build_done_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) o_build_done_valid |=> !o_build_done_valid);
 
   a_no_accept_while_building :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == CC_BUILD) |-> !o_build_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) (state_r == CC_BUILD) |-> !o_build_ready);
 
   a_info_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_build_done_valid |-> info_ones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) o_build_done_valid |-> info_ones(
       slot_r, code_r[slot_r].log2n
   ) == int'(code_r[slot_r].k));
 
   a_pc_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_build_done_valid |-> ($countones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) o_build_done_valid |-> ($countones(
       pc_r[slot_r].valid
   ) == int'(code_r[slot_r].n_pc)) && pc_distinct(
       pc_r[slot_r]
   ));
 
   a_sched_complete :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       o_build_done_valid |-> sched_done_r[slot_r] &&
       (leaf_count_r[slot_r] == (LEAF_COUNT_W'(1) << code_r[slot_r].log2n)));
 
   for (genvar slot = 0; slot < DEC_CTX; slot++) begin : g_slot_checks
     a_leaf_count_rises :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
         !(accept && (start.slot == CTX_W'(slot))) |=>
         leaf_count_r[slot] >= $past(
         leaf_count_r[slot]
     ));
 
     a_done_means_complete :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
         sched_done_r[slot] |-> (leaf_count_r[slot] == (LEAF_COUNT_W'(1) << code_r[slot].log2n)));
   end
 `endif

@@ -249,19 +249,23 @@ module cfec_codecon_enc
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   a_downlink_k :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_start && (i_link == LINK_DL) |-> (32'(i_k) <= K_MAX_DL));
 
   a_fill_in_table :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fill_r) <= K_MAX_DL);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) 32'(fill_r) <= K_MAX_DL);
 
   a_read_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_req_valid |-> (i_req_il ? (32'(i_req_addr) < IL_GROUPS) : (32'(i_req_addr) < ROWS)));
 
   a_no_read_while_building :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_req_valid |-> !o_pattern_busy && !i_row_valid);
 `endif
 

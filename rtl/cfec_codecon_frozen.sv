@@ -432,21 +432,25 @@ module cfec_codecon_frozen
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   a_start_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (state_r == FZ_IDLE));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_start |-> (state_r == FZ_IDLE));
 
   a_done_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) o_done |=> !o_done);
 
   // The rate-matching rules leave at least K + n_PC usable indices.
   a_scan_filled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> (remaining_r == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) o_done |-> (remaining_r == '0));
 
   a_weight_matched_found :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done && n_wm_r |-> best_r.found);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) o_done && n_wm_r |-> best_r.found);
 
   a_pc_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_start |-> (i_code.n_pc == 2'd0) || (i_code.n_pc == 2'(N_PC)));
 `endif
 

@@ -234,18 +234,22 @@ module cfec_codecon_walk
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   a_start_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_start |-> !active_r && !rank_valid_r && !o_row_valid);
 
   a_rows_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       o_row_valid && !o_last |=> o_row_valid && (o_row == $past(
       o_row
   ) + 1'b1));
 
   a_code_size :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_start |-> (i_exclusion.log2n >= LOG2_W'(LOG2_N_MIN)) &&
       (i_exclusion.log2n <= LOG2_W'(LOG2_N_MAX)));
 
@@ -258,10 +262,10 @@ module cfec_codecon_walk
   end
 
   a_usable_matches_exclusion :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rank_valid_r |-> usable_r == usable_expected);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) rank_valid_r |-> usable_r == usable_expected);
 
   a_count_in_code :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_row_valid |-> o_leaf_count <= code_length);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) o_row_valid |-> o_leaf_count <= code_length);
 `endif
 
 endmodule

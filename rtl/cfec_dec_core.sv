@@ -473,9 +473,13 @@ module cfec_dec_core
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   for (genvar path = 0; path < L; path++) begin : g_end_check
     end_metric_range_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_end_valid |-> !$isunknown(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) o_end_valid |-> !$isunknown(
         o_end_metric[path]
     ));
   end
@@ -489,23 +493,23 @@ module cfec_dec_core
   end
 
   one_update_source_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(tail_upd_valid && list_upd_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) !(tail_upd_valid && list_upd_valid));
 
   tail_update_after_leaf_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       tail_upd_valid |-> tail_leaf || $past(tail_leaf, 2));
 
   end_best_zero_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_end_valid |-> (end_best != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) o_end_valid |-> (end_best != '0));
 
   // the leaf meets the write of its own stage vector, the last row of a 64-bit leaf
   leaf_meets_row_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       exec_leaf && !from_channel_r |-> wr_valid && !wr_macro && (wr_stage == exec_leaf_log2size) &&
       (wr_row == ((exec_leaf_log2size == LOG2_W'(WIDE_STAGE)) ? 4'd1 : 4'd0)));
 
   leaf_from_channel_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       exec_load |=> exec_leaf && from_channel_r && !wr_valid);
 
   // Partial sums of a tail leaf
@@ -567,19 +571,19 @@ module cfec_dec_core
 
   for (genvar path = 0; path < L; path++) begin : g_tail_check
     tail_update_bits_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
         tail_upd_valid && upd_live[path] |->
         (upd_beta[path] == (tail_leaf ? tail_expect[path] : tail_expect_r[path])));
 
     tail_right_psum_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
         tail_check_r && !tail_slot_r && tail_live_r[path] |->
         ((65'(u_psum.right_r[path][LEAF_MAX-1:0]) & ((65'(1) << (1 << tail_size_r)) - 1)) ==
          65'(tail_expect_r[path])));
 
     for (genvar stage = 0; stage <= MAX_FAST_LOG2; stage++) begin : g_stage
       tail_slot_psum_a :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
           tail_check_r && tail_slot_r && (tail_size_r == LOG2_W'(stage)) && tail_live_r[path] |->
           (u_psum.g_slot[stage].slot_r[path] == tail_expect_r[path][(1<<stage)-1:0]));
     end
@@ -587,7 +591,7 @@ module cfec_dec_core
 
   for (genvar path = 0; path < L; path++) begin : g_leaf_check
     leaf_llr_known_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
         exec_leaf && live[path] |-> !$isunknown(
         leaf_llr[path][0]
     ) && !$isunknown(

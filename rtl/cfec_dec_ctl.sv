@@ -660,86 +660,90 @@ module cfec_dec_ctl
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   a_load_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       o_load_valid && !i_load_ready |=> o_load_valid && $stable(
       o_load
   ));
 
   a_build_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       o_build_valid && !i_build_ready |=> o_build_valid && $stable(
       o_build
   ));
 
   a_dec_start_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       o_dec_start_valid && !i_dec_start_ready |=> o_dec_start_valid && $stable(
       o_dec_start
   ));
 
   a_dcs_start_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       o_dcs_start_valid && !i_dcs_start_ready |=> o_dcs_start_valid && $stable(
       o_dcs_start
   ));
 
   a_job_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_job_valid && !o_job_ready |=> i_job_valid && $stable(
       i_job
   ));
 
   a_ctx_alloc_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       ds_fire && !ds_empty |-> !ctx_busy_r[ctx_alloc] && !half_busy_r[half_alloc] &&
       !half_pend_r[half_alloc]);
 
   a_dm_alloc_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_issue |-> !dm_busy_r[dm_alloc]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) start_issue |-> !dm_busy_r[dm_alloc]);
 
   a_ctx_release_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_ctx_release_valid |-> !ctx_owed_empty && (i_ctx_release == ctx_owed_slot) &&
       (!ctx_owed_held || ctx_busy_r[i_ctx_release]));
 
   a_dm_release_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_dm_release_valid |-> !dm_owed_empty && (i_dm_release == dm_owed_slot) &&
       (!dm_owed_held || dm_busy_r[i_dm_release]));
 
   a_owed_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       dcs_fire |-> !ctx_owed_full && !dm_owed_full);
 
   a_half_release_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       half_emit != '0 |-> (half_emit & ~half_busy_r) == '0);
 
   a_load_done_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load_done_valid |-> !loadq_empty);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_load_done_valid |-> !loadq_empty);
 
   a_load_done_half :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_load_done_valid && ent_full_r[loadq_head] |-> i_load_done.half == ent_half_r[loadq_head]);
 
   a_dec_done_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dec_done_valid |-> !startq_empty);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_dec_done_valid |-> !startq_empty);
 
   a_decode_after_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       start_issue |-> !ent_load_wait_r[start_r] && ent_built_r[start_r]);
 
   a_decision_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       dcs_issue |-> (waiting_r + (head_pair ? SLOT_CNT_W'(2) : SLOT_CNT_W'(1)) <= count_r));
 
   a_pair_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       ds_fire && ds_second_r |-> ds_split && ent_pair_r[tail_r - 1'b1]);
 
   a_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (count_r <= SLOT_CNT_W'(SLOTS)) && (waiting_r <= count_r));
 `endif
 

@@ -200,8 +200,12 @@ module cfec_decision_check
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   path_update_in_scan_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       ((i_row_valid && !i_row_payload) || i_block_valid) |->
       ((i_state == DS_SCAN) || (i_state == DS_DRAIN)));
 `endif

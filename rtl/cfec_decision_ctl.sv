@@ -338,8 +338,12 @@ module cfec_decision_ctl
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   res_stable_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (o_res_valid && !i_res_ready) |=> (o_res_valid && $stable(
       o_res
   )));
@@ -357,25 +361,25 @@ module cfec_decision_ctl
   end
 
   release_owed_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release |-> (releases_left_r != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) o_release |-> (releases_left_r != '0));
 
   release_before_start_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       start_fire |-> (releases_left_r == 2'(o_release)));
 
   second_split_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (start_fire && i_start.split) |-> i_start.code.segmented);
 
   start_when_idle_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_fire |-> (state_r == DS_IDLE));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) start_fire |-> (state_r == DS_IDLE));
 
   capture_present_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (start_fire && (i_start.status == ST_OK)) |-> cap_valid_r[i_start.dm_slot]);
 
   dl_length_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (start_fire && (i_start.status == ST_OK) && (i_start.code.link == LINK_DL)) |->
       (i_start.code.k <= K_W'(K_IL)));
 `endif

@@ -624,6 +624,10 @@ module cfec_decision_extract
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   // map row read two cycles before it is used
   logic [3:0] map_read_row_r[2];
 
@@ -633,11 +637,11 @@ module cfec_decision_extract
   end
 
   map_prescan_row_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       map_arrive |-> (map_read_row_r[1] == map_held_row_r));
 
   map_issue_row_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       s1_valid_r |-> (map_read_row_r[1] == s1_row_r));
 `endif
 

@@ -246,26 +246,30 @@ module cfec_decision_select
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   pay_stable_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (o_pay_valid && !i_pay_ready) |=> (o_pay_valid && $stable(
       o_pay_data
   )));
 
   beats_bounded_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (pay_wr_r <= beats_total_r) && (pay_rd_r <= pay_wr_r));
 
   stage_complete_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       o_stage_done && !i_more_blocks |-> (pay_wr_r == beats_total_r));
 
   filler_first_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       acc_append && filler_drop |-> (fill_r == '0) && (i_row_keep != '0));
 
   fill_empty_at_start_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_start |-> (fill_r == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_job_start |-> (fill_r == '0));
 `endif
 
 endmodule

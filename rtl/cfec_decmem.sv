@@ -282,31 +282,35 @@ module cfec_decmem
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   if (L < (1 << SLOT_W)) begin : g_path_check
     read_path_range_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) !$isunknown(
         i_rd_path
     ) |-> (i_rd_path < SLOT_W'(L)));
   end
 
   // a completed row is written once by the bank of every live path
   row_write_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (i_upd_valid && row_done) |=> write_r ##1 !write_r);
 
   capture_after_write_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_capture |-> !write_r && !i_upd_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_capture |-> !write_r && !i_upd_valid);
 
   // the row write takes i_dm_slot of its own cycle, so a new decode must not start under it
   init_after_write_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init |-> !write_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_init |-> !write_r);
 
   leaf_size_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_upd_valid |-> (i_upd_log2size <= LOG2_W'(MAX_FAST_LOG2)));
 
   leaf_aligned_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_upd_valid |-> ((upd_offset & leaf_span) == '0));
 
   // u bits at the frozen positions of every live leaf are zero
@@ -327,7 +331,7 @@ module cfec_decmem
     end
 
     frozen_u_zero_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
         (i_upd_valid && i_upd_live[path]) |-> ((leaf_u[path] & frozen) == '0));
   end
 `endif

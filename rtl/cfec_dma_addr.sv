@@ -99,8 +99,12 @@ module cfec_dma_addr
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   a_ax_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       o_axi_axvalid && !i_axi_axready |=> o_axi_axvalid && $stable(
       o_axi_axid
   ) && $stable(
@@ -110,18 +114,18 @@ module cfec_dma_addr
   ));
 
   a_ax_in_page :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       o_axi_axvalid |-> (int'(o_axi_axaddr[11:0]) + BYTES_PER_BEAT * (int'(o_axi_axlen) + 1) <= PAGE_BYTES));
 
   a_ax_len :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       o_axi_axvalid |-> o_axi_axlen < AXI_LEN_W'(AXI_MAX_BURST));
 
   a_grant_eligible :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_issue |-> i_eligible[grant_client]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) o_issue |-> i_eligible[grant_client]);
 
   a_last_grant_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(last_grant_r) < CLIENTS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) int'(last_grant_r) < CLIENTS);
 `endif
 
 endmodule

@@ -245,7 +245,7 @@ module cfec_dma_rd
 
 `ifndef SYNTHESIS
     a_beat_expected :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_here |-> !flags_empty);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) beat_here |-> !flags_empty);
 `endif
   end
 
@@ -253,19 +253,23 @@ module cfec_dma_rd
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   a_inflight_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       inflight_r <= INFLIGHT_W'(AXI_MAX_READS));
 
   a_rid_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_axi_rvalid && o_axi_rready |-> rid_known);
 
   a_no_ready_in_reset :
   assert property (@(posedge i_clk) !i_run |-> !o_axi_rready);
 
   a_retire_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_retired |-> inflight_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) read_retired |-> inflight_r != '0);
 `endif
 
 endmodule

@@ -171,12 +171,16 @@ module cfec_dma_split
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   logic [BURST_W-1:0] burst_beats_check;
 
   assign burst_beats_check = burst_size(beat_addr_r[7:0], beats_left_r);
 
   a_req_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_req_valid && !o_req_ready |=> i_req_valid && $stable(
       i_req_addr
   ) && $stable(
@@ -184,25 +188,25 @@ module cfec_dma_split
   ));
 
   a_req_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_req_valid |-> (i_req_addr[3:0] == 4'h0) && (i_req_bytes != '0));
 
   a_take_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_burst_take |-> o_burst_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_burst_take |-> o_burst_valid);
 
   a_burst_size :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       o_burst_valid |-> (burst_beats_r != '0) && (burst_beats_r <= BURST_W'(AXI_MAX_BURST)));
 
   a_burst_in_page :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       o_burst_valid |-> (int'(beat_addr_r[7:0]) + int'(burst_beats_r) <= PAGE_BYTES / BYTES_PER_BEAT));
 
   a_burst_registered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) burst_beats_r == burst_beats_check);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) burst_beats_r == burst_beats_check);
 
   a_last_registered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       burst_last_r == (beats_left_r == BEATS_W'(burst_beats_r)));
 `endif
 

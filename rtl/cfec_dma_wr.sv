@@ -365,7 +365,7 @@ module cfec_dma_wr
 
 `ifndef SYNTHESIS
     a_response_expected :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) b_here |-> !flags_empty);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) b_here |-> !flags_empty);
 `endif
   end
 
@@ -373,8 +373,12 @@ module cfec_dma_wr
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   a_w_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid && $stable(
       o_axi_wdata
   ) && $stable(
@@ -384,18 +388,18 @@ module cfec_dma_wr
   ));
 
   a_outstanding_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       outstanding_r <= OUTSTANDING_W'(WR_MAX_BURSTS));
 
   a_bid_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_axi_bvalid && o_axi_bready |-> bid_known);
 
   a_response_counted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_valid_r |-> outstanding_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) b_valid_r |-> outstanding_r != '0);
 
   a_data_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_move |-> w_beats_left_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) w_move |-> w_beats_left_r != '0);
 
   a_no_ready_in_reset :
   assert property (@(posedge i_clk) !i_run |-> !o_axi_bready);

@@ -317,22 +317,26 @@ module cfec_enc_info
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   a_take_available :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_take |-> FILL_W'(i_take_count) <= fill_r);
 
   a_window_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       push |-> (32'(fill_kept) + 32'(push_count)) <= WINDOW_W);
 
   a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (state_r == IF_IDLE));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_start |-> (state_r == IF_IDLE));
 
   a_il_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_il_valid |-> (state_r == IF_DL_IL));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_il_valid |-> (state_r == IF_DL_IL));
 
   a_dl_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_start && (i_link == LINK_DL) |-> i_k <= K_W'(K_MAX_DL));
 `endif
 

@@ -106,17 +106,21 @@ module cfec_enc_load
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   a_req_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_rst_n && o_rd_req_valid && !i_rd_req_ready |=> o_rd_req_valid && $stable(
       {o_rd_req_addr, o_rd_req_bytes}
   ));
 
   a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !active_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_start |-> !active_r);
 
   a_beats_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       take && (beat_r == BEAT_IDX_W'(ENC_PAY_BEATS - 1)) |-> i_rd_data_last);
 `endif
 

@@ -308,22 +308,26 @@ module cfec_enc_place
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   a_req_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_rst_n && o_ctx_req_valid && !i_ctx_req_ready && !i_start |=> o_ctx_req_valid && $stable(
       {o_ctx_req_il, o_ctx_req_addr}
   ));
 
   a_no_stray_response :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_ctx_rsp_valid |-> active_r && (rsp_index_r < req_index_r));
 
   a_row_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       row_push |-> 32'(fifo_count) < ROW_FIFO_DEPTH);
 
   a_pc_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       s1_move |-> (row_head.pc & row_head.info) == '0);
 `endif
 

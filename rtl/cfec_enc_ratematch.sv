@@ -440,33 +440,37 @@ module cfec_enc_ratematch
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   a_lanes_prefix :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (state_r == RM_RUN) |-> ((lane_valid & (lane_valid + 1'b1)) == '0));
 
   a_lanes_some :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (state_r == RM_RUN) |-> lane_valid[0]);
 
   a_column_left :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (state_r == RM_RUN) && uplink_r |-> (first_left_r != '0));
 
   a_beat_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_rst_n && o_wr_data_valid && !i_wr_data_ready |=> o_wr_data_valid && $stable(
       o_wr_data
   ));
 
   a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (state_r == RM_IDLE));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_start |-> (state_r == RM_IDLE));
 
   a_go_after_plan :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_go |-> (state_r inside {RM_PLAN, RM_WAIT}));
 
   a_fill_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fill_r) < AXI_DATA_W);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) 32'(fill_r) < AXI_DATA_W);
 `endif
 
 endmodule

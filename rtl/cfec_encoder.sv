@@ -443,35 +443,39 @@ module cfec_encoder
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   a_done_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_rst_n && o_done_valid && !i_done_ready |=> o_done_valid && $stable(
       o_done
   ));
 
   a_build_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_rst_n && o_build_valid && !i_build_ready |=> o_build_valid && $stable(
       o_build_code
   ));
 
   a_wr_req_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_rst_n && o_wr_req_valid && !i_wr_req_ready |=> o_wr_req_valid && $stable(
       {o_wr_req_addr, o_wr_req_bytes}
   ));
 
   a_one_build_per_job :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_build_done |-> (state_r == EN_LOAD) && !built_r);
 
   a_one_write_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_wr_done_valid |-> (state_r inside {EN_BLOCK, EN_PRIME, EN_PLACE, EN_OUTPUT, EN_WRITE}) &&
       !wr_done_r);
 
   a_no_data_before_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       o_wr_data_valid |-> (state_r inside {EN_OUTPUT, EN_BLOCK, EN_PRIME, EN_PLACE, EN_WRITE}));
 `endif
 

@@ -90,18 +90,22 @@ module cfec_fifo #(
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   // A push into a full queue is legal only together with a pop.
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push && o_full |-> i_pop);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_push && o_full |-> i_pop);
 
   a_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> !o_empty);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_pop |-> !o_empty);
 
   a_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) count_r <= COUNT_W'(DEPTH));
 
   a_pointers_agree :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (count_r == '0 || count_r == COUNT_W'(DEPTH)) |-> (write_ptr_r == read_ptr_r));
 `endif
 

@@ -418,6 +418,10 @@ module cfec_ingress
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   logic [2:0] loads_open_r;
 
   always_ff @(posedge i_clk) begin
@@ -429,12 +433,12 @@ module cfec_ingress
   end
 
   a_load_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
     i_load_valid && !o_load_ready |=> i_load_valid && $stable(
       i_load
   ));
   a_request_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
     o_rd_req_valid && !i_rd_req_ready |=>
         o_rd_req_valid && $stable(
       o_rd_req_addr
@@ -442,7 +446,7 @@ module cfec_ingress
       o_rd_req_bytes
   ));
   a_data_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
     i_rd_data_valid && !o_rd_data_ready |=>
         i_rd_data_valid && $stable(
       i_rd_data
@@ -452,28 +456,28 @@ module cfec_ingress
       i_rd_data_err
   ));
   a_data_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
     memory_take |-> (i_rd_data_last == (memory_position_r + (E_W + 1)'(LANES) >= (E_W + 1)'(cmd_r.job.e))));
   a_straddle_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
     (state_r == JOB_RUN) && finish && straddle && !from_stream && (finish_status == ST_OK) |=>
         i_rd_data_valid);
   a_second_follows_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
     (state_r == JOB_RUN) && finish && !last_block |=> !accept until (accept && i_load.block));
   a_data_after_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) memory_take |-> !request_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) memory_take |-> !request_r);
   a_done_after_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
     o_load_done_valid |-> (loads_open_r != '0));
   a_write_owned_half :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
     wr_valid |-> half_busy_r[wr_half] && !half_loaded_r[wr_half]);
   a_release_loaded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
     i_half_release_valid |-> half_loaded_r[i_half_release]);
   a_load_valid_code :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
     accept && !i_load.drain_only |-> i_load.code.valid && (i_load.block -> i_load.code.segmented));
 
 endmodule

@@ -263,26 +263,30 @@ module cfec_ingress_map
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   logic valid_is_prefix;
 
   assign valid_is_prefix = ((lane_valid & (lane_valid + 1'b1)) == '0);
 
   a_prefix :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
     (state_r == MAP_WALK) |-> valid_is_prefix);
   a_remaining :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
     (state_r == MAP_WALK) |-> (remaining_r == (E_W + 1)'(e_r) - produced_r));
   a_ring_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
     ring_count_r <= (RING_SLOT_W + 1)'(SLOTS));
   a_pop_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_group_pop |-> o_group_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_group_pop |-> o_group_valid);
   a_start_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
     i_start && (state_r == MAP_IDLE) |-> (ring_count_r == '0) && !i_group_pop);
   a_column_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
     (state_r == MAP_WALK) && interleave_r |-> column_r < side_r);
 
 endmodule

@@ -276,19 +276,23 @@ module cfec_ingress_pipe
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_flag_check
     a_lane_write_flag :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
         lane_write_r[lane] == (w_valid_r && w_mask_r[lane] && (w_rank_r[lane] == w_cycle_r)));
 
     a_lane_later_flag :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
         lane_later_r[lane] == (w_valid_r && w_mask_r[lane] && (w_rank_r[lane] > w_cycle_r)));
   end
 
   a_stall_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stall |-> (w_cycle_r != '1));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) stall |-> (w_cycle_r != '1));
   a_mask_has_half :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_valid |-> w_tag_r.has_half);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) o_wr_valid |-> w_tag_r.has_half);
 
 endmodule

@@ -251,11 +251,15 @@ module cfec_ingress_stream
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   a_tvalid_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
     i_llr_tvalid && !o_llr_tready |=> i_llr_tvalid);
   a_tdata_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
     i_llr_tvalid && !o_llr_tready |=>
         $stable(
       i_llr_tdata
@@ -267,17 +271,17 @@ module cfec_ingress_stream
       i_llr_tid
   ));
   a_tkeep_contiguous :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
     i_llr_tvalid |-> (i_llr_tkeep != '0) && ((i_llr_tkeep & (i_llr_tkeep + 1'b1)) == '0));
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> (count_r < 2'(DEPTH)) || pop);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) push |-> (count_r < 2'(DEPTH)) || pop);
   a_ready_only_active :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_llr_tready |-> i_active);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) o_llr_tready |-> i_active);
   a_beat_advance :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
     o_beat_valid |-> i_advance && i_group_valid && (pop || i_pause));
   a_pause_inside_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
     i_active && i_pause |-> (E_W + 1)'(i_pause_at) + (E_W + 1)'(LANES) < (E_W + 1)'(i_e));
 
 endmodule

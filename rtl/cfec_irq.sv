@@ -108,8 +108,12 @@ module cfec_irq
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   a_set_wins :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (status_set != '0) |=> ((o_irq_status & $past(
       status_set
   )) == $past(
@@ -117,13 +121,13 @@ module cfec_irq
   )));
 
   a_cpl_clears_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cpl_set |=> pending_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) cpl_set |=> pending_r == '0);
 
   a_pending_has_age :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r != '0 |-> age_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) pending_r != '0 |-> age_r != '0);
 
   a_irq_follows_status :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       o_irq_cpl == (o_irq_status[IRQ_CPL] && $past(
       i_irq_en[IRQ_CPL]
   )));

@@ -366,48 +366,52 @@ module cfec_jobq
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   a_dec_job_ring :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       o_dec_job_valid |-> (o_dec_job.ring == (pick_blind ? RING_BLIND : RING_DEC)));
 
   a_dec_job_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       o_dec_job_valid && !i_dec_job_ready |=> o_dec_job_valid && $stable(
       o_dec_job
   ));
 
   a_blind_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       dec_job_fire && pick_blind && !o_dec_job.cand_last |=> pick_blind);
 
   a_turns_alternate :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       dec_job_fire && !pick_blind ##1 cand_valid && fetch_job_valid && !offer_hold_r |-> pick_blind);
 
   a_result_after_job :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       dec_res_fire |-> (dec_out_r != '0) || dec_job_fire);
 
   a_out_count_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       dec_job_fire && !dec_res_fire |-> (dec_out_r != '1));
 
   a_enc_done_in_job :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_enc_done_valid |-> enc_out_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_enc_done_valid |-> enc_out_r);
 
   a_enc_status :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_enc_done_valid |-> i_enc_done.status inside {ST_OK, ST_LLR_READ_ERR, ST_WRITE_ERR});
 
   a_enc_job_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       o_enc_job_valid && !i_enc_job_ready |=> o_enc_job_valid && $stable(
       o_enc_job
   ));
 
   if (!ENCODER) begin : g_no_encoder_check
     a_no_encoder_no_job :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_enc_job_valid);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) !o_enc_job_valid);
   end
 
   a_no_ready_in_reset :

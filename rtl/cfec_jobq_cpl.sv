@@ -341,6 +341,10 @@ module cfec_jobq_cpl
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   logic rec_owed_r;
   logic rec_old_ring_r;
 
@@ -361,52 +365,52 @@ module cfec_jobq_cpl
   end
 
   a_record_has_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_issue |-> !ring_full && cpl_en);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) rec_issue |-> !ring_full && cpl_en);
 
   a_record_after_payload :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       rec_issue && (rec_state_r == REC_IDLE) && i_record.pay |-> !payres_empty);
 
   a_done_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_done_valid |-> !orderq_empty);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_wr_done_valid |-> !orderq_empty);
 
   a_cleared_record_rewritten :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       rec_done && (rec_old_ring_r || i_cfg.ring_clear[RING_CPL]) |=>
       (rec_state_r == REC_RETRY) && (prod_r == '0) && phase_r && !stat_job_r &&
       !write_err_event_r && !halted_r);
 
   a_halt_left_by_ack_or_clear :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (rec_state_r == REC_HALT) && !i_cfg.err_ack && !i_cfg.ring_clear[RING_CPL] |=>
       (rec_state_r == REC_HALT) && halted_r);
 
   a_halted_ring_cleared :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (rec_state_r == REC_HALT) && i_cfg.ring_clear[RING_CPL] |=>
       (rec_state_r == REC_RETRY) && !halted_r && (prod_r == '0) && phase_r && !write_err_event_r);
 
   a_halted_flag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) halted_r == (rec_state_r == REC_HALT));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) halted_r == (rec_state_r == REC_HALT));
 
   a_no_request_disabled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       !cpl_en && (!o_wr_req_valid || i_wr_req_ready) |=> !o_wr_req_valid);
 
   a_record_phase :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_issue |=> (rec_r.phase == phase_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) rec_issue |=> (rec_r.phase == phase_r));
 
   a_clear_when_disabled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cfg.ring_clear[RING_CPL] |-> !cpl_en);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_cfg.ring_clear[RING_CPL] |-> !cpl_en);
 
   a_record_done_in_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_done |-> rec_state_r == REC_WAIT);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) rec_done |-> rec_state_r == REC_WAIT);
 
   a_payres_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pay_done |-> !payres_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) pay_done |-> !payres_full);
 
   a_req_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       o_wr_req_valid && !i_wr_req_ready |=>
       o_wr_req_valid && $stable(
       o_wr_req_addr
@@ -415,7 +419,7 @@ module cfec_jobq_cpl
   ));
 
   a_data_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       o_wr_data_valid && !i_wr_data_ready |=> o_wr_data_valid && $stable(
       o_wr_data
   ));

@@ -542,6 +542,10 @@ module cfec_jobq_fetch
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   localparam int unsigned SHADOW_PTR_W = $clog2(OUTSTANDING);
 
   logic [ OUTSTANDING-1:0]                 shadow_stale_r;
@@ -581,42 +585,42 @@ module cfec_jobq_fetch
   end
 
   a_req_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       o_rd_req_valid && !i_rd_req_ready |=> o_rd_req_valid && $stable(
       o_rd_req_addr
   ));
 
   a_dec_job_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       o_dec_job_valid && !i_dec_job_ready |=> o_dec_job_valid && $stable(
       o_dec_job
   ));
 
   a_enc_job_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       o_enc_job_valid && !i_enc_job_ready |=> o_enc_job_valid && $stable(
       o_enc_job
   ));
 
   a_blind_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       o_blind_valid && !i_blind_ready |=> o_blind_valid && $stable(
       o_blind
   ));
 
   a_data_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_data_valid |-> !tag_empty);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_rd_data_valid |-> !tag_empty);
 
   a_last_on_second_beat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_rd_data_valid |-> (i_rd_data_last == beat_r));
 
   a_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (queue_push & queue_full) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) (queue_push & queue_full) == '0);
 
   for (genvar ring = 0; ring < REQ_RINGS; ring++) begin : g_ring_assert
     a_fetch_addr :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
         req_load && (pick == RING_SEL_W'(ring)) && $stable(
         i_cfg.ring_base[ring]
     ) && $stable(
@@ -625,34 +629,34 @@ module cfec_jobq_fetch
         (fetch_addr[ring] == i_cfg.ring_base[ring] + (AXI_ADDR_W'(fetch_r[ring]) << DESC_SHIFT)));
 
     a_mask_settled :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) $stable(
         i_cfg.ring_log2[ring]
     ) |-> (mask[ring] == ring_mask(
         i_cfg.ring_log2[ring]
     )));
 
     a_held_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
         held_r[ring] <= HELD_W'(PREFETCH_DEPTH));
 
     a_fetch_below_prod :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
         req_load && (pick == RING_SEL_W'(ring)) |->
         i_cfg.ring_en[ring] && ((i_cfg.req_prod[ring] & mask[ring]) != fetch_r[ring]));
 
     a_reads_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
         (reads_r[ring] <= held_r[ring]) && (stale_r[ring] <= reads_r[ring]));
 
     a_stale_keeps_cons :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
         tag_pop && (tag_head.ring == ring_e'(ring)) && shadow_stale_r[shadow_head_r] &&
         !i_cfg.ring_clear[ring] |=> $stable(
         cons_r[ring]
     ));
 
     a_fresh_moves_cons :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
         tag_pop && (tag_head.ring == ring_e'(ring)) && !shadow_stale_r[shadow_head_r] &&
         !i_cfg.ring_clear[ring] |=> (cons_r[ring] == $past(
         cons_after_head[ring]
@@ -662,7 +666,7 @@ module cfec_jobq_fetch
   // The copy matches the table whenever the table held still over the fetch edge.
   if (TAIL) begin : g_tail_assert
     a_tail_copy :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
         desc_valid_r && desc_r.w0.tail_en && $stable(
         i_cfg.tail
     ) |-> (desc_tail == tail_entry_t'(i_cfg.tail[desc_r.w0.tail_idx])));

@@ -376,6 +376,10 @@ module cfec_jobq_result
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   logic [REQ_RINGS-1:0]                 order_known_r;
   logic [REQ_RINGS-1:0]                 order_known_nxt;
   logic [REQ_RINGS-1:0][RING_IDX_W-1:0] order_next_r;
@@ -427,41 +431,41 @@ module cfec_jobq_result
   end
 
   a_ring_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       p_take && order_known_r[take_rec.ring] |-> order_ok);
 
   a_take_ring :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       p_take |-> ((take_rec.ring == RING_ENC) == (pick == SRC_ENC)));
 
   a_candidates_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       p_take && take_blind |-> (i_dec_res.job.cand_index == cand_next_r));
 
   a_entry_payload_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       p_take && take_entry |-> (take_in_beats <= WB_BEATS_W'(ENTRY_BEATS)));
 
   a_fill_covers_input :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_in_left_r <= p_fill_left_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) p_in_left_r <= p_fill_left_r);
 
   a_pay_write_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       o_pay_write_valid && !i_pay_write_issue |=> o_pay_write_valid && $stable(
       o_pay_write
   ));
 
   a_issue_when_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pay_write_issue |-> o_pay_write_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_pay_write_issue |-> o_pay_write_valid);
 
   a_beat_pop_when_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_pop |-> o_beat_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_beat_pop |-> o_beat_valid);
 
   a_record_pop_when_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_record_pop |-> o_record_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_record_pop |-> o_record_valid);
 
   a_dec_res_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_dec_res_valid && !o_dec_res_ready |=> i_dec_res_valid && $stable(
       i_dec_res
   ));

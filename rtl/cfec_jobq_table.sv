@@ -176,8 +176,12 @@ module cfec_jobq_table
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   a_req_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       o_rd_req_valid && !i_rd_req_ready |=> o_rd_req_valid && $stable(
       o_rd_req_addr
   ) && $stable(
@@ -185,22 +189,22 @@ module cfec_jobq_table
   ));
 
   a_job_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       o_job_valid && !i_job_ready |=> o_job_valid && $stable(
       o_job
   ));
 
   a_desc_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       desc_fire && (i_desc.job.status == ST_OK) |->
       (i_desc.count != '0) && (i_desc.count <= CAND_COUNT_W'(BLIND_CAND_MAX)));
 
   a_data_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_rd_data_valid |-> !active_empty);
 
   a_last_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_rd_data_valid && o_rd_data_ready |-> (i_rd_data_last == cand_last));
 `endif
 

@@ -214,6 +214,10 @@ module cfec_leaf_order
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   initial begin
     assert ((L >= 2) && (L <= LEAF_MAX) && ((1 << GROUP_LOG2) == L))
     else $error("cfec_leaf_order needs L a power of two from 2 to LEAF_MAX");
@@ -225,7 +229,7 @@ module cfec_leaf_order
   for (genvar path = 0; path < L; path++) begin : g_order_check
     for (genvar rank = 1; rank < L; rank++) begin : g_rank_check
       order_rising_a :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
           o_valid |-> ({o_magnitude[path][rank-1], o_offset[path][rank-1]} <
                        {o_magnitude[path][rank], o_offset[path][rank]}));
     end

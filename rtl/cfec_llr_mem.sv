@@ -274,6 +274,10 @@ module cfec_llr_mem
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   // Every live path that names a row being written rewrites it in the same step,
   // checked against the reference count of the row.
   for (genvar bank = 0; bank < L; bank++) begin : g_write_check
@@ -289,7 +293,7 @@ module cfec_llr_mem
     end
 
     own_bank_write_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
         (i_wr_valid && i_wr_mask[bank]) |-> (count_r[i_wr_stage][bank] == writers));
   end
 
@@ -308,32 +312,32 @@ module cfec_llr_mem
       end
 
       count_matches_pointers_a :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r[stage][bank] == holders);
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) count_r[stage][bank] == holders);
     end
   end
 
   // a live path reads only a bank that the counts enabled
   for (genvar path = 0; path < L; path++) begin : g_read_check
     read_enabled_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
         (i_issue_valid && i_issue_src_macro && live_r[path]) |->
         (count_r[i_issue_stage][ptr_r[path][i_issue_stage]] != '0));
   end
 
   write_mask_live_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> (i_wr_mask == live_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_wr_valid |-> (i_wr_mask == live_r));
 
   // counts are settled before a macro read uses them
   update_not_in_read_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_upd_valid |-> !(i_issue_valid && i_issue_src_macro) && !(i_wr_valid && i_wr_macro));
 
   macro_one_port_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (i_wr_valid && i_wr_macro) |-> !(i_issue_valid && i_issue_src_macro));
 
   macro_stage_range_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (i_wr_valid && i_wr_macro) |-> (i_wr_stage >= STAGE_W'(FLOP_STAGES)) &&
       (i_wr_stage < STAGE_W'(STAGES)));
 `endif

@@ -631,6 +631,10 @@ module cfec_metric
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   logic [L-1:0] live_at_zero;
   logic [  2:0] events;
 
@@ -644,81 +648,81 @@ module cfec_metric
   // best survivor first, so subtracting its metric never goes negative
   for (genvar slot = 0; slot < L; slot++) begin : g_metric_check
     survivor_order_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
         (i_sort_valid && i_surv_valid[slot]) |-> (i_surv_metric[slot] >= i_surv_metric[0]));
 
     forced_key_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
         norm_pending_r |-> (forced_key_r[slot] == (live_r[slot] ? forced_r[slot] :
                                                    metric_t'(METRIC_MAX))));
 
     forced_no_wrap_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
         (norm_pending_r && live_r[slot]) |-> (forced_r[slot] >= forced_min));
 
     dead_metric_zero_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
         !live_r[slot] |-> (metric_r[slot] == '0));
 
     // the least reliable lane comes first, so taking its flip back never goes negative
     spc_cost_no_wrap_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
         (fork_launch && (leaf_kind_r == LEAF_SPC) && live_nxt[slot] && flag_nxt[slot]) |->
         (list_nxt[slot][0].magnitude >= least_nxt[slot].magnitude));
 
     beta_inside_leaf_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
         o_upd_valid |-> ((o_upd_beta[slot] & ~size_mask(o_upd_log2size)) == '0));
 
     for (genvar lane = 0; lane < LEAF_MAX; lane++) begin : g_lane_check
       llr_in_range_a :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
           (leaf_start && live_r[slot] && lane_used[lane]) |->
           (i_llr[slot][lane] != llr_t'(-LLR_MAX - 1)));
     end
   end
 
   best_path_zero_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (survivors || norm_pending_r) |=> (live_r != '0));
 
   best_metric_zero_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) live_at_zero != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) live_at_zero != '0);
 
   survivor_first_valid_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sort_valid |-> i_surv_valid[0]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_sort_valid |-> i_surv_valid[0]);
 
   one_event_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) events <= 3'd1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) events <= 3'd1);
 
   // a leaf finds the previous one finished and its metrics settled
   leaf_after_settle_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_leaf_valid |-> !leaf_open_r && !norm_pending_r && !fork_wait_r);
 
   // a cap lies between 1 and L - 2
   cap_range_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       leaf_start && i_leaf_capped |-> (i_leaf_forks != '0) && (32'(i_leaf_forks) < L - 1));
 
   uncapped_forks_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       leaf_start && !i_leaf_capped |-> (leaf_forks == full_forks));
 
   sorter_latency_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n || i_init)
       o_sort_valid |-> ##SORT_LAT i_sort_valid);
 
   order_latency_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n || i_init)
       order_leaf |-> ##ORDER_LAT order_ready);
 
   update_inside_leaf_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       o_upd_valid |-> (single_leaf || leaf_open_r));
 
   known_update_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       o_upd_valid |-> !$isunknown(o_upd_live) && !$isunknown(o_upd_beta[0]));
 `endif
 

@@ -235,34 +235,38 @@ module cfec_psum
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   // the G operand reads the path's own bank
   for (genvar path = 0; path < L; path++) begin : g_own_bank
     g_own_bank_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
         (i_exec_step && i_exec_g && live_r[path] && (i_exec_stage != '0)) |->
         (ptr_r[path][i_exec_stage-1'b1] == path_t'(path)));
   end
 
   update_not_in_step_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_upd_valid |-> !i_exec_step && !i_exec_combine);
 
   combine_stage_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_exec_combine |-> (i_exec_stage != '0) && (i_exec_stage < i_log2n));
 
   combine_fits_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (i_exec_combine && !i_exec_final) |-> ((1 << i_exec_stage) <= RIGHT_W));
 
   leaf_size_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_upd_valid |-> (i_upd_log2size <= STAGE_W'(MAX_FAST_LOG2)));
 
   // bits above the leaf are zero in every live slot
   for (genvar path = 0; path < L; path++) begin : g_beta_check
     leaf_beta_width_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
         (i_upd_valid && i_upd_live[path]) |->
         ((i_upd_beta[path] >> (1 << i_upd_log2size)) == '0));
   end

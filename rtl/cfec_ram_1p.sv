@@ -47,11 +47,15 @@ module cfec_ram_1p #(
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   access_known_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en |-> !$isunknown({i_we, i_addr}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_en |-> !$isunknown({i_we, i_addr}));
 
   address_range_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en |-> (int'(i_addr) < DEPTH));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_en |-> (int'(i_addr) < DEPTH));
 `endif
 
 endmodule

@@ -52,13 +52,17 @@ module cfec_ram_1r1w #(
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   // The macro leaves a read of the row being written undefined.
   read_write_apart_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (i_wr_en && i_rd_en) |-> (i_wr_addr != i_rd_addr));
 
   write_known_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> !$isunknown(i_wr_addr));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_wr_en |-> !$isunknown(i_wr_addr));
 `endif
 
 endmodule

@@ -625,14 +625,18 @@ module cfec_regs
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   a_b_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       o_axil_bvalid && !i_axil_bready |=> o_axil_bvalid && $stable(
       o_axil_bresp
   ));
 
   a_r_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       o_axil_rvalid && !i_axil_rready |=> o_axil_rvalid && $stable(
       o_axil_rdata
   ) && $stable(
@@ -640,18 +644,18 @@ module cfec_regs
   ));
 
   a_one_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       o_axil_bvalid |-> !o_axil_awready && !o_axil_wready);
 
   a_one_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axil_rvalid |-> !o_axil_arready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) o_axil_rvalid |-> !o_axil_arready);
 
   a_quiet_after_reset :
   assert property (@(posedge i_clk) !live |->
       !o_axil_awready && !o_axil_wready && !o_axil_arready && !o_axil_bvalid && !o_axil_rvalid);
 
   a_size_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       log2_r[0] <= LOG2_LIMIT && log2_r[1] <= LOG2_LIMIT && log2_r[2] <= LOG2_LIMIT &&
       log2_r[3] <= LOG2_LIMIT);
 
@@ -679,7 +683,7 @@ module cfec_regs
     end
 
     a_setup_ignored_when_enabled :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
         enabled_before_r |-> (log2_view == log2_before_r) && (base_view == base_before_r));
   end
 `endif

@@ -520,91 +520,95 @@ module cfec_seq
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   start_hold_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (i_start_valid && !o_start_ready) |=> i_start_valid && $stable(
       i_start
   ));
 
   start_size_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       accept |-> (i_start.log2n >= STAGE_W'(LOG2_N_MIN)) && (i_start.log2n <= STAGE_W'(LOG2_N_MAX)));
 
   idle_empty_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (state_r == ST_IDLE) |-> !buf_valid_r && !fetch_pending_r);
 
   tail_built_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       buf_valid_r && !TAIL |-> !buf_leaf_r.tail && !buf_leaf_r.capped);
 
   // a capped leaf is a list leaf with a cap that cuts
   capped_list_leaf_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       buf_valid_r && buf_leaf_r.capped |-> !buf_leaf_r.tail && (buf_leaf_r.forks != '0));
 
   leaf_kind_size_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       buf_valid_r |-> ((buf_leaf_r.log2size == '0) ?
       (buf_leaf_r.kind inside {LEAF_RATE0, LEAF_INFO, LEAF_PC}) :
       (buf_leaf_r.kind inside {LEAF_RATE0, LEAF_RATE1, LEAF_REP, LEAF_SPC})));
 
   // aligned and at most 64 bits, so inside one bitmap row
   leaf_in_row_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       buf_valid_r |-> (buf_leaf_r.log2size <= STAGE_W'(MAX_FAST_LOG2)) &&
       ((buf_leaf_r.first & ((IDX_W'(1) << buf_leaf_r.log2size) - 1'b1)) == '0));
 
   leaf_in_code_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       fetch_pending_r |-> (fetched_end <= code_length));
 
   // only codes of at most 64 bits are a single leaf
   whole_code_leaf_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       buf_valid_r && (buf_leaf_r.log2size == log2n_r) |->
       (buf_leaf_r.first == '0) && (log2n_r <= STAGE_W'(MAX_FAST_LOG2)));
 
   load_then_leaf_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_load |=> issue_leaf);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) issue_load |=> issue_leaf);
 
   // one update per leaf, and nothing reaches the array before it
   update_expected_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd_valid |-> upd_wait_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_upd_valid |-> upd_wait_r);
 
   no_issue_before_update_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       upd_wait_r && !i_upd_valid |-> !issue_step && !issue_combine && !issue_leaf && !issue_load);
 
   last_update_last_leaf_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_upd_valid |-> (i_upd_last == (state_r == ST_DRAIN)));
 
   // the schedule never ends before the leaf that closes the codeword
   schedule_complete_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (state_r == ST_FETCH) && !buf_valid_r && !fetch_pending_r && !fetch_done_r &&
       i_sched_done[ctx_r] |-> (i_leaf_count[ctx_r] > fetch_addr_r));
 
   leaf_in_order_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       load_leaf && (buf_leaf_r.first != '0) |->
       (buf_leaf_r.first == cur_first_r + (IDX_W'(1) << cur_size_r)));
 
   macro_port_free_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (issue_step && src_macro) |-> !wr_pipe_r[1]);
 
   one_issue_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) $onehot0(
       {issue_step, issue_combine, issue_leaf, issue_load}
   ));
 
   end_then_done_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_end_valid |=> o_done_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) o_end_valid |=> o_done_valid);
 
   done_pulse_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_valid |=> !o_done_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) o_done_valid |=> !o_done_valid);
 `endif
 
 endmodule

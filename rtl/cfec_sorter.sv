@@ -147,6 +147,10 @@ module cfec_sorter
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   // input copy aligned with the outputs
   logic    check_valid_r [CANDS];
   metric_t check_metric_r[CANDS];
@@ -189,24 +193,24 @@ module cfec_sorter
   // pairs of input candidates arrive ordered
   for (genvar p = 0; p < L; p++) begin : g_pair_check
     pair_ordered_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
         (i_valid && i_cand_valid[2*p] && i_cand_valid[2*p+1]) |->
         (i_metric[2*p] <= i_metric[2*p+1]));
   end
 
   survivor_count_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       o_valid |-> (surv_count == expect_count));
 
   for (genvar j = 0; j < L; j++) begin : g_surv_check
     survivor_is_input_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
         (o_valid && o_surv_valid[j]) |->
         (check_valid_r[o_surv_cand[j]] && (check_metric_r[o_surv_cand[j]] == o_surv_metric[j])));
 
     if (j + 1 < L) begin : g_sorted
       survivors_sorted_a :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
           (o_valid && o_surv_valid[j+1]) |->
           (o_surv_valid[j] &&
            precedes(
@@ -217,7 +221,7 @@ module cfec_sorter
 
   for (genvar i = 0; i < CANDS; i++) begin : g_rest_check
     rest_not_better_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
         (o_valid && check_valid_r[i] && !selected[i]) |->
         (o_surv_valid[L-1] &&
          precedes(

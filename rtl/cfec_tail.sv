@@ -299,26 +299,30 @@ module cfec_tail
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   tail_leaf_kind_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_leaf_valid |-> ((i_leaf_log2size == '0) ?
       (i_leaf_kind inside {LEAF_RATE0, LEAF_INFO, LEAF_PC}) :
       (i_leaf_kind inside {LEAF_RATE0, LEAF_RATE1, LEAF_REP, LEAF_SPC})));
 
   tail_live_path_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_leaf_valid |-> (i_live != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_leaf_valid |-> (i_live != '0));
 
   // quick kinds update in their execute cycle, repetition and SPC two cycles later
   tail_update_timing_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       o_upd_valid == (quick || $past(reduce, 2)));
 
   tail_one_update_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(quick && reduce_valid_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) !(quick && reduce_valid_r));
 
   for (genvar path = 0; path < L; path++) begin : g_path_check
     tail_llr_known_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
         i_leaf_valid && i_live[path] |-> !$isunknown(
         i_llr[path][0]
     ) && !$isunknown(
@@ -327,16 +331,16 @@ module cfec_tail
 
     // the flipped lane lies inside the leaf
     tail_least_inside_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
         stage_valid_r && (kind_r == LEAF_SPC) |->
         (32'(least[path].offset) < (1 << log2size_r)));
 
     tail_beta_inside_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
         o_upd_valid |-> ((o_upd_beta[path] >> (1 << o_upd_log2size)) == '0));
 
     tail_spc_even_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
         o_upd_valid && (o_upd_kind == LEAF_SPC) |-> !(^o_upd_beta[path]));
   end
 `endif

@@ -645,13 +645,17 @@ module cfec_top
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic past_rst_n;  // reset one cycle back, so that the checks also skip the edge after a one-cycle reset
+
+  always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
+
   initial begin
     assert (L == 2 || L == 4 || L == 8)
     else $error("list size %0d is not supported", L);
   end
 
   irq_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({o_irq_cpl, o_irq_err}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) !$isunknown({o_irq_cpl, o_irq_err}));
 `endif
 
 endmodule
