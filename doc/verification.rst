@@ -422,11 +422,14 @@ Test                           Case               Conditions and checks
                                                   with UNSUPPORTED, slow memory
 ============================== ================== =============================================
 
-We ran the 17 tests at their seeds of ``tests.txt`` (``make test``) and at
-four more seeds each, with 1,000 to 4,000 added to the seed, through
+The 17 tests ran at their seeds of ``tests.txt`` (``make test``) and at four
+more seeds each, with 1,000 to 4,000 added to the seed, through
 ``dv/tests/run_list.sh``. Of the 85 runs, 80 passed and the 5 runs of
-``top_mixed_reset_one_cycle`` failed on RTL assertions (see Known issues).
-No run lost, repeated or corrupted a record, payload, result entry or
+``top_mixed_reset_one_cycle`` failed on RTL assertions whose disable
+condition saw the reset already released in the cycle after a one-cycle
+reset, so that they compared the state before the reset with the state after
+it. Every assertion of ``rtl/`` is now also disabled in that cycle (the
+reset one cycle back, ``past_rst_n``), and the test passes. No run lost, repeated or corrupted a record, payload, result entry or
 codeword, and none stalled. The 14 tests of the default build also passed in
 the Verilator build of ``make coverage``. On the shared machine a test took
 under a minute.
@@ -1238,23 +1241,6 @@ weaknesses found by review or probe.
        the search fails on UL 16/216 and UL 200/1024 by about 1% of the
        allowed excess (reference model, "Tail-mode entries"), although their
        losses at the crossing stay within 0.1 dB.
-   * - Assertions after a one-cycle reset
-     - ``top_mixed_reset_one_cycle`` fails on every seed run (142 and 1,142
-       to 4,142), although every record, payload and register after the
-       reset matches the model. With ``i_rst_n`` low for exactly one cycle, 1
-       to 12 RTL assertions fail at the first edge after the reset edge:
-       ``a_leaf_count_rises`` and ``a_rows_in_order`` in ``cfec_codecon``,
-       ``start_hold_a`` and ``sorter_latency_a`` in the decoder core,
-       ``a_dec_start_stable`` and ``a_job_stable`` in ``cfec_dec_ctl``, the
-       job and blind hold checks of ``cfec_jobq_fetch`` and
-       ``cfec_jobq_table``, and ``a_tdata_stable`` in
-       ``cfec_ingress_stream``. A one-cycle reset with the block idle after
-       six DL 40/432 jobs already trips ``a_leaf_count_rises``. This is what
-       an assertion does whose disable condition sees the reset already
-       released in the cycle that samples it, so that it compares the state
-       before the reset with the state after it. The specification sets no
-       minimum reset length. A reset of two cycles passes
-       (``top_mixed_reset_two_cycles``, five seeds).
    * - Fork caps of 2 and 3 at the top level
      - In ``top_tail_forks`` no record depends on FORKS of 2 or 3, because
        capping changed about one frame in a hundred in the model at those
