@@ -32,8 +32,10 @@ The testbench is module-based SystemVerilog with tasks (``dv/tb``):
   TID tags and framing faults;
 * ``cfec_tb_harness``: reads a case file, builds the rings, drives the
   registers, doorbells and stream, collects completion records and compares
-  them and the payloads in memory with the model's expectations. A cycle
-  watchdog fails a test that stops making progress.
+  them and the payloads in memory with the model's expectations. At the
+  end of a case it reads STAT_* and CPL_PROD only once every write of the
+  case has had its B response. A cycle watchdog fails a test that stops
+  making progress.
 
 Every bench ends with a ``TEST PASSED`` line, or with ``TEST FAILED`` and a
 non-zero exit.
@@ -1065,23 +1067,6 @@ weaknesses found by review or probe.
        ``unit_encoder``, not in a top-level test, and it has no puncturing,
        shortening, channel interleaving or PC bits (see the row on the
        independent check).
-   * - Request ring moved with a descriptor read in flight
-     - Eight ring-move tests are listed as failing. With BASE_LO and BASE_HI written
-       (``top_ring_move_dec_two``, ``top_ring_move_blind_two`` and
-       ``top_ring_move_enc_two``), CONS reads 0 right after the move and 4
-       once the read that was in flight at the clear has returned, with
-       nothing posted to the new ring. In every failing blind and encode
-       run, STAT_JOBS and CPL_PROD end one below the number of records
-       written. The design's ring-order assertion (``a_ring_order`` in
-       ``cfec_jobq_result``) fires in the runs with one or two setup writes,
-       and it is the only failure of ``top_ring_move_dec_one``. With three
-       setup writes, ``top_ring_move_dec_three`` passed at its own seed, at
-       five others and in Verilator. ``top_ring_move_enc_three`` passes at its
-       own seed in the simulator but fails in Verilator, whose random draws
-       differ, so it is listed as a known failure and left out of coverage. At
-       seeds 901 to 903 the encode run failed twice and the blind run twice,
-       and ``top_ring_move_enc_three_seed2`` and ``top_ring_move_blind_three``
-       keep one failing seed of each.
    * - Descriptor read in flight at a ring clear
      - The specification says that clearing a request ring's enable stops
        new fetches and that descriptors already fetched still complete, but

@@ -1231,6 +1231,14 @@ module cfec_tb_harness
     join
   endtask
 
+  // Writes of this case since the latest reset whose B response has not been taken
+  function automatic int writes_unanswered();
+    int count = 0;
+    for (int i = first_write; i < memory.write_log.size(); i++)
+      if (memory.write_log[i].request_cycle >= release_cycle && memory.write_log[i].response_cycle < 0) count++;
+    return count;
+  endfunction
+
   task automatic finish_case();
     int unsigned value;
     int expect_crc_fail = 0;
@@ -1240,6 +1248,20 @@ module cfec_tb_harness
 
     // Nothing more arrives
     repeat (300) @(posedge clk);
+
+    // A record counts once its B response is back, and the memory can hold a response for up to
+    // latency_max cycles, so the counters are read only after every write of the case is answered.
+    begin
+      int waited = 0;
+      int unanswered = writes_unanswered();
+      while (unanswered > 0 && waited < 4 * memory.latency_max + 2000) begin
+        @(posedge clk);
+        waited++;
+        unanswered = writes_unanswered();
+      end
+      check(unanswered == 0, $sformatf("%0d writes without a B response %0d cycles after the last record", unanswered,
+                                       waited + 300));
+    end
     check(memory.peek_word(ring_base[RING_COMPLETION] + 16 * ((records - cpl_origin) % (1 << ring_log2[RING_COMPLETION]))) >> 31
               != (((records - cpl_origin) / (1 << ring_log2[RING_COMPLETION])) % 2 == 0 ? 1 : 0),
           "a record beyond the last job was written");
