@@ -293,7 +293,10 @@ Test                          Check
                               after the move and again once the old reads are
                               back, no read of the old ring may start after
                               the clear, and the other jobs then go to the new
-                              ring. Run on the decode, blind and encode rings.
+                              ring. Every descriptor whose read was issued
+                              before the clear must complete with the model's
+                              record and its old slot as INDEX. Run on the
+                              decode, blind and encode rings.
 ``top_scale_rewrite``         the first 10 jobs of ``scale_rewrite`` are
                               posted and LLR_SCALE is rewritten three times,
                               each time while a queued job's LLRs are being
@@ -1067,14 +1070,15 @@ weaknesses found by review or probe.
        ``unit_encoder``, not in a top-level test, and it has no puncturing,
        shortening, channel interleaving or PC bits (see the row on the
        independent check).
-   * - Descriptor read in flight at a ring clear
-     - The specification says that clearing a request ring's enable stops
-       new fetches and that descriptors already fetched still complete, but
-       not what becomes of a descriptor whose read is in flight at the clear.
-       The ring-move tests let such a descriptor, and one posted but not yet
-       read, end without a record, and a record it does get must be the
-       model's. In the current design every descriptor in flight completed
-       and no unread one did.
+   * - Descriptor reads in flight at a ring clear
+     - The ring-move tests require every descriptor whose read was issued
+       before the clear to complete, but a descriptor that was posted and
+       not yet read may end without a record. The enable write takes effect
+       a few cycles after its AXI4-Lite handshake, so the bench cannot tell
+       from the bus whether a read started in those cycles was allowed. The
+       tests do not rewrite the tail table or LLR_SCALE around the clear, so
+       the values taken by a descriptor that returns after the clear are not
+       checked at the top level.
    * - LLR_SCALE rewritten with jobs queued
      - ``top_scale_rewrite`` fails on the design's own assertion
        (``a_job_stable`` in ``cfec_dec_ctl``), which fires two cycles after

@@ -993,9 +993,10 @@ module tb
   // doorbells. While a descriptor read of the second doorbell is in flight,
   // the ring is disabled and moved with +setup_writes writes (BASE_LO, then
   // BASE_HI, then SIZE), and its other jobs go to the new ring. The other
-  // rings run as usual. The specification does not say whether a descriptor
-  // whose read is in flight at the clear completes, so such a job may end
-  // without a record, and a record it does get must be the model's.
+  // rings run as usual. A descriptor whose read was issued before the clear
+  // must complete with the model's record. One whose read was not yet issued
+  // may end without a record, because the enable write lands a few cycles
+  // after its AXI4-Lite handshake.
   function automatic bit read_covers(int index, longint unsigned low, int bytes);
     return harness.overlaps(harness.memory.read_log[index].address,
                             harness.memory.read_log[index].address + 16 * harness.memory.read_log[index].beats, low, bytes);
@@ -1064,6 +1065,7 @@ module tb
     int in_flight = 0;
     int unread = 0;
     int completed_in_flight = 0;
+    int in_flight_jobs[$];
     int waited = 0;
     int unsigned control;
     int unsigned value;
@@ -1144,8 +1146,12 @@ module tb
             continue;
           end
           job.optional = 1;
-          if (requested) in_flight++;
-          else unread++;
+          if (requested) begin
+            in_flight++;
+            in_flight_jobs.push_back(k);
+          end else begin
+            unread++;
+          end
         end
         $display("ring_move: ring %0d cleared at cycle %0d, %0d descriptors fetched, %0d in flight, %0d not read",
                  ring, clear_end, fetched, in_flight, unread);
@@ -1178,6 +1184,11 @@ module tb
     harness.finish_case();
     for (int k = 0; k < move_after; k++)
       if (harness.ring_jobs[ring][k].optional && harness.ring_jobs[ring][k].done) completed_in_flight++;
+    foreach (in_flight_jobs[i]) begin
+      cfec_tb_job job = harness.ring_jobs[ring][in_flight_jobs[i]];
+      check(job.done, $sformatf("ring_move: job %0d of ring %0d (tag %0d), read in flight at the clear, never completed",
+                                in_flight_jobs[i], ring, job.tag));
+    end
     $display("ring_move: %0d of the %0d descriptors in flight or unread at the clear completed, %0d jobs on the new ring",
              completed_in_flight, in_flight + unread, moved);
   endtask
