@@ -34,10 +34,12 @@ The testbench is module-based SystemVerilog with tasks (``dv/tb``):
   registers, doorbells and stream, collects completion records and compares
   them and the payloads in memory with the model's expectations. Software
   polls the completion ring, or with ``busy_registers`` reads it only after
-  ``o_irq_cpl`` rises. A cycle watchdog fails a test that runs past its cycle
-  budget (3,000,000 cycles), and with ``+stall_limit`` a second one fails it
-  when no record arrives for that many cycles while jobs are outstanding, and
-  lists the jobs without a record.
+  ``o_irq_cpl`` rises. At the end of a case the harness reads STAT_* and
+  CPL_PROD only once every write of the case has had its B response. A cycle
+  watchdog fails a test that runs past its cycle budget (3,000,000 cycles),
+  and with ``+stall_limit`` a second one fails it when no record arrives for
+  that many cycles while jobs are outstanding, and lists the jobs without a
+  record.
 
 Every bench ends with a ``TEST PASSED`` line, or with ``TEST FAILED`` and a
 non-zero exit.
@@ -321,7 +323,10 @@ Test                          Check
                               after the move and again once the old reads are
                               back, no read of the old ring may start after
                               the clear, and the other jobs then go to the new
-                              ring. Run on the decode, blind and encode rings.
+                              ring. Every descriptor whose read was issued
+                              before the clear must complete with the model's
+                              record and its old slot as INDEX. Run on the
+                              decode, blind and encode rings.
 ``top_scale_rewrite``         the first 10 jobs of ``scale_rewrite`` are
                               posted and LLR_SCALE is rewritten three times,
                               each time while a queued job's LLRs are being
@@ -1269,31 +1274,15 @@ weaknesses found by review or probe.
        ``unit_encoder``, not in a top-level test, and it has no puncturing,
        shortening, channel interleaving or PC bits (see the row on the
        independent check).
-   * - Request ring moved with a descriptor read in flight
-     - Eight ring-move tests are listed as failing. With BASE_LO and BASE_HI written
-       (``top_ring_move_dec_two``, ``top_ring_move_blind_two`` and
-       ``top_ring_move_enc_two``), CONS reads 0 right after the move and 4
-       once the read that was in flight at the clear has returned, with
-       nothing posted to the new ring. In every failing blind and encode
-       run, STAT_JOBS and CPL_PROD end one below the number of records
-       written. The design's ring-order assertion (``a_ring_order`` in
-       ``cfec_jobq_result``) fires in the runs with one or two setup writes,
-       and it is the only failure of ``top_ring_move_dec_one``. With three
-       setup writes, ``top_ring_move_dec_three`` passed at its own seed, at
-       five others and in Verilator. ``top_ring_move_enc_three`` passes at its
-       own seed in the simulator but fails in Verilator, whose random draws
-       differ, so it is listed as a known failure and left out of coverage. At
-       seeds 901 to 903 the encode run failed twice and the blind run twice,
-       and ``top_ring_move_enc_three_seed2`` and ``top_ring_move_blind_three``
-       keep one failing seed of each.
-   * - Descriptor read in flight at a ring clear
-     - The specification says that clearing a request ring's enable stops
-       new fetches and that descriptors already fetched still complete, but
-       not what becomes of a descriptor whose read is in flight at the clear.
-       The ring-move tests let such a descriptor, and one posted but not yet
-       read, end without a record, and a record it does get must be the
-       model's. In the current design every descriptor in flight completed
-       and no unread one did.
+   * - Descriptor reads in flight at a ring clear
+     - The ring-move tests require every descriptor whose read was issued
+       before the clear to complete, but a descriptor that was posted and
+       not yet read may end without a record. The enable write takes effect
+       a few cycles after its AXI4-Lite handshake, so the bench cannot tell
+       from the bus whether a read started in those cycles was allowed. The
+       tests do not rewrite the tail table or LLR_SCALE around the clear, so
+       the values taken by a descriptor that returns after the clear are not
+       checked at the top level.
    * - LLR_SCALE rewritten with jobs queued
      - ``top_scale_rewrite`` fails on the design's own assertion
        (``a_job_stable`` in ``cfec_dec_ctl``), which fires two cycles after
