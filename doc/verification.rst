@@ -1284,31 +1284,9 @@ weaknesses found by review or probe.
        the values taken by a descriptor that returns after the clear are not
        checked at the top level.
    * - LLR_SCALE rewritten with jobs queued
-     - ``top_scale_rewrite`` fails on the design's own assertion
-       (``a_job_stable`` in ``cfec_dec_ctl``), which fires two cycles after
-       the third rewrite. Every record matches one of the two values, in ring
-       order, and the jobs posted after the queue drained use the new value.
-       The dispatch of a job is not seen at the ports, so the test bounds it
-       by the job's doorbell and its record only, and a design that took the
-       value at another point between the two would pass.
-   * - Halted completion ring cleared without ERR_ACK
-     - ``top_cpl_clear_halted``, ``top_cpl_clear_halted_low`` and
-       ``top_cpl_clear_halted_size`` fail. After CPL_EN is cleared, the ring
-       moved and CPL_EN set again, STATUS.CPL_HALTED stays set and the halted
-       record is not written again. The bench writes ERR_ACK about 3,500
-       cycles later to go on, and the record then lands in slot 0 with PHASE
-       1. With ERR_ACK written between the clear and CPL_EN
-       (``top_cpl_clear_halted_ack``) the test passes.
-   * - Payload burst after CPL_EN is cleared
-     - ``top_payload_pause_split`` fails. When CPL_EN is cleared while a
-       record write is open, the next payload is presented 2 cycles after the
-       CTRL write, in this test and in ``top_payload_pause``, and the test
-       allows 2 cycles for the clear to take effect. A payload that crosses a
-       4 KB boundary then sends its second burst 6 cycles after the CTRL write
-       (3 cycles at seeds 901 to 903, which fail the same way). The
-       specification says that only a record write can still be in flight
-       after the clear, which excludes the second burst, but it does not say
-       how soon the clear takes effect, and read literally it also excludes a
-       payload burst whose address was accepted before the clear, which
-       cannot be recalled on AXI. The tests allow that burst to finish.
-       ``top_payload_pause``, with one burst per payload, passes.
+     - A job takes LLR_SCALE when CONS moves past its descriptor. CONS is
+       not sampled at that edge in ``top_scale_rewrite``, so the test checks
+       only that every record matches one of the two values, in ring order,
+       and that jobs posted after the queue drained use the new value. A
+       design that took the value at another point between the doorbell and
+       the record would also pass.
