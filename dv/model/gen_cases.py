@@ -2075,7 +2075,7 @@ def masked_rnti_job(case, rng, a, e):
 
 
 def scale_case(case, rng, paths, scale):
-    """A job uses LLR_SCALE as it stands at dispatch. Every job on LLR_SCALE is picked so that
+    """A job takes LLR_SCALE when CONS moves past its descriptor. Every job on LLR_SCALE is picked so that
     the two values give different metrics, and so that LLRs scaled half with one value and
     half with the other give a third record."""
     base = int(rng.integers(1, 0x7FFF))

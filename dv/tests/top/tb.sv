@@ -1490,7 +1490,7 @@ module tb
   // Two case files hold the same jobs and differ in LLR_SCALE. The first
   // +rewrite_after jobs are posted, and LLR_SCALE is rewritten +rewrites times,
   // to the new value and back, each time while a queued job's LLRs are being
-  // read. A job uses the value that stands when it is dispatched, so each of
+  // read. A job takes the value when CONS moves past its descriptor, so each of
   // these jobs must match one of the files, and the values that the jobs in
   // ring order used must follow the rewrites in order. Once they have all
   // completed, the rest are posted and must match the new file exactly.
@@ -1611,7 +1611,7 @@ module tb
     join
     harness.finish_case();
 
-    // Values in ring order against the rewrites, each job dispatched between
+    // Values in ring order against the rewrites, each job taking its value between
     // its doorbell and its record. Two cycles are allowed around every rewrite.
     if (epoch_start.size() == 0) return;
     for (int i = 0; i < rewrite_after; i++) begin
