@@ -13,7 +13,7 @@ CASE_L      := 8
 CASE_JOBS   ?= 4
 PYTHON      ?= python3
 
-.PHONY: all lint test elab model cases mutants coverage formal budget fer fer-rtl tailsearch tailcap crosscheck synth synth-units clean
+.PHONY: all lint test elab model cases mutants coverage formal budget fer fer-rtl tailsearch tailcap crosscheck synth synth-units pnr clean
 
 all: lint test elab
 
@@ -188,6 +188,18 @@ synth-units:
 	@status=0; for unit in $(SYNTH_UNITS); do \
 	  top=$${unit%%:*}; params=$$(echo $$unit | sed -n 's/^[^:]*://p'); \
 	  $(call synth,$$top,$$top,$$params,$(SYNTH_DIR)/units/$$top) || status=1; \
+	done; exit $$status
+
+# LAYOUT
+# Each run lays out one synthesis run of build/synth, the whole top by default. A unit run
+# (units/NAME) takes the unit as its top.
+PNR_DIR    := build/pnr
+PNR_BUILDS ?= default_L8
+
+pnr:
+	@status=0; for build in $(PNR_BUILDS); do \
+	  case $$build in units/*) top=$${build#units/};; *) top=$(TOP);; esac; \
+	  $(call pnr,$$build,$$top,$(PNR_DIR)/$$(basename $$build)) || status=1; \
 	done; exit $$status
 
 clean:

@@ -1,15 +1,15 @@
 CFEC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 # DESIGN
-CFEC_L       ?= 8
-CFEC_ENCODER ?= 1
+# CFEC_BUILD names the synthesis run under build/synth (default_L8, or units/cfec_regs with
+# DESIGN_NAME=cfec_regs).
+CFEC_BUILD ?= default_L8
 
-export PLATFORM           = asap7
-export DESIGN_NAME       ?= cfec_top
-export DESIGN_NICKNAME   ?= cfec_L$(CFEC_L)_enc$(CFEC_ENCODER)
-export VERILOG_FILES      = $(addprefix $(CFEC_ROOT)/,$(shell grep -v -e '^\s*$$' -e '^\s*\#' $(CFEC_ROOT)/rtl/cfec.f))
-export VERILOG_TOP_PARAMS = L $(CFEC_L) ENCODER $(CFEC_ENCODER)
-export SDC_FILE           = $(CFEC_ROOT)/syn/cfec.sdc
+export PLATFORM            = asap7
+export DESIGN_NAME        ?= cfec_top
+export DESIGN_NICKNAME    ?= $(notdir $(CFEC_BUILD))
+export SYNTH_NETLIST_FILES = $(CFEC_ROOT)/build/synth/$(CFEC_BUILD)/netlist.v
+export SDC_FILE            = $(CFEC_ROOT)/syn/cfec.sdc
 
 # MACROS
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
@@ -17,7 +17,10 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY  = fake.*
-export MACRO_PLACE_HALO = 2 2
+# A halo of 2 um left 2.3 um channels between register-file macros whose pin edge faced the next
+# macro, and the router could not clear 447 spacing faults at those edges. 10 um is the platform's
+# own value.
+export MACRO_PLACE_HALO = 10 10
 
 # CORNERS
 # The macros have one Liberty view, so both corners time them with it.
@@ -30,3 +33,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export CORE_MARGIN      ?= 2
 export PLACE_DENSITY    ?= 0.60
+
+# TIMING REPAIR
+# Hold is repaired to 10 ps above zero so that the routed netlist keeps a small margin at BC.
+export HOLD_SLACK_MARGIN  ?= 10
+export SETUP_SLACK_MARGIN ?= 0
+export PRE_CTS_TCL         = $(CFEC_ROOT)/syn/reset_timing.tcl
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(CFEC_ROOT)/syn/corner_report.tcl
+
+export NUM_CORES ?= $(shell nproc)
