@@ -14,3 +14,22 @@ synth = mkdir -p $(4) && \
     >$(4)/synth.log 2>&1; then \
     tools/synth_verdict.sh $(1) $(4); \
   else echo "FAIL synth_$(1) (synthesis stopped, see $(4)/synth.log)"; false; fi
+
+# $(call pnr,NAME,TOP,WORK_DIR) lays out build/synth/NAME under OpenROAD-flow-scripts with laypnr
+# in place of openroad, then prints the verdicts of syn/pnr_report.py. The flow starts again from
+# the netlist whenever the netlist or a layout input changes, and otherwise goes on from the last
+# stage it finished. The -o options stop the flow's own synthesis steps from running again.
+PNR_INPUTS = syn/cfec.sdc syn/config.mk syn/reset_timing.tcl syn/corner_report.tcl
+pnr = nick=$$(basename $(1)); work=$(CURDIR)/$(3); \
+  results=$$work/results/asap7/$$nick/base; \
+  inputs=$$(cat $(SYNTH_DIR)/$(1)/netlist.v $(PNR_INPUTS) | md5sum | cut -d' ' -f1); \
+  if [ "$$(cat $$work/inputs.md5 2>/dev/null)" != "$$inputs" ]; then \
+    rm -rf $$work && mkdir -p $$results && \
+    cp $(SYNTH_DIR)/$(1)/netlist.v $$results/1_2_yosys.v && cp syn/cfec.sdc $$results/1_2_yosys.sdc && \
+    echo $$inputs > $$work/inputs.md5; fi; \
+  echo "layout of $(1) in $$work, see flow.log"; \
+  (cd $$work && env time -f 'flow wall %e s, peak %M KB' $(MAKE) --no-print-directory \
+    -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+    OPENROAD_EXE=$$(command -v laypnr) CFEC_BUILD=$(1) DESIGN_NAME=$(2) \
+    -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish) >>$$work/flow.log 2>&1; \
+  $(PYTHON) syn/pnr_report.py $$work $$nick
