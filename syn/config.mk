@@ -17,10 +17,10 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY  = fake.*
-# A halo of 2 um left 2.3 um channels between register-file macros whose pin edge faced the next
-# macro, and the router could not clear 447 spacing faults at those edges. 10 um is the platform's
-# own value.
+# With a halo of 2 um the router left spacing faults at register-file pins that faced the next
+# macro 2.3 um away, so the macros keep the platform's own halo.
 export MACRO_PLACE_HALO = 10 10
+export POST_MACRO_PLACE_TCL = $(CFEC_ROOT)/syn/macro_snap.tcl
 
 # CORNERS
 # The macros have one Liberty view, so both corners time them with it.
