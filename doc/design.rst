@@ -737,3 +737,89 @@ Two constructs were the cause, and both were rewritten:
   the table once, and the unit takes 62 MB.
 
 The whole top now lints in about 0.4 GB.
+
+Layout
+------
+
+We lay out the synthesized netlist of the whole top (default build, L = 8)
+with the stock OpenROAD-flow-scripts flow for ASAP7, from floorplan to GDS,
+with ``make pnr``. Nothing is left out or reduced. The inputs are the netlist
+of ``make synth``, the settings in ``syn/config.mk`` and the constraints in
+``syn/cfec.sdc``, the same file that synthesis reads. ``syn/pnr_report.py``
+reads the flow's reports and prints one PASS or FAIL line per check. A missing
+report or section, or a line it cannot parse, is a FAIL.
+
+The floorplan is square at 40% utilization with a 2 um core margin. The flow's
+macro placer places the 18 ``fakeram7_64x256`` and 8 ``fakeregfile_128x64``
+macros with the platform's 10 um halo. Hold is repaired to 10 ps above zero.
+Three hooks add to the stock flow:
+
+* ``syn/macro_snap.tcl``, after macro placement, moves each macro sideways by
+  less than one M5 pitch (48 nm), so that an M5 track runs 12 nm outside its
+  pin edge and none runs over its pins. The register-file macros have M4 pins
+  24 nm wide with supply shapes 24 nm further in. An access via on a track
+  over such a pin breaks the M4 corner and end-of-line rules against those
+  shapes, and the router cannot repair it. Without the hook the router left
+  1,655 violations at five of the eight register files (and 449 with a 2 um
+  halo).
+* ``syn/reset_timing.tcl``, before clock tree synthesis, takes back the false
+  path of ``i_rst_n``. Placement has built the reset tree by then, so the
+  reset is timed like a data input in every later step and in the final
+  constraints.
+* ``syn/corner_report.tcl``, after the final extraction, writes the worst
+  slack, total negative slack and worst path of each corner, and the worst
+  reset path, to ``6_corners.rpt``.
+
+The final constraints hold no timing exception. Every port but the clock has
+its own minimum (5% of the period) and maximum (30%) delay.
+
+Results
+~~~~~~~
+
+Timing is on the parasitics extracted from the routed layout at 3,125 ps.
+
+========================= =========== ========= ========== ========
+Corner                    Setup WNS   Setup TNS Hold WNS   Hold TNS
+========================= =========== ========= ========== ========
+WC (SS, 0.63 V, 100 C)    +154.2 ps   0         +52.1 ps   0
+BC (FF, 0.77 V, 25 C)     +727.5 ps   0         +2.2 ps    0
+========================= =========== ========= ========== ========
+
+The worst setup path at WC runs from ``i_rst_n`` to
+``u_dec_core.u_decmem.open_r[1][56]``. The reset paths have +154.2 ps of setup
+and +290.3 ps of hold slack at WC, and +727.5 ps and +142.3 ps at BC.
+
+============================== =============================================
+Quantity                       Value (``make pnr``)
+============================== =============================================
+Die                            558.5 x 558.5 um
+Utilization of the core        45.7% (cells 110,198 um2, macros 30,257 um2)
+Standard cells                 932,186 (taps included, fill left out)
+Registers                      102,215
+Hold buffers                   143,077
+Nets routed                    927,157 of 927,157
+Router DRC violations          0
+Run time, 8 threads            22.6 min, peak memory 10.9 GB (routing)
+============================== =============================================
+
+The flow's floorplan step removes logic without loads (4,510 instances), so
+the routed netlist has 1,665 registers fewer than the synthesized one.
+
+Before repair, hold failed on 87,096 endpoints at CTS, by up to 421 ps on an
+input path (``i_axi_rdata`` into ``u_dma.u_rd.r_data_r``). The port delays are
+counted from the clock at the port, while the registers see 293 ps to 449 ps
+of clock tree latency at WC, and the 50 ps clock uncertainty applies to hold as
+well as setup. The hold buffers cost 8% of the cell area.
+
+The routed results for the equivalence check and gate-level simulation are in
+``build/pnr/default_L8/results/asap7/default_L8/base``:
+
+=================== ===================================================
+File                Content
+=================== ===================================================
+``6_final.v``       routed netlist, without fill and tap cells
+``6_final.sdc``     final constraints, with the reset timed
+``6_final.def``     routed layout
+``6_final.spef``    extracted parasitics
+``6_final.gds``     layout with the cells' views merged (the macros' are empty)
+=================== ===================================================

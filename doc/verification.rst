@@ -762,11 +762,15 @@ built.
        two smaller builds, on the walk, so runs of one design can differ by
        that much. The worst paths now run through the metric unit and the
        sorter into the decision memory. The reset is left untimed in synthesis
-       (``syn/cfec.sdc``) until its buffer tree is built at placement.
-   * - Layout and equivalence
-     - ``make pnr`` (placement, routing, both corners, hold) and the
-       equivalence check of routed netlists are not run, and no synthesized
-       netlist has run a top-level test.
+       (``syn/cfec.sdc``) until its buffer tree is built at placement, and the
+       layout times it from clock tree synthesis on.
+   * - Equivalence of the routed netlist
+     - The layout of the whole top passes every check of ``make pnr`` (see
+       Layout in the design notes), but the equivalence check of the routed
+       netlist is not run, and no synthesized or routed netlist has run a
+       top-level test. The flow removes 4,510 instances without loads before
+       placement, so the routed netlist has 1,665 registers fewer than the
+       synthesized one.
    * - Cover properties of the whole test plan
      - ``make coverage`` counts eight items of the cover-point list (see
        Coverage). Records of each kind at a full ring, a path passing on an

@@ -81,6 +81,7 @@ At L = 8 with tail mode off, unless stated.
 | Tail-mode saving, mean over the configured code set | 13.5% (RTL and model) | | 10% | `make test` (`top_tail_saving`), `make budget` |
 | Blind search, cycles per DCI candidate | 452 (445 decode) | | | `make test` (`top_blind_throughput`) |
 | Whole top at 3,125 ps, ASAP7 slow corner, default build | 706,974 cells, +183 ps | | no negative slack | `make synth` |
+| Layout of the whole top at 3,125 ps, default build, WC and BC | setup +154 ps (WC), hold +2.2 ps (BC), 0 router DRC violations, every net routed | | no negative slack at either corner, no DRC violation | `make pnr` |
 | Line and branch coverage of `rtl/`, all builds | 99.3% lines, 98.4% branches | | 90% each | `make coverage` |
 | Mutants | 55 rows: 46 killed, 7 proved equivalent, 2 waived | | every row killed or proved, at most 2 waived | `make mutants` |
 | Proofs | sorter selection (L = 4) and memory ownership (L = 4) unbounded, job rings bounded at depth 15 and 24 | | | `make formal` |
@@ -93,7 +94,7 @@ At L = 8 with tail mode off, unless stated.
 | `dv/` | testbench, unit benches, NumPy model, tests, mutants, macro simulation models |
 | `doc/` | interface specification, design, design review, verification plan and known issues, model |
 | `formal/` | proofs |
-| `syn/` | timing constraints and layout settings |
+| `syn/` | timing constraints, layout settings and hooks, layout report script |
 | `sw/` | C register header `cfec_regs.h` |
 | `tools/` | everything that names the tools, see [tools/README.rst](tools/README.rst) |
 
@@ -117,6 +118,7 @@ run".
 | `make formal` | proofs of `formal/`: sorter selection at L = 4, bounded ring proofs |
 | `make coverage` | line, branch and cover-point coverage of `rtl/` in Verilator, each bench and parameter set built once |
 | `make synth`, `make synth-units` | whole-top and unit synthesis at 3,125 ps (outside CI) |
+| `make pnr` | layout of the synthesized whole top under OpenROAD-flow-scripts, one PASS or FAIL line per check (outside CI, about 23 minutes and 11 GB) |
 | `make fer-rtl` | frame-error rate of the RTL in Verilator (outside CI) |
 | `make budget`, `make fer`, `make tailsearch` | the model's figures (outside CI) |
 | `make crosscheck` | the model's encoder and rate recovery against sionna, and both frame-error rates, in a virtual environment of its own (outside CI) |
