@@ -29,7 +29,7 @@ pnr = nick=$$(basename $(1)); work=$(CURDIR)/$(3); \
     echo $$inputs > $$work/inputs.md5; fi; \
   echo "layout of $(1) in $$work, see flow.log"; \
   (cd $$work && env time -f 'flow wall %e s, peak %M KB' $(MAKE) --no-print-directory \
-    -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+    -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$$work \
     OPENROAD_EXE=$$(command -v laypnr) CFEC_BUILD=$(1) DESIGN_NAME=$(2) \
     -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish) >>$$work/flow.log 2>&1; \
   $(PYTHON) syn/pnr_report.py $$work $$nick
