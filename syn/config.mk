@@ -43,4 +43,5 @@ export PRE_CTS_TCL         = $(CFEC_ROOT)/syn/reset_timing.tcl
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(CFEC_ROOT)/syn/corner_report.tcl
 
+# RUN
 export NUM_CORES ?= $(shell nproc)

@@ -1,5 +1,4 @@
-# Writes the worst slack, total negative slack and worst path of each corner and check, and the
-# worst reset path, to 6_corners.rpt for syn/pnr_report.py.
+# CORNERS
 set report [open $::env(REPORTS_DIR)/6_corners.rpt w]
 set reset [get_ports i_rst_n]
 

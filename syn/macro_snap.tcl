@@ -1,7 +1,4 @@
-# Moves each macro sideways by less than one M5 pitch so that an M5 track runs a quarter pitch
-# outside its pin edge and none runs over the pins. The register-file macros have M4 pins half a
-# pitch wide with supply shapes 24 nm inside them, and an access via dropped on a track over a
-# pin breaks the M4 spacing rules against those shapes, which the router cannot repair.
+# M5 TRACKS
 set block [ord::get_db_block]
 set grid [$block findTrackGrid [[ord::get_db_tech] findLayer M5]]
 set tracks [$grid getGridX]
@@ -34,6 +31,10 @@ foreach inst [$block getInsts] {
   }
 
   # SHIFT
+  # The macro moves by less than one M5 pitch, so that a track runs a quarter pitch outside its pin
+  # edge and none over the pins. The register-file pins are half a pitch wide with supply shapes
+  # 24 nm further in, and the router cannot repair the M4 corner and end-of-line faults that an
+  # access via on a track over a pin makes against them.
   lassign [$inst getLocation] x y
   if {$side eq "right"} {
     set shift [expr {($origin - $outside - [$box xMax]) % $pitch}]
