@@ -13,7 +13,7 @@ CASE_L      := 8
 CASE_JOBS   ?= 4
 PYTHON      ?= python3
 
-.PHONY: all lint test elab model cases mutants coverage formal budget fer fer-rtl tailsearch tailcap crosscheck synth synth-units gls clean
+.PHONY: all lint test elab model cases mutants coverage formal budget fer fer-rtl tailsearch tailcap crosscheck synth synth-units gls pnr clean
 
 all: lint test elab
 
@@ -211,6 +211,18 @@ gls: $(CASE_STAMP)
 	TEST_JOBS=$(GLS_JOBS) TEST_TIMEOUT=$(GLS_TIMEOUT) dv/tests/run_list.sh dv/tests/gls.txt || status=1; \
 	TEST_JOBS=$(GLS_JOBS) dv/tests/gls/compare_rtl.sh dv/tests/gls.txt dv/tests/tests.txt || status=1; \
 	exit $$status
+
+# LAYOUT
+# Each run lays out one synthesis run of build/synth, the whole top by default. A unit run
+# (units/NAME) takes the unit as its top.
+PNR_DIR    := build/pnr
+PNR_BUILDS ?= default_L8
+
+pnr:
+	@status=0; for build in $(PNR_BUILDS); do \
+	  case $$build in units/*) top=$${build#units/};; *) top=$(TOP);; esac; \
+	  $(call pnr,$$build,$$top,$(PNR_DIR)/$$(basename $$build)) || status=1; \
+	done; exit $$status
 
 clean:
 	rm -rf build

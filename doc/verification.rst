@@ -1212,12 +1212,15 @@ weaknesses found by review or probe.
        two smaller builds, on the walk, so runs of one design can differ by
        that much. The worst paths now run through the metric unit and the
        sorter into the decision memory. The reset is left untimed in synthesis
-       (``syn/cfec.sdc``) until its buffer tree is built at placement.
-   * - Layout and equivalence
-     - ``make pnr`` (placement, routing, both corners, hold) and the
-       equivalence check of routed netlists are not run. The synthesized
-       netlist runs top-level tests in ``make gls``, and no routed netlist has
-       run one yet.
+       (``syn/cfec.sdc``) until its buffer tree is built at placement, and the
+       layout times it from clock tree synthesis on.
+   * - Equivalence of the routed netlist
+     - The layout of the whole top passes every check of ``make pnr`` (see
+       Layout in the design notes), but the equivalence check of the routed
+       netlist is not run, and the routed netlist has run no top-level test.
+       The flow removes 4,510 instances without loads before
+       placement, so the routed netlist has 1,665 registers fewer than the
+       synthesized one.
    * - Independent check of puncturing, shortening, channel interleaving and
        PC bits
      - Partly open. sionna matches the model's encoder and rate recovery
