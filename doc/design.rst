@@ -719,9 +719,9 @@ at a unit input are pessimistic there.
 ============================== ======== ========= ========== ==========================
 Run                            Cells    Registers Slack      Measured by
 ============================== ======== ========= ========== ==========================
-whole top, default, L = 8      706,974  103,880   +183 ps    ``make synth``
-whole top, decoder-only, L = 8 618,848  91,726    +138 ps    ``make synth``
-whole top, no tail mode, L = 8 669,275  99,501    +205 ps    ``make synth``
+whole top, default, L = 8      702,312  103,893   +82 ps     ``make synth``
+whole top, decoder-only, L = 8 615,541  91,735    +159 ps    ``make synth``
+whole top, no tail mode, L = 8 665,678  99,514    +114 ps    ``make synth``
 ``cfec_dec_core``, L = 8       387,344  43,397    +77 ps     ``make synth-units``
 ``cfec_metric``, L = 8         174,439  14,448    -75 ps     ``make synth-units``
 ``cfec_sorter``, L = 8         3,677    362       +1,118 ps  ``make synth-units``
@@ -731,12 +731,15 @@ whole top, no tail mode, L = 8 669,275  99,501    +205 ps    ``make synth``
 ``cfec_dma``                   37,913   9,929     +817 ps    ``make synth-units``
 ``cfec_encoder``               62,076   6,154     +460 ps    ``make synth-units``
 ``cfec_regs``                  11,378   2,301     +849 ps    ``make synth-units``
-``cfec_jobq``                  18,168   4,826     +510 ps    ``make synth-units``
+``cfec_jobq``                  18,177   4,839     +355 ps    ``make synth-units``
 ============================== ======== ========= ========== ==========================
 
-The whole-top rows come from the current RTL. The worst path of every
-build is in the decoder core (the path-metric sort in the default and
-no-tail builds, the sorter into the decoder memory in the decoder-only build).
+The whole-top rows and the ``cfec_jobq`` row come from the current RTL, and
+the other unit rows from the RTL before the ring fixes of the job queues,
+which change no other unit. The worst path runs from the sorter into the
+decision memory in the default build, through the metric unit in the
+decoder-only build and through the ingress pipeline into the channel buffer
+in the build without tail mode.
 The two negative unit rows start at a unit input (``i_sort_valid`` of
 ``cfec_metric`` and ``i_leaf_slot`` of ``cfec_codecon``), which carries 30%
 of the period as port delay in a unit run. Every one of the 200 worst

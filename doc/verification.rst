@@ -1206,12 +1206,14 @@ weaknesses found by review or probe.
        notes give the reason it is kept.
    * - Whole-top synthesis margin
      - All three builds meet 3,125 ps at L = 8 (``make synth``): the default
-       build by 183 ps, the decoder-only build by 138 ps and the build without
-       tail mode by 205 ps. An earlier run of the same RTL before the
+       build by 82 ps, the decoder-only build by 159 ps and the build without
+       tail mode by 114 ps. The default build met by 183 ps before the ring
+       fixes of the job queues, and an earlier run before the
        code-construction walk was changed missed by 35 ps and 122 ps in the
-       two smaller builds, on the walk, so runs of one design can differ by
-       that much. The worst paths now run through the metric unit and the
-       sorter into the decision memory. The reset is left untimed in synthesis
+       two smaller builds, so runs of one design can differ by 100 ps and
+       more. The worst paths run from the sorter into the decision memory
+       (default), through the metric unit (decoder-only) and through the
+       ingress pipeline into the channel buffer (no tail mode). The reset is left untimed in synthesis
        (``syn/cfec.sdc``) until its buffer tree is built at placement, and the
        layout times it from clock tree synthesis on.
    * - Equivalence of the routed netlist
