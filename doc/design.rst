@@ -728,15 +728,16 @@ whole top, no tail mode, L = 8 665,678  99,514    +114 ps    ``make synth``
 ``cfec_decision``, L = 8       39,908   7,900     +412 ps    ``make synth-units``
 ``cfec_ingress``               98,956   18,104    +367 ps    ``make synth-units``
 ``cfec_codecon``               41,927   9,198     -126 ps    ``make synth-units``
-``cfec_dma``                   37,913   9,929     +817 ps    ``make synth-units``
+``cfec_dma``                   37,766   9,929     +728 ps    ``make synth-units``
 ``cfec_encoder``               62,076   6,154     +460 ps    ``make synth-units``
 ``cfec_regs``                  11,378   2,301     +849 ps    ``make synth-units``
 ``cfec_jobq``                  18,177   4,839     +355 ps    ``make synth-units``
 ============================== ======== ========= ========== ==========================
 
-The whole-top rows and the ``cfec_jobq`` row come from the current RTL, and
-the other unit rows from the RTL before the ring fixes of the job queues,
-which change no other unit. The worst path runs from the sorter into the
+The whole-top rows and the ``cfec_jobq`` and ``cfec_dma`` rows come from the
+current RTL, and the other unit rows from the RTL before the ring fixes of
+the job queues and the WLAST gate of the DMA, which change no other unit's
+logic. The worst path runs from the sorter into the
 decision memory in the default build, through the metric unit in the
 decoder-only build and through the ingress pipeline into the channel buffer
 in the build without tail mode.
