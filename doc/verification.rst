@@ -991,7 +991,7 @@ Gate-level simulation
 
 ``make gls`` runs top-level tests on the synthesized netlist of the default
 build at L = 8, outside CI. The netlist is ``build/synth/default_L8/netlist.v``
-of ``make synth`` (``cfec_top``, 706,948 cells with 103,880 flops, and 26
+of ``make synth`` (``cfec_top``, 702,312 cells with 103,893 flops, and 26
 macros), or the one that ``GLS_NETLIST`` names, such as a routed netlist. It is
 read as synthesis wrote it, with the ASAP7 RVT cell models of the kit and the
 behavioural macro models of ``dv/macros`` in place of ``rtl/``. The testbench
@@ -1009,32 +1009,29 @@ and ``make gls`` then runs ``NAME`` on the RTL and compares the ``CFEC_`` and
 cycle at which the test ended, so the netlist must also match the RTL cycle
 for cycle on those.
 
-============================== ========================= ====== =========== =====
-Run                            Content                   Cycles Result      Time
-============================== ========================= ====== =========== =====
-``gls_top_reset_from_x``       reset from unknown state  1,829  known issue 10 s
-``gls_reset_from_x_one_cycle`` the same, one reset cycle 1,822  known issue 10 s
-``gls_top_registers``          register map              18,699 pass        29 s
-``gls_top_dci_noiseless``      DCI decode                3,539  pass        63 s
-``gls_top_uci_noisy``          UCI decode on AWGN        7,257  pass        112 s
-``gls_top_random``             mixed codes               14,897 pass        185 s
-``gls_top_stream_basic``       stream input              3,625  pass        95 s
-``gls_top_bus_errors``         AXI error responses       2,977  pass        76 s
-``gls_top_blind_random``       blind search              35,022 pass        167 s
-``gls_top_seg_mixed``          segmented uplink          22,321 pass        114 s
-``gls_top_enc_loop``           encode, then decode       13,224 pass        99 s
-``gls_top_enc_mixed``          encode                    9,405  pass        98 s
-``gls_top_tail_random``        tail mode                 17,020 pass        112 s
-``gls_top_reset_random``       reset in mid-traffic      18,606 pass        107 s
-============================== ========================= ====== =========== =====
+=============================== ========================= ====== ======
+Run                             Content                   Cycles Result
+=============================== ========================= ====== ======
+``gls_top_reset_from_x``        reset from unknown state  1,829  pass
+``gls_reset_from_x_one_cycle``  the same, one reset cycle 1,822  pass
+``gls_top_registers``           register map              18,699 pass
+``gls_top_dci_noiseless``       DCI decode                3,539  pass
+``gls_top_uci_noisy``           UCI decode on AWGN        7,257  pass
+``gls_top_random``              mixed codes               14,897 pass
+``gls_top_stream_basic``        stream input              3,625  pass
+``gls_top_bus_errors``          AXI error responses       3,018  pass
+``gls_top_blind_random``        blind search              35,022 pass
+``gls_top_seg_mixed``           segmented uplink          22,321 pass
+``gls_top_enc_loop``            encode, then decode       13,207 pass
+``gls_top_enc_mixed``           encode                    9,413  pass
+``gls_top_tail_random``         tail mode                 17,021 pass
+``gls_top_reset_random``        reset in mid-traffic      18,616 pass
+=============================== ========================= ====== ======
 
-All twelve case and register runs pass, and their cycle lines equal those of
-the RTL runs. The two reset runs fail on ``o_axi_wlast`` alone and are listed
-as known issues. Each run compiles in about 7 s and takes up to 1.8 GB. The
-times above are whole runs, three at a time on the shared machine at a load
-average of 18 to 27. Alone, ``gls_top_dci_noiseless`` took 27 s and 1.6 GB.
-The whole ``make gls`` took 691 s and 472 s in two runs on three jobs, the
-RTL runs included, at load averages of 10 to 33.
+Every run passes, and the cycle lines of the twelve case and register runs
+equal those of the RTL runs. Each run compiles in about 7 s and takes up to
+1.8 GB. The whole ``make gls`` took 6 min 36 s on three jobs, the RTL runs
+included, on a machine shared with a layout run.
 
 Reset from unknown state
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1054,19 +1051,18 @@ first cycle after the release: ``o_axil_awready``, ``o_axil_wready``,
 ``o_axi_wvalid``, ``o_axi_wlast``, ``o_axi_bready``, ``o_axi_arvalid``,
 ``o_axi_rready``, ``o_llr_tready``, ``o_irq_cpl`` and ``o_irq_err``. An
 unknown value fails the test, and the log gives the number of cycles in which
-each output was unknown. The same check runs in every top-level test, where
-``o_axi_wlast`` counts only while WVALID is high. The AXI4-Lite master also
-fails on unknown R data or B and R responses.
+each output was unknown. The same check runs in every top-level test. The
+AXI4-Lite master also fails on unknown R data or B and R responses.
 
-On the RTL and on the netlist, 13 of the 14 outputs were known in all 1,816
-cycles checked, and ID and every reset value read as specified. ``o_axi_wlast``
-was unknown in all of them (see Known issues). ``gls_reset_from_x_one_cycle``
-holds the reset for a single cycle and gave the same result on the netlist.
-On the RTL a one-cycle reset also trips assertions of ``rtl/`` whose ``$past``
-or sampled values reach back before the reset, so that variant runs on the
-netlist only. A copy of the netlist in which the ``irq_cpl_r`` flop of
-``cfec_irq`` holds its own value instead of resetting failed
-``gls_top_reset_from_x``, with ``o_irq_cpl`` unknown in all 1,816 cycles.
+On the RTL and on the netlist all 14 outputs were known in all 1,816 cycles
+checked, and ID and every reset value read as specified. The first run of the
+test found ``o_axi_wlast`` unknown while WVALID was low, because it came
+straight from the unreset storage of the W output queue of ``cfec_dma_wr``.
+The output is now gated with WVALID. ``gls_reset_from_x_one_cycle`` holds the
+reset for a single cycle and passes on the netlist. A copy of the earlier
+netlist in which the ``irq_cpl_r`` flop of ``cfec_irq`` holds its own value instead of
+resetting failed ``gls_top_reset_from_x``, with ``o_irq_cpl`` unknown in all
+1,816 cycles.
 
 The timing of the netlist is not simulated. Setup and hold are left to
 static timing, and the routed netlist has not been run.
