@@ -81,7 +81,7 @@ At L = 8 with tail mode off, unless stated.
 | Tail-mode saving, mean over the configured code set | 13.5% (RTL and model) | | 10% | `make test` (`top_tail_saving`), `make budget` |
 | Blind search, cycles per DCI candidate | 452 (445 decode) | | | `make test` (`top_blind_throughput`) |
 | Whole top at 3,125 ps, ASAP7 slow corner, default build | 702,312 cells, +82 ps | | no negative slack | `make synth` |
-| Top-level tests on the synthesized netlist of the default build | 14 of 14 pass, cycle for cycle with the RTL | | a top-level test passes | `make gls` (outside CI) |
+| Top-level tests on the synthesized netlist of the default build | 14 of 14 runs pass, the 12 case and register runs cycle for cycle with the RTL | | a top-level test passes | `make gls` (outside CI) |
 | Control outputs known after a reset from unknown state, RTL and netlist | 14 of 14 | | all 14 | `make test` (`top_reset_from_x`), `make gls` (`gls_top_reset_from_x`) |
 | Layout of the whole top at 3,125 ps, default build, WC and BC | setup +154 ps (WC), hold +2.2 ps (BC), 0 router DRC violations, every net routed | | no negative slack at either corner, no DRC violation | `make pnr` |
 | Line and branch coverage of `rtl/`, all builds | 99.3% lines, 98.4% branches | | 90% each | `make coverage` |
