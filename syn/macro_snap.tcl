@@ -30,6 +30,26 @@ foreach inst [$block getInsts] {
     continue
   }
 
+  # FACING
+  # A macro whose pins face the nearer side of the core is mirrored, so that its pins face the core.
+  # Pins toward the core edge leave the router a halo-wide strip beside the boundary, where it
+  # left spacing faults and shorts at the register files.
+  set core [$block getCoreArea]
+  set middle [expr {([$core xMin] + [$core xMax]) / 2}]
+  set centre [expr {([$box xMin] + [$box xMax]) / 2}]
+  if {($side eq "left" && $centre < $middle) || ($side eq "right" && $centre > $middle)} {
+    set mirror [dict create R0 MY MY R0 MX R180 R180 MX]
+    lassign [$inst getLocation] x y
+    set status [$inst getPlacementStatus]
+    $inst setPlacementStatus PLACED
+    $inst setOrient [dict get $mirror [$inst getOrient]]
+    $inst setLocation $x $y
+    $inst setPlacementStatus $status
+    set side [expr {$side eq "left" ? "right" : "left"}]
+    set box [$inst getBBox]
+    puts "macro [$inst getName]: mirrored, pins now on the $side edge"
+  }
+
   # SHIFT
   # The macro moves by less than one M5 pitch, so that a track runs a quarter pitch outside its pin
   # edge and none over the pins. The register-file pins are half a pitch wide with supply shapes
@@ -41,7 +61,6 @@ foreach inst [$block getInsts] {
   } else {
     set shift [expr {-(([$box xMin] - $outside - $origin) % $pitch)}]
   }
-  set core [$block getCoreArea]
   if {[$box xMax] + $shift > [$core xMax]} {
     set shift [expr {$shift - $pitch}]
   } elseif {[$box xMin] + $shift < [$core xMin]} {

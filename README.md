@@ -10,6 +10,8 @@ each, and encode descriptors produce rate-matched codewords. LLRs may also
 arrive on a 16-lane AXI4-Stream port. One clock, targeted at 320 MHz on
 ASAP7.
 
+This is release 1.0. The ID register reads 0xCFEC0100 (major 1, minor 0).
+
 ```
       AXI4-Lite                                       AXI4-Stream LLRs
           |                                                  |
@@ -63,8 +65,30 @@ ASAP7.
   selection, channel interleaving and segmentation.
 
 The two shipped builds are the default build and the decoder-only build
-(`ENCODER` = 0). Missed targets, failing tests and open work are in the
-known-issues list of [doc/verification.rst](doc/verification.rst).
+(`ENCODER` = 0).
+
+## Known issues
+
+The known-issues list of the verification notes
+([doc/verification.rst](doc/verification.rst), "Known issues") gives each
+item with its reason and best figure. In short:
+
+- Encoder throughput: one encode job at a time, 117 cycles for the DCI and
+  150 for the UCI code at the top, against 13.5 and 32 cycles of transform.
+- Segmented jobs: the second code block is decoded even when the first has
+  failed, which costs one block's decode cycles.
+- Whole-top synthesis margin: every build meets 3,125 ps, by 82 ps at the
+  least, and runs of one design differ by 100 ps and more.
+- Equivalence of the routed netlist (see the list for what was proved).
+- Independent check of puncturing, shortening, channel interleaving and PC
+  bits: partly open, sionna has no PC bits and no segmentation.
+- Blind descriptor word 3 and the odd trailing codeword bit are not specified.
+- Margin of the tail entries: DL 60/864 loses 0.098 dB on one seed in the
+  model, against the 0.1 dB limit.
+- Test gaps: fork caps of 2 and 3 at the top level, the tail entry of block 0
+  in segmented jobs, encoder output against py3gpp at the top level, the
+  scope of the ring and memory ownership proofs, descriptor reads in flight
+  at a ring clear, and the point at which a job takes LLR_SCALE.
 
 ## Measured results
 
@@ -88,7 +112,7 @@ At L = 8 with tail mode off, unless stated.
 | Mutants | 55 rows: 46 killed, 7 proved equivalent, 2 waived | | every row killed or proved, at most 2 waived | `make mutants` |
 | Proofs | sorter selection (L = 4), memory ownership (L = 4) and job rings (default build, four entries a ring) unbounded | | | `make formal` |
 
-## Layout
+## Repository layout
 
 | Folder | Contents |
 |---|---|
