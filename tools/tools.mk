@@ -14,3 +14,13 @@ synth = mkdir -p $(4) && \
     >$(4)/synth.log 2>&1; then \
     tools/synth_verdict.sh $(1) $(4); \
   else echo "FAIL synth_$(1) (synthesis stopped, see $(4)/synth.log)"; false; fi
+
+# $(call equiv,NAME,TOP,PARAMS,NETLIST,STAGES,OUT_DIR) proves NETLIST against the RTL
+equiv = tools/eqcheck.sh name=$(1) top=$(2) netlist=$(4) stages=$(5) out=$(6) root=build list=$(RTL_LIST) \
+  $(addprefix param=,$(3)) $(EQCHECK_ARGS)
+
+# $(call equiv_netlists,NAME,TOP,GOLDEN,NETLIST,OUT_DIR) proves NETLIST against the netlist GOLDEN
+equiv_netlists = tools/eqcheck.sh name=$(1) top=$(2) golden=$(3) netlist=$(4) out=$(5) root=build $(EQCHECK_ARGS)
+
+EQCHECK_ARGS = $(addprefix lib=,$(SYNTH_LIBS)) wall=$(EQCHECK_WALL_S) threads=$(EQCHECK_THREADS) \
+  $(if $(EQCHECK_RSS_GB),rss=$(EQCHECK_RSS_GB))
