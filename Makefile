@@ -13,7 +13,7 @@ CASE_L      := 8
 CASE_JOBS   ?= 4
 PYTHON      ?= python3
 
-.PHONY: all lint test elab model cases mutants coverage formal budget fer fer-rtl tailsearch tailcap crosscheck synth synth-units clean
+.PHONY: all lint test elab model cases mutants coverage formal budget fer fer-rtl tailsearch tailcap crosscheck synth synth-units eqcheck eqcheck-units clean
 
 all: lint test elab
 
@@ -182,12 +182,48 @@ synth:
 	done; done; exit $$status
 
 # Units alone, each with the port delays of the top-level constraints
-SYNTH_UNITS := cfec_dec_core:L=8 cfec_metric:L=8 cfec_sorter:L=8 cfec_decision:L=8 cfec_ingress cfec_codecon cfec_dma cfec_jobq cfec_regs cfec_encoder
+SYNTH_UNITS := cfec_dec_core:L=8 cfec_seq cfec_llr_mem:L=8 cfec_array:L=8 cfec_psum:L=8 cfec_metric:L=8 \
+  cfec_tail:L=8 cfec_sorter:L=8 cfec_decmem:L=8 cfec_decision:L=8 cfec_ingress cfec_codecon cfec_dma \
+  cfec_jobq cfec_regs cfec_encoder cfec_irq cfec_dec_ctl
 
 synth-units:
 	@status=0; for unit in $(SYNTH_UNITS); do \
 	  top=$${unit%%:*}; params=$$(echo $$unit | sed -n 's/^[^:]*://p'); \
 	  $(call synth,$$top,$$top,$$params,$(SYNTH_DIR)/units/$$top) || status=1; \
+	done; exit $$status
+
+# EQUIVALENCE, outside CI
+# The synthesized netlist is proved against the RTL, and the routed netlist against the synthesized
+# netlist it was laid out from, register by register
+EQCHECK_DIR     := build/eqcheck
+EQCHECK_WALL_S  ?= 3600
+EQCHECK_THREADS ?= 4
+EQCHECK_RSS_GB  ?= 6
+NETLIST         ?= build/pnr/default_L8/results/asap7/default_L8/base/6_final.v
+
+eqcheck:
+	@status=0; \
+	$(call equiv,default_L8_synth,$(TOP),L=8 ENCODER=1 TAIL=1,$(SYNTH_DIR)/default_L8/netlist.v,$(SYNTH_DIR)/default_L8/stages,$(EQCHECK_DIR)/default_L8_synth) || status=1; \
+	$(call equiv_netlists,default_L8_routed,$(TOP),$(SYNTH_DIR)/default_L8/netlist.v,$(NETLIST),$(EQCHECK_DIR)/default_L8_routed) || status=1; \
+	exit $$status
+
+# The planted fault turns one AND gate of a copy of the cfec_regs netlist into an OR gate, and
+# both kinds of check must find it
+PLANT_DIR := $(EQCHECK_DIR)/planted_fault
+
+eqcheck-units:
+	@status=0; mkdir -p $(PLANT_DIR)/in; \
+	awk '/ AND2x2_ASAP7_75t_R / && ++count == 20 { sub("AND2x2_", "OR2x2_") } { print }' \
+	  $(SYNTH_DIR)/units/cfec_regs/netlist.v >$(PLANT_DIR)/in/netlist.v; \
+	$(call equiv,planted_fault_rtl,cfec_regs,,$(PLANT_DIR)/in/netlist.v,$(SYNTH_DIR)/units/cfec_regs/stages,$(PLANT_DIR)/rtl) \
+	  >$(PLANT_DIR)/verdicts.txt; \
+	$(call equiv_netlists,planted_fault_netlist,cfec_regs,$(SYNTH_DIR)/units/cfec_regs/netlist.v,$(PLANT_DIR)/in/netlist.v,$(PLANT_DIR)/netlist) \
+	  >>$(PLANT_DIR)/verdicts.txt; \
+	if [ $$(grep -c '(not equivalent' $(PLANT_DIR)/verdicts.txt) -eq 2 ]; then echo "PASS eqcheck_planted_fault (found by both)"; \
+	else echo "FAIL eqcheck_planted_fault (not found: $$(grep -v '(not equivalent' $(PLANT_DIR)/verdicts.txt))"; status=1; fi; \
+	for unit in $(SYNTH_UNITS); do \
+	  top=$${unit%%:*}; params=$$(echo $$unit | sed -n 's/^[^:]*://p'); \
+	  $(call equiv,$$top,$$top,$$params,$(SYNTH_DIR)/units/$$top/netlist.v,$(SYNTH_DIR)/units/$$top/stages,$(EQCHECK_DIR)/units/$$top) || status=1; \
 	done; exit $$status
 
 clean:
