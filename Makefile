@@ -193,18 +193,22 @@ synth-units:
 	done; exit $$status
 
 # EQUIVALENCE, outside CI
-# The synthesized netlist is proved against the RTL, and the routed netlist against the synthesized
-# netlist it was laid out from, register by register
+# The synthesized netlist is proved against the RTL, and the routed netlist against the netlist the
+# layout started from, register by register
 EQCHECK_DIR     := build/eqcheck
 EQCHECK_WALL_S  ?= 3600
 EQCHECK_THREADS ?= 4
 EQCHECK_RSS_GB  ?= 6
 NETLIST         ?= build/pnr/default_L8/results/asap7/default_L8/base/6_final.v
+ROUTED_FROM     ?= $(dir $(NETLIST))1_2_yosys.v
 
+# The chain holds only if the layout started from the netlist of make synth
 eqcheck:
 	@status=0; \
 	$(call equiv,default_L8_synth,$(TOP),L=8 ENCODER=1 TAIL=1,$(SYNTH_DIR)/default_L8/netlist.v,$(SYNTH_DIR)/default_L8/stages,$(EQCHECK_DIR)/default_L8_synth) || status=1; \
-	$(call equiv_netlists,default_L8_routed,$(TOP),$(SYNTH_DIR)/default_L8/netlist.v,$(NETLIST),$(EQCHECK_DIR)/default_L8_routed) || status=1; \
+	if cmp -s $(ROUTED_FROM) $(SYNTH_DIR)/default_L8/netlist.v; then echo "PASS eqcheck_default_L8_layout_input"; \
+	else echo "FAIL eqcheck_default_L8_layout_input ($(ROUTED_FROM) is not $(SYNTH_DIR)/default_L8/netlist.v)"; status=1; fi; \
+	$(call equiv_netlists,default_L8_routed,$(TOP),$(ROUTED_FROM),$(NETLIST),$(EQCHECK_DIR)/default_L8_routed) || status=1; \
 	exit $$status
 
 # The planted fault turns one AND gate of a copy of the cfec_regs netlist into an OR gate, and
