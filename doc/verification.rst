@@ -714,6 +714,120 @@ and it clips LLRs at 30. The specification sets no limit on this gap. The
 model's float figures differ from those of ``make fer`` (-7.29 dB and
 -6.05 dB) by about the noise of a 4,000-frame crossing.
 
+Equivalence
+-----------
+
+``make eqcheck`` and ``make eqcheck-units`` prove netlists equal to the RTL
+with the equivalence checker, outside CI. Against the RTL, the checker reads
+the same files, parameters and cell libraries as synthesis, takes the stages
+that synthesis wrote as hints, and compares the two macros at their pins.
+Registers may be merged or dropped. A netlist passes when every state it can
+power up in behaves as some power-up state of the RTL under the one clock
+``i_clk``. Where the elaborated RTL holds an x, such as a read past the end of an
+array (the fetch address of ``cfec_jobq_fetch``, the table read of
+``cfec_codecon_enc``, the round-robin pointers of the DMA), the netlist may
+take any value there. Units without an x are proved with no value left free. The
+target prints a PASS line only for a proof, so a budget that runs out, a
+missing input or an undecided point is a FAIL.
+
+``make eqcheck`` works on the default build at L = 8 in two proofs. The
+netlist of ``make synth`` is proved against the RTL. The routed netlist
+(``make eqcheck NETLIST=path``, by default the ``6_final.v`` of the layout in
+``build/pnr/default_L8``) is proved against the netlist that its layout
+started from (``1_2_yosys.v`` beside it, or ``ROUTED_FROM``), flip-flop by
+flip-flop from the first cycle. A step between them checks that this is the
+same file as the netlist of ``make synth``. The three passes together give
+the routed netlist against the RTL.
+
+Whole top
+~~~~~~~~~
+
+The whole top (706,974 cells, 103,880 registers) has not been proved. With
+4 threads and a 6 GB budget the checker ran out of memory after 115 s. With a
+9 GB budget and 30 minutes it peaked at 7.4 GB and ended after 1,767 s with
+no answer. It could not read the hints within its share of the budget, and
+without them it found no relation between the registers of the two designs.
+A third run, which also held the reset low for the first two cycles, ran out
+of a 45-minute budget at 6.9 GB, again without the hints. We therefore prove
+the design unit by unit.
+
+Units
+~~~~~
+
+``make eqcheck-units`` proves each unit of ``make synth-units`` against its
+RTL, with the parameters of the default build (L = 8, ``ENCODER`` = 1,
+``TAIL`` = 1). Each unit is synthesized alone, so these are netlists of their
+own synthesis runs, not parts of the whole-top netlist. The list holds every
+unit under ``cfec_top`` and every unit under ``cfec_dec_core``. All 17 proofs
+below pass, with 3 threads on a machine shared with a layout run (load
+average about 25):
+
+======================== ======== ========= ======= ========== ======= =======
+Unit                     Cells    Registers Points  x free     Time    Memory
+======================== ======== ========= ======= ========== ======= =======
+``cfec_seq``             761      153       118     no         2 s     0.2 GB
+``cfec_llr_mem``         54,034   8,408     8,336   yes        52 s    1.9 GB
+``cfec_array``           40,678   2,066     2,066   no         33 s    0.9 GB
+``cfec_psum``            52,643   10,480    256     no         34 s    1.1 GB
+``cfec_metric``          174,439  14,448    829     no         219 s   3.5 GB
+``cfec_tail``            37,474   2,511     564     no         30 s    1.0 GB
+``cfec_sorter``          3,677    362       121     no         7 s     0.3 GB
+``cfec_decmem``          18,040   2,552     1,240   no         10 s    0.6 GB
+``cfec_decision``        39,908   7,900     511     yes        66 s    2.2 GB
+``cfec_ingress``         98,956   18,104    455     yes        57 s    3.0 GB
+``cfec_codecon``         41,927   9,198     600     yes        24 s    1.7 GB
+``cfec_dma``             37,913   9,929     1,330   yes        13 s    1.1 GB
+``cfec_jobq``            18,168   4,826     943     yes        12 s    0.9 GB
+``cfec_regs``            11,378   2,301     2,134   yes        6 s     0.5 GB
+``cfec_encoder``         62,076   6,154     329     yes        90 s    4.4 GB
+``cfec_irq``             171      30        6       no         1 s     0.2 GB
+``cfec_dec_ctl``         9,531    2,793     899     no         4 s     0.4 GB
+======================== ======== ========= ======= ========== ======= =======
+
+"Points" counts the compared outputs and macro pins. "x free" marks the units
+where an x of the RTL may take any value. ``cfec_dec_core`` as a whole
+(387,344 cells) had 1,180 points open after 30 minutes at a peak of 6.8 GB,
+among them the partial sums of its metric unit. A second run with a
+90-minute budget was stopped by hand after 13 minutes to leave memory to the
+layout run. The eight units of ``cfec_dec_core`` pass alone.
+
+The unit proofs leave out:
+
+* the logic of ``cfec_top`` between the units, which holds no registers;
+* the logic of ``cfec_dec_core`` between its eight units, by the counts of
+  the unit runs about 5,600 cells and 2,400 registers;
+* the decoder-only build, the build without tail mode and the sizes L = 2
+  and 4;
+* the netlist of ``make synth`` itself, which is a synthesis run of its own.
+
+A planted fault checks that both kinds of proof can fail. ``make
+eqcheck-units`` first turns one AND gate of a copy of the ``cfec_regs``
+netlist into an OR gate, and passes this step only when the proof against the
+RTL and the proof against the original netlist both find the difference.
+
+Routed netlist
+~~~~~~~~~~~~~~
+
+The routed netlist holds the buffers, resized cells, clock-tree buffers and
+hold buffers of the layout. Fill, tap and decap cells are not written to
+``6_final.v``, so every cell it holds is an ASAP7 RVT cell of the synthesis
+libraries or a macro. A trial layout of ``cfec_regs`` alone (15,654 cells,
+4,111 of them buffers) passed against its synthesized netlist (6,736 points,
+2 s) and against the RTL (2,134 points, 10 s) with the same proofs.
+
+The routed netlist of the default build from ``make pnr`` (902,422 cells)
+passed against the netlist that its layout started from, with 213,532 points
+(flip-flop inputs, outputs and macro pins) in 49 s and 2.5 GB
+(``make eqcheck``). The layout had removed 1,428 of the 103,643 flip-flops,
+and the proof shows that nothing reads them. The same proof found one AND
+gate turned into an OR gate in a copy of that routed netlist, in 72 s.
+
+That layout started from an older netlist than the one ``make synth`` now
+writes from the current RTL, so the step that compares the two files fails
+and the chain to the RTL does not hold for it. The layout has to be run again
+from the current netlist, and the whole-top proof against the RTL has to
+finish, before the routed netlist is proved against the RTL.
+
 Known issues
 ------------
 
@@ -763,10 +877,19 @@ built.
        that much. The worst paths now run through the metric unit and the
        sorter into the decision memory. The reset is left untimed in synthesis
        (``syn/cfec.sdc``) until its buffer tree is built at placement.
-   * - Layout and equivalence
-     - ``make pnr`` (placement, routing, both corners, hold) and the
-       equivalence check of routed netlists are not run, and no synthesized
-       netlist has run a top-level test.
+   * - Layout
+     - ``make pnr`` (placement, routing, both corners, hold) is not run, and
+       no synthesized netlist has run a top-level test.
+   * - Equivalence of the whole top
+     - The netlist of ``make synth`` has not been proved against the RTL as a
+       whole (``make eqcheck``). The proof ran out of its 6 GB budget, and
+       with 9 GB it ended after 30 minutes with no answer (see Equivalence). The 17 units of ``cfec_top`` and ``cfec_dec_core``
+       are proved alone (``make eqcheck-units``), each from a synthesis run
+       of its own, which leaves out the logic between the units and the
+       whole-top netlist itself. ``cfec_dec_core`` as a whole stayed open
+       after 30 minutes. Only the default build is proved. The routed
+       netlist passes against the netlist its layout started from, but that
+       netlist is older than the one of the current RTL.
    * - Cover properties of the whole test plan
      - ``make coverage`` counts eight items of the cover-point list (see
        Coverage). Records of each kind at a full ring, a path passing on an

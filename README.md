@@ -81,6 +81,8 @@ At L = 8 with tail mode off, unless stated.
 | Tail-mode saving, mean over the configured code set | 13.5% (RTL and model) | | 10% | `make test` (`top_tail_saving`), `make budget` |
 | Blind search, cycles per DCI candidate | 452 (445 decode) | | | `make test` (`top_blind_throughput`) |
 | Whole top at 3,125 ps, ASAP7 slow corner, default build | 706,974 cells, +183 ps | | no negative slack | `make synth` |
+| Netlists proved equal to the RTL, default build | 17 units alone; whole top without an answer after 30 minutes at 7.4 GB | | | `make eqcheck-units`, `make eqcheck` (outside CI) |
+| Routed netlist against the netlist its layout started from | 213,532 points, 49 s, 2.5 GB (layout input older than the current RTL) | | | `make eqcheck` (outside CI) |
 | Line and branch coverage of `rtl/`, all builds | 99.3% lines, 98.4% branches | | 90% each | `make coverage` |
 | Mutants | 55 rows: 46 killed, 7 proved equivalent, 2 waived | | every row killed or proved, at most 2 waived | `make mutants` |
 | Proofs | sorter selection (L = 4) and memory ownership (L = 4) unbounded, job rings bounded at depth 15 and 24 | | | `make formal` |
@@ -117,6 +119,7 @@ run".
 | `make formal` | proofs of `formal/`: sorter selection at L = 4, bounded ring proofs |
 | `make coverage` | line, branch and cover-point coverage of `rtl/` in Verilator, each bench and parameter set built once |
 | `make synth`, `make synth-units` | whole-top and unit synthesis at 3,125 ps (outside CI) |
+| `make eqcheck`, `make eqcheck-units` | equivalence of the synthesized and routed netlists of the default build with the RTL, whole and unit by unit (outside CI) |
 | `make fer-rtl` | frame-error rate of the RTL in Verilator (outside CI) |
 | `make budget`, `make fer`, `make tailsearch` | the model's figures (outside CI) |
 | `make crosscheck` | the model's encoder and rate recovery against sionna, and both frame-error rates, in a virtual environment of its own (outside CI) |
