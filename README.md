@@ -108,6 +108,8 @@ At L = 8 with tail mode off, unless stated.
 | Top-level tests on the synthesized netlist of the default build | 14 of 14 runs pass, the 12 case and register runs cycle for cycle with the RTL | | a top-level test passes | `make gls` (outside CI) |
 | Control outputs known after a reset from unknown state, RTL and netlist | 14 of 14 | | all 14 | `make test` (`top_reset_from_x`), `make gls` (`gls_top_reset_from_x`) |
 | Layout of the whole top at 3,125 ps, default build, WC and BC | setup +154 ps (WC), hold +2.2 ps (BC), 0 router DRC violations, every net routed | | no negative slack at either corner, no DRC violation | `make pnr` |
+| Netlists proved equal to the RTL, default build | 17 units alone; whole top without an answer after 30 minutes at 7.4 GB | | | `make eqcheck-units`, `make eqcheck` (outside CI) |
+| Routed netlist against the netlist its layout started from | 213,532 points, 49 s, 2.5 GB (layout input older than the current RTL) | | | `make eqcheck` (outside CI) |
 | Line and branch coverage of `rtl/`, all builds | 99.3% lines, 98.4% branches | | 90% each | `make coverage` |
 | Mutants | 55 rows: 46 killed, 7 proved equivalent, 2 waived | | every row killed or proved, at most 2 waived | `make mutants` |
 | Proofs | sorter selection (L = 4), memory ownership (L = 4) and job rings (default build, four entries a ring) unbounded | | | `make formal` |
@@ -145,6 +147,7 @@ run".
 | `make coverage` | line, branch and cover-point coverage of `rtl/` in Verilator, each bench and parameter set built once |
 | `make synth`, `make synth-units` | whole-top and unit synthesis at 3,125 ps (outside CI) |
 | `make pnr` | layout of the synthesized whole top under OpenROAD-flow-scripts, one PASS or FAIL line per check (outside CI, about 23 minutes and 11 GB) |
+| `make eqcheck`, `make eqcheck-units` | equivalence of the synthesized and routed netlists of the default build with the RTL, whole and unit by unit (outside CI) |
 | `make fer-rtl` | frame-error rate of the RTL in Verilator (outside CI) |
 | `make gls` | top-level tests on the synthesized netlist (or `GLS_NETLIST`), compared with their RTL runs (outside CI) |
 | `make budget`, `make fer`, `make tailsearch` | the model's figures (outside CI) |
