@@ -1201,7 +1201,8 @@ the routed netlist against the RTL.
 Whole top
 ~~~~~~~~~
 
-The whole top (706,974 cells, 103,880 registers) has not been proved. With
+The whole top has not been proved. The runs below took the netlist of the RTL
+before the ring fixes of the job queues (706,974 cells, 103,880 registers). With
 4 threads and a 6 GB budget the checker ran out of memory after 115 s. With a
 9 GB budget and 30 minutes it peaked at 7.4 GB and ended after 1,767 s with
 no answer. It could not read the hints within its share of the budget, and
@@ -1219,7 +1220,9 @@ RTL, with the parameters of the default build (L = 8, ``ENCODER`` = 1,
 own synthesis runs, not parts of the whole-top netlist. The list holds every
 unit under ``cfec_top`` and every unit under ``cfec_dec_core``. All 17 proofs
 below pass, with 3 threads on a machine shared with a layout run (load
-average about 25):
+average about 25). ``cfec_jobq`` and ``cfec_dma``, whose logic the ring fixes
+and the WLAST gate changed, were proved again on the current RTL with 2
+threads, and the other rows are of RTL whose logic has not changed since:
 
 ======================== ======== ========= ======= ========== ======= =======
 Unit                     Cells    Registers Points  x free     Time    Memory
@@ -1235,8 +1238,8 @@ Unit                     Cells    Registers Points  x free     Time    Memory
 ``cfec_decision``        39,908   7,900     511     yes        66 s    2.2 GB
 ``cfec_ingress``         98,956   18,104    455     yes        57 s    3.0 GB
 ``cfec_codecon``         41,927   9,198     600     yes        24 s    1.7 GB
-``cfec_dma``             37,913   9,929     1,330   yes        13 s    1.1 GB
-``cfec_jobq``            18,168   4,826     943     yes        12 s    0.9 GB
+``cfec_dma``             37,766   9,929     1,330   yes        10 s    1.0 GB
+``cfec_jobq``            18,177   4,839     943     yes        71 s    0.8 GB
 ``cfec_regs``            11,378   2,301     2,134   yes        6 s     0.5 GB
 ``cfec_encoder``         62,076   6,154     329     yes        90 s    4.4 GB
 ``cfec_irq``             171      30        6       no         1 s     0.2 GB
