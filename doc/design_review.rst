@@ -265,3 +265,62 @@ the fork cap and the one-cycle tail leaf) added rows T8 to T14.
      - FORKS is four bits, [15:12].
      - Interface specification, "Register map"; ``top_tail_registers`` (every
        bit alone), ``top_software_header``.
+
+Reading of the RTL
+------------------
+
+Before the release the RTL of the job queues, the DMA, the interrupt unit
+and the registers was read against the interface specification, with each
+suspected fault worked through cycle by cycle. The rows below are the faults
+that this showed, each confirmed in simulation before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - F1
+     - A decode ring with two descriptor reads in flight is disabled and
+       moved with BASE_LO and BASE_HI. The one-bit read epoch flips twice,
+       so the old reads return with a matching epoch and move CONS of the
+       new ring to 2 while PROD is 0.
+     - high
+     - A count of reads in flight per ring, and of those issued before the
+       last clear. A stale return moves neither CONS nor the read position,
+       and its descriptor completes as one of the old ring.
+     - ``unit_jobq_cases``, ``top_ring_move_*`` (one, two and three setup
+       writes on every request ring).
+   * - F2
+     - LLR_SCALE is rewritten while a decode job waits for the decoder. The
+       offered job's factor and shift change while valid is high and ready
+       low.
+     - medium
+     - LLR_SCALE is copied with the descriptor when CONS moves past it, as
+       the tail entry is, and the offered job holds still.
+     - ``unit_jobq_cases``, ``top_scale_rewrite``.
+   * - F3
+     - A record write fails and halts the completion ring. Software clears
+       the ring and sets CPL_EN without ERR_ACK, as the specification
+       allows. The ring stays halted.
+     - high
+     - A clear leaves the halt as ERR_ACK does, and the record is written
+       again into slot 0 with PHASE 1.
+     - ``unit_jobq``, ``unit_jobq_cases``, ``top_cpl_clear_halted*``.
+   * - F4
+     - CPL_EN is cleared while a payload waits in the write-back stage under
+       W back-pressure. Its write still starts, after the clear.
+     - low
+     - The start of a payload write waits for CPL_EN. A write already
+       started goes out in full, which the specification now states.
+     - ``unit_jobq_cases``, ``top_payload_pause``,
+       ``top_payload_pause_split``.
+   * - F5
+     - From reset, ``o_axi_wlast`` is read from unreset queue storage and is
+       unknown while WVALID is low.
+     - low
+     - WLAST is gated with WVALID.
+     - ``top_reset_from_x``, ``gls_top_reset_from_x``.
