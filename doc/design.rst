@@ -725,6 +725,14 @@ whole top, no tail mode, L = 8 665,678  99,514    +114 ps    ``make synth``
 ``cfec_dec_core``, L = 8       387,344  43,397    +77 ps     ``make synth-units``
 ``cfec_metric``, L = 8         174,439  14,448    -75 ps     ``make synth-units``
 ``cfec_sorter``, L = 8         3,677    362       +1,118 ps  ``make synth-units``
+``cfec_seq``, L = 8            761      153       +1,059 ps  ``make synth-units``
+``cfec_array``, L = 8          40,678   2,066     +331 ps    ``make synth-units``
+``cfec_llr_mem``, L = 8        54,034   8,408     -25 ps     ``make synth-units``
+``cfec_psum``, L = 8           52,643   10,480    +358 ps    ``make synth-units``
+``cfec_tail``, L = 8           37,474   2,511     +498 ps    ``make synth-units``
+``cfec_decmem``, L = 8         18,040   2,552     +767 ps    ``make synth-units``
+``cfec_dec_ctl``, L = 8        9,531    2,793     +892 ps    ``make synth-units``
+``cfec_irq``                   171      30        +981 ps    ``make synth-units``
 ``cfec_decision``, L = 8       39,908   7,900     +412 ps    ``make synth-units``
 ``cfec_ingress``               98,956   18,104    +367 ps    ``make synth-units``
 ``cfec_codecon``               41,927   9,198     -126 ps    ``make synth-units``
@@ -741,9 +749,10 @@ logic. The worst path runs from the sorter into the
 decision memory in the default build, through the metric unit in the
 decoder-only build and through the ingress pipeline into the channel buffer
 in the build without tail mode.
-The two negative unit rows start at a unit input (``i_sort_valid`` of
-``cfec_metric`` and ``i_leaf_slot`` of ``cfec_codecon``), which carries 30%
-of the period as port delay in a unit run. Every one of the 200 worst
+The three negative unit rows start at a unit input (``i_sort_valid`` of
+``cfec_metric``, ``i_leaf_slot`` of ``cfec_codecon`` and ``i_exec_stage`` of
+``cfec_llr_mem``, which ends at an output), and a unit run puts 30% of the
+period as port delay on each input and output. Every one of the 200 worst
 endpoints of ``cfec_metric`` starts at an input, the worst register-to-register
 path of ``cfec_codecon`` has +810 ps, and inside the whole top these paths
 meet the clock. The default build holds 18 ``fakeram7_64x256`` (16 for the
