@@ -789,12 +789,16 @@ report or section, or a line it cannot parse, is a FAIL.
 
 The floorplan is square at 40% utilization with a 2 um core margin. The flow's
 macro placer places the 18 ``fakeram7_64x256`` and 8 ``fakeregfile_128x64``
-macros with the platform's 10 um halo. Hold is repaired to 10 ps above zero.
+macros with the platform's 10 um halo. Hold is repaired to 30 ps above zero.
 Three hooks add to the stock flow:
 
-* ``syn/macro_snap.tcl``, after macro placement, moves each macro sideways by
-  less than one M5 pitch (48 nm), so that an M5 track runs 12 nm outside its
-  pin edge and none runs over its pins. The register-file macros have M4 pins
+* ``syn/macro_snap.tcl``, after macro placement, first mirrors a macro whose
+  pins face the nearer side of the core, so that its pins face the core. The
+  placer put the register files of the release netlist against the left core
+  edge with their pins toward it, and the router left 40 shorts and spacing
+  faults in that strip. The hook then moves each macro sideways by less than
+  one M5 pitch (48 nm), so that an M5 track runs 12 nm outside its pin edge
+  and none runs over its pins. The register-file macros have M4 pins
   24 nm wide with supply shapes 24 nm further in. An access via on a track
   over such a pin breaks the M4 corner and end-of-line rules against those
   shapes, and the router cannot repair it. Without the hook the router left
@@ -814,40 +818,56 @@ its own minimum (5% of the period) and maximum (30%) delay.
 Results
 ~~~~~~~
 
-Timing is on the parasitics extracted from the routed layout at 3,125 ps.
+Timing is on the parasitics extracted from the routed layout at 3,125 ps. The
+release netlist (``make synth``, 702,312 cells) was laid out three times, and
+the table gives the run with the settings of ``syn/config.mk``.
 
 ========================= =========== ========= ========== ========
 Corner                    Setup WNS   Setup TNS Hold WNS   Hold TNS
 ========================= =========== ========= ========== ========
-WC (SS, 0.63 V, 100 C)    +154.2 ps   0         +52.1 ps   0
-BC (FF, 0.77 V, 25 C)     +727.5 ps   0         +2.2 ps    0
+WC (SS, 0.63 V, 100 C)    +302.6 ps   0         +75.3 ps   0
+BC (FF, 0.77 V, 25 C)     +754.6 ps   0         -2.0 ps    -2.0 ps
 ========================= =========== ========= ========== ========
 
-The worst setup path at WC runs from ``i_rst_n`` to
-``u_dec_core.u_decmem.open_r[1][56]``. The reset paths have +154.2 ps of setup
-and +290.3 ps of hold slack at WC, and +727.5 ps and +142.3 ps at BC.
+Hold fails at BC on one endpoint, by 2.0 ps, from ``open_r[3][39]`` of the
+decision memory into the write data of its register-file macro
+``g_bank[3]``. The macros have one Liberty view, so both corners time them
+with it. The runs differ only in the hold repair margin:
+
+============= ================= =============== ==============================
+Hold margin   BC hold WNS       Router DRC      BC hold TNS
+============= ================= =============== ==============================
+10 ps         -6.4 ps           0               TNS -28.7 ps
+30 ps         -2.0 ps           0               TNS -2.0 ps, one endpoint
+60 ps         -20.4 ps          0               TNS -109.0 ps
+============= ================= =============== ==============================
+
+With 60 ps the hold repair stopped at its buffer limit, after 157,628 hold
+buffers at clock tree synthesis and 189,156 more after global routing, and
+left more behind. In a layout of an earlier netlist, hold failed on 87,096
+endpoints before repair. The port delays are counted from the clock at the port, while the
+registers see 300 ps to 450 ps of clock tree latency, and the 50 ps clock
+uncertainty applies to hold as well as setup. A separate, smaller hold
+uncertainty or port delays referred to the clock tree latency would cut the
+hold buffers. Neither has been run. The worst setup path at WC runs from
+``i_rst_n`` to ``u_dec_core.u_decmem.open_r[0][25]``. The reset paths have
++302.6 ps of setup and +255.1 ps of hold slack at WC, and +754.6 ps and
++129.3 ps at BC.
 
 ============================== =============================================
-Quantity                       Value (``make pnr``)
+Quantity                       Value (``make pnr``, 30 ps hold margin)
 ============================== =============================================
-Die                            558.5 x 558.5 um
-Utilization of the core        45.7% (cells 110,198 um2, macros 30,257 um2)
-Standard cells                 932,186 (taps included, fill left out)
-Registers                      102,215
-Hold buffers                   143,077
-Nets routed                    927,157 of 927,157
+Die                            558.1 x 558.1 um
+Utilization of the core        48.6% (cells 118,983 um2, macros 30,257 um2)
+Standard cells                 1,031,498 (taps included, fill left out)
+Registers                      102,457
+Nets routed                    1,027,307 of 1,027,307
 Router DRC violations          0
-Run time, 8 threads            22.6 min, peak memory 10.9 GB (routing)
+Run time, 8 threads            15.9 min, peak memory 10.4 GB (routing)
 ============================== =============================================
 
-The flow's floorplan step removes logic without loads (4,510 instances), so
-the routed netlist has 1,665 registers fewer than the synthesized one.
-
-Before repair, hold failed on 87,096 endpoints at CTS, by up to 421 ps on an
-input path (``i_axi_rdata`` into ``u_dma.u_rd.r_data_r``). The port delays are
-counted from the clock at the port, while the registers see 293 ps to 449 ps
-of clock tree latency at WC, and the 50 ps clock uncertainty applies to hold as
-well as setup. The hold buffers cost 8% of the cell area.
+The flow's floorplan step removes logic without loads, so the routed netlist
+has fewer registers than the synthesized one (102,457 against 103,893).
 
 The routed results for the equivalence check and gate-level simulation are in
 ``build/pnr/default_L8/results/asap7/default_L8/base``:

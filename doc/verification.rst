@@ -1277,18 +1277,19 @@ libraries or a macro. A trial layout of ``cfec_regs`` alone (15,654 cells,
 4,111 of them buffers) passed against its synthesized netlist (6,736 points,
 2 s) and against the RTL (2,134 points, 10 s) with the same proofs.
 
-The routed netlist of the default build from ``make pnr`` (902,422 cells)
-passed against the netlist that its layout started from, with 213,532 points
-(flip-flop inputs, outputs and macro pins) in 49 s and 2.5 GB
-(``make eqcheck``). The layout had removed 1,428 of the 103,643 flip-flops,
-and the proof shows that nothing reads them. The same proof found one AND
-gate turned into an OR gate in a copy of that routed netlist, in 72 s.
+The routed netlist of the release layout with a 60 ps hold margin (the last
+of the three runs in the design notes, 1,134,914 cells) passed against the
+netlist that its layout started from, which is byte for byte the netlist of
+``make synth``, with 214,032 points (flip-flop inputs, outputs and macro pins)
+in 15 s and 3.2 GB (the routed step of ``make eqcheck``). The layout that
+gives the figures of the design notes (30 ps hold margin) was overwritten by
+that run and has not been proved. In a routed netlist of an earlier
+netlist, the same proof found one AND gate turned into an OR gate in a copy,
+in 72 s.
 
-That layout started from an older netlist than the one ``make synth`` now
-writes from the current RTL, so the step that compares the two files fails
-and the chain to the RTL does not hold for it. The layout has to be run again
-from the current netlist, and the whole-top proof against the RTL has to
-finish, before the routed netlist is proved against the RTL.
+The chain from the routed netlist to the RTL is therefore incomplete. The
+routed netlist equals the synthesized netlist, but the synthesized netlist is
+proved only unit by unit, from synthesis runs of its own.
 
 Known issues
 ------------
@@ -1331,14 +1332,38 @@ weaknesses found by review or probe.
        layout times it from clock tree synthesis on.
    * - Equivalence of the whole top
      - The netlist of ``make synth`` has not been proved against the RTL as a
-       whole (``make eqcheck``). The proof ran out of its 6 GB budget, and
-       with 9 GB it ended after 30 minutes with no answer (see Equivalence). The 17 units of ``cfec_top`` and ``cfec_dec_core``
-       are proved alone (``make eqcheck-units``), each from a synthesis run
-       of its own, which leaves out the logic between the units and the
-       whole-top netlist itself. ``cfec_dec_core`` as a whole stayed open
-       after 30 minutes. Only the default build is proved. The routed
-       netlist passes against the netlist its layout started from, but that
-       netlist is older than the one of the current RTL.
+       whole (``make eqcheck``). On the netlist before the ring fixes the
+       proof ran out of a 6 GB budget, and with 9 GB it ended after 30
+       minutes with no answer (see Equivalence). The 17 units of ``cfec_top``
+       and ``cfec_dec_core`` are proved alone (``make eqcheck-units``), each
+       from a synthesis run of its own, which leaves out the logic between
+       the units and the whole-top netlist itself. Only the default build is
+       proved. The routed netlist passes against the synthesized one. The
+       proofs against the RTL let registers merge and let an x of the RTL
+       take any value.
+   * - Hold at BC after layout
+     - ``make pnr`` fails one check. Hold at BC misses by 2.0 ps on one
+       endpoint, from the decision memory into the write data of a
+       register-file macro, with every other check passing (best of three
+       runs with hold margins of 10, 30 and 60 ps: -6.4, -2.0 and -20.4 ps).
+       The hold repair inserts well over 100,000 buffers and reaches its
+       buffer limit, because the 50 ps clock uncertainty applies to hold and
+       the port delays are counted from the clock at the port. A separate
+       hold uncertainty has not been run.
+   * - Limits of the cover points
+     - Which block of a segmented decode failed, and the N and mode of an
+       encode job, come from the model's lines of the case file rather than
+       from anything seen at the ports. The jobs that pass on an RNTI they
+       were not sent on have LLRs erased where the two codewords differ, and
+       no noisy case reaches that point. A job that writes nothing cannot
+       count as held by a full ring. Several points are hit by one test only
+       (N = 32 through the encoder, segmented decode and both encode kinds
+       held by a full ring, the one-block points, the stream-frame points).
+   * - Layout checks left out
+     - The router's own DRC is the only rule check. KLayout's DRC of the GDS
+       is not run, "every net routed" means every net has wires in the DEF
+       and is no check for opens, and the macro hook rests on the pin
+       patterns seen in these runs rather than on a rule.
    * - Independent check of puncturing, shortening, channel interleaving and
        PC bits
      - Partly open. sionna matches the model's encoder and rate recovery
