@@ -73,22 +73,26 @@ The known-issues list of the verification notes
 ([doc/verification.rst](doc/verification.rst), "Known issues") gives each
 item with its reason and best figure. In short:
 
+- Hold at BC after layout misses by 2.0 ps on one endpoint (best of three
+  layout runs); every other layout check passes.
+- Equivalence: the whole-top netlist is proved against the RTL only unit by
+  unit, and the routed netlist against the synthesized one.
 - Encoder throughput: one encode job at a time, 117 cycles for the DCI and
   150 for the UCI code at the top, against 13.5 and 32 cycles of transform.
 - Segmented jobs: the second code block is decoded even when the first has
   failed, which costs one block's decode cycles.
 - Whole-top synthesis margin: every build meets 3,125 ps, by 82 ps at the
   least, and runs of one design differ by 100 ps and more.
-- Equivalence of the routed netlist (see the list for what was proved).
 - Independent check of puncturing, shortening, channel interleaving and PC
   bits: partly open, sionna has no PC bits and no segmentation.
 - Blind descriptor word 3 and the odd trailing codeword bit are not specified.
 - Margin of the tail entries: DL 60/864 loses 0.098 dB on one seed in the
   model, against the 0.1 dB limit.
-- Test gaps: fork caps of 2 and 3 at the top level, the tail entry of block 0
-  in segmented jobs, encoder output against py3gpp at the top level, the
-  scope of the ring and memory ownership proofs, descriptor reads in flight
-  at a ring clear, and the point at which a job takes LLR_SCALE.
+- Checks left out or limited: KLayout DRC of the GDS, the scope of the ring
+  and memory ownership proofs, fork caps of 2 and 3 at the top level, the
+  tail entry of block 0 in segmented jobs, encoder output against py3gpp at
+  the top level, descriptor reads in flight at a ring clear, the point at
+  which a job takes LLR_SCALE, and the limits of the cover points.
 
 ## Measured results
 
@@ -107,9 +111,9 @@ At L = 8 with tail mode off, unless stated.
 | Whole top at 3,125 ps, ASAP7 slow corner, default build | 702,312 cells, +82 ps | | no negative slack | `make synth` |
 | Top-level tests on the synthesized netlist of the default build | 14 of 14 runs pass, the 12 case and register runs cycle for cycle with the RTL | | a top-level test passes | `make gls` (outside CI) |
 | Control outputs known after a reset from unknown state, RTL and netlist | 14 of 14 | | all 14 | `make test` (`top_reset_from_x`), `make gls` (`gls_top_reset_from_x`) |
-| Layout of the whole top at 3,125 ps, default build, WC and BC | setup +154 ps (WC), hold +2.2 ps (BC), 0 router DRC violations, every net routed | | no negative slack at either corner, no DRC violation | `make pnr` |
-| Netlists proved equal to the RTL, default build | 17 units alone; whole top without an answer after 30 minutes at 7.4 GB | | | `make eqcheck-units`, `make eqcheck` (outside CI) |
-| Routed netlist against the netlist its layout started from | 213,532 points, 49 s, 2.5 GB (layout input older than the current RTL) | | | `make eqcheck` (outside CI) |
+| Layout of the whole top at 3,125 ps, default build, WC and BC | setup +303 ps (WC) and +755 ps (BC), hold +75 ps (WC) and -2.0 ps on one endpoint (BC), 0 router DRC violations, every net routed, 558 x 558 um at 48.6% | | no negative slack at either corner, no DRC violation | `make pnr` (outside CI) |
+| Netlists proved equal to the RTL, default build | 17 units alone; the whole top ran out of time or memory without an answer | | | `make eqcheck-units`, `make eqcheck` (outside CI) |
+| Routed netlist against the netlist its layout started from | equal, 214,032 points in 15 s (layout with a 60 ps hold margin) | | | `make eqcheck` (outside CI) |
 | Line and branch coverage of `rtl/`, all builds | 99.3% lines, 98.4% branches | | 90% each | `make coverage` |
 | Mutants | 55 rows: 46 killed, 7 proved equivalent, 2 waived | | every row killed or proved, at most 2 waived | `make mutants` |
 | Proofs | sorter selection (L = 4), memory ownership (L = 4) and job rings (default build, four entries a ring) unbounded | | | `make formal` |
@@ -146,7 +150,7 @@ run".
 | `make formal` | proofs of `formal/`: sorter selection at L = 4, job rings, LLR and decision memory pointers |
 | `make coverage` | line, branch and cover-point coverage of `rtl/` in Verilator, each bench and parameter set built once |
 | `make synth`, `make synth-units` | whole-top and unit synthesis at 3,125 ps (outside CI) |
-| `make pnr` | layout of the synthesized whole top under OpenROAD-flow-scripts, one PASS or FAIL line per check (outside CI, about 23 minutes and 11 GB) |
+| `make pnr` | layout of the synthesized whole top under OpenROAD-flow-scripts, one PASS or FAIL line per check (outside CI, about 16 minutes and 10.4 GB) |
 | `make eqcheck`, `make eqcheck-units` | equivalence of the synthesized and routed netlists of the default build with the RTL, whole and unit by unit (outside CI) |
 | `make fer-rtl` | frame-error rate of the RTL in Verilator (outside CI) |
 | `make gls` | top-level tests on the synthesized netlist (or `GLS_NETLIST`), compared with their RTL runs (outside CI) |
