@@ -7,6 +7,10 @@ sed "s/^module $module\b/module ${module}_gold/" "$original" >"$work/gold.sv"
 sed "s/^module $module\b/module ${module}_gate/" "$mutated" >"$work/gate.sv"
 packages=$(grep "_pkg\.sv$" rtl/cfec.f | tr '\n' ' ')
 
+# A proof gets 30 minutes of wall time, because CI runs it beside coverage and the tests. M46 and
+# M59 take 1.5 and 3 minutes alone and ran past 10 minutes there.
+timeout_s=${EQUIV_TIMEOUT:-1800}
+
 # MATCHED SIGNALS
 # Every signal of the same name must match, by induction over two cycles.
 if [[ " $parameters " != *" --from-reset "* ]]; then
@@ -24,7 +28,7 @@ equiv_simple -seq 2
 equiv_induct -seq 2
 equiv_status -assert
 SCRIPT
-  timeout "${EQUIV_TIMEOUT:-600}" yosys -q "$work/equiv.ys" >"$work/equiv.log" 2>&1
+  timeout "$timeout_s" yosys -q "$work/equiv.ys" >"$work/equiv.log" 2>&1
   exit
 fi
 
@@ -58,8 +62,8 @@ setundef -undriven -zero
 write_aiger -zinit $work/miter.aig
 SCRIPT
 {
-  timeout "${EQUIV_TIMEOUT:-600}" yosys -q "$work/equiv.ys" &&
-    timeout "${EQUIV_TIMEOUT:-600}" yosys-abc -c "read_aiger $work/miter.aig; strash; print_stats; dprove"
+  timeout "$timeout_s" yosys -q "$work/equiv.ys" &&
+    timeout "$timeout_s" yosys-abc -c "read_aiger $work/miter.aig; strash; print_stats; dprove"
 } >"$work/equiv.log" 2>&1 || exit 1
 
 # A miter left without flops was emptied by the flow, which proves nothing
