@@ -771,14 +771,14 @@ no-tail tests and the extra run without tail mode.
 =========================== ==================== ======
 Figure (``make coverage``)  Measured             Target
 =========================== ==================== ======
-Lines of ``rtl/``           99.3% (4,686/4,718)  90%
-Branches of ``rtl/``        98.4% (1,633/1,659)  90%
+Lines of ``rtl/``           99.3% (4,769/4,801)  90%
+Branches of ``rtl/``        98.4% (1,649/1,675)  90%
 Test-plan cover points      17 of 17 items       all
 =========================== ==================== ======
 
-The figures come from one ``make coverage`` run with ``COVERAGE_JOBS`` = 4,
-which took 2,083 s on a machine shared with other work. It had 130 passing
-runs: 25 unit-bench runs, 104 top-level tests and the extra run without tail
+The figures come from the ``make coverage`` of the final ``.ci/run`` (see CI
+run), which took 1,287 s beside the other targets. It had 164 passing runs:
+25 unit-bench runs, 138 top-level tests and the extra run without tail
 mode. Every item of the cover-point list of the test plan has cover
 properties, and each property was hit in these runs:
 
@@ -877,37 +877,34 @@ Every simulation of ``make test`` and ``make mutants`` runs on
 one thread, because the lists run one simulation per core. The cases are made
 once and kept until a generator changes.
 
-One ``.ci/run`` from a fresh clone with an empty HOME took 685 s on 8 cores,
-with 366 checks passed and none failed (165 tests, 53 mutant runs, five
-proofs and 138 coverage checks among them). The machine was shared with
-other work, with a load average of up to 14 during the run. The first column
-gives each target's time within that run, from its start to its end. The
-second gives the target run alone on four jobs in an earlier measurement, on
-a machine shared with other work (load average 5 to 18), before the
-ownership proofs, the last tail tests and the last mutant rows were added.
+One ``.ci/run`` from a fresh clone with an empty HOME took 1,397 s on 8
+cores, with 435 checks passed and none failed: 201 tests, 53 mutant runs,
+four proof files, 167 coverage checks, six lint runs, three synthesis-lint
+runs and the model's tests. Nothing else ran on the machine. The table gives
+each target's time within that run, from its start to its end.
 
-==================== ============= ===================
-Target               In the CI run Alone, four jobs
-==================== ============= ===================
-``make cases``       106 s         35 s
-``make lint``        67 s          41 s
-``make model``       44 s          18 s
-``make elab``        24 s          5 s
-``make formal``      103 s         91 s
-``make test``        284 s         234 s (564 s CPU)
-``make mutants``     579 s         61 s
-``make coverage``    561 s         696 s (2,442 s CPU)
-whole ``.ci/run``    685 s
-==================== ============= ===================
+==================== =============
+Target               In the CI run
+==================== =============
+``make cases``       110 s
+``make lint``        75 s
+``make model``       45 s
+``make elab``        27 s
+``make formal``      783 s
+``make test``        813 s
+``make mutants``     983 s
+``make coverage``    1,287 s
+whole ``.ci/run``    1,397 s
+==================== =============
 
-Test, mutants and coverage start after the cases, and mutants and coverage
-end the run. The run predates the induction proof of the job rings, which
-replaced two bounded ring proofs. ``make formal`` now takes 377 s alone on a
-shared machine (see Proofs), less than ``make coverage`` took in the run, but
-the whole run has not been repeated since.
-Most of its time goes into the four top-level builds, about 75 s of
-Verilator and 250 s of compile CPU time each. Its 123 runs took 317 s of
-run time in total, and the longest top-level run 8 s.
+Test, mutants and coverage start after the cases, and coverage ends the run.
+Against the earlier run of 685 s, the test list has grown from 165 to 201
+tests and coverage from 130 to 164 runs, with the mixed-traffic, ring-clear
+and reset tests, and the ring proof is now the induction on the default
+build. Under this load the ring proof takes about 13 minutes against 6 alone
+(see Proofs), and the mutant equivalence proofs of M46 and M59, which take
+1.5 and 3 minutes alone, ran past their earlier 10-minute limit, which is
+now 30 minutes.
 
 Before this schedule, the targets ran one after another, and test and
 mutants each made the cases again. On the same shared machine ``make formal``
