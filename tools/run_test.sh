@@ -5,6 +5,7 @@ args=()
 for word in "$@"; do
   case $word in
     random_state=*) args+=("--two-state=random:$seed" "--two-state-module" "${word#random_state=}") ;;
+    stop_on_failure) args+=("--stop-after-errors" "1" "+stop_on_failure") ;;
     *) args+=("$word") ;;
   esac
 done
