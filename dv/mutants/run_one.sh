@@ -1,6 +1,15 @@
 #!/usr/bin/env bash
 set -u
-IFS=$'\t' read -r id unit kind file line old new test <<<"$1"
+# The argument is a row of the table, or the id of one (M46)
+row=$1
+if [[ "$row" != *$'\t'* ]]; then
+  row=$(grep -P "^$row\t" dv/mutants/mutants.tsv)
+  if [ -z "$row" ]; then
+    echo "FAIL mutant_$1 (not in the table)"
+    exit 0
+  fi
+fi
+IFS=$'\t' read -r id unit kind file line old new test <<<"$row"
 root=$(pwd)
 work=build/mutants/$id
 rm -rf "$work"
@@ -19,7 +28,8 @@ if [ -z "$spec" ]; then
   echo "FAIL mutant_$id (test $test is not in the test list)"
   exit 0
 fi
-verdict=$(cd "$work" && eval tools/run_test.sh "mutant_$spec" 2>/dev/null)
+# A kill needs only the first failed check, so the run ends there. A surviving run is unchanged.
+verdict=$(cd "$work" && eval tools/run_test.sh "mutant_$spec" stop_on_failure 2>/dev/null)
 if [[ "$verdict" == "FAIL "*"(checks,"* ]]; then
   echo "PASS mutant_$id (killed by $test)"
 elif [[ "$verdict" == "FAIL "*"(build,"* ]]; then

@@ -11,6 +11,7 @@ module tb;
   logic clk;
   logic rst_n;
   int   errors;
+  bit   stop_on_failure = $test$plusargs("stop_on_failure");  // mutant runs end at the first failure
 
   initial begin
     clk = 1'b0;
@@ -21,6 +22,10 @@ module tb;
     errors++;
     if (errors <= 20) begin
       $display("ERROR %0t: %s", $time, message);
+    end
+    if (stop_on_failure) begin
+      $display("TEST FAILED");
+      $fatal(1, "stopped at the first failed check (+stop_on_failure)");
     end
   endtask
 
