@@ -8,21 +8,28 @@ sed "s/^module $module\b/module ${module}_gate/" "$mutated" >"$work/gate.sv"
 packages=$(grep "_pkg\.sv$" rtl/cfec.f | tr '\n' ' ')
 
 # A proof gets 30 minutes of wall time, because CI runs it beside coverage and the tests. M46 and
-# M59 take 1.5 and 3 minutes alone and ran past 10 minutes there.
+# M59, the longest, take about two minutes and one minute alone.
 timeout_s=${EQUIV_TIMEOUT:-1800}
 
 # MATCHED SIGNALS
 # Every signal of the same name must match, by induction over two cycles.
+# Constant tables stay $bmux cells (memory -norom), because as ROMs mapped to mux trees they made
+# the M59 design more than twice as large. Combinational cells with the same inputs in both
+# copies are merged before the proof, so a matched signal that both copies drive through the
+# same logic is proven by construction and equiv_simple only searches the cones that differ.
+# Flops and $equiv cells are not merged, so the matched signals and their induction are unchanged.
 if [[ " $parameters " != *" --from-reset "* ]]; then
   cat >"$work/equiv.ys" <<SCRIPT
 read_slang -DSYNTHESIS $packages $work/gold.sv $work/gate.sv --top ${module}_gold --top ${module}_gate $parameters
 proc
-memory
+memory -norom
 memory_map
 opt_clean
 equiv_make ${module}_gold ${module}_gate equiv
 hierarchy -top equiv
 flatten
+opt_clean
+opt_merge t:* t:\$equiv t:\$*ff* t:\$*latch* %u %u %d
 opt_clean
 equiv_simple -seq 2
 equiv_induct -seq 2
@@ -61,10 +68,18 @@ setundef -zero
 setundef -undriven -zero
 write_aiger -zinit $work/miter.aig
 SCRIPT
+
+# The steps ahead of dprove are its own first steps, up to the 4-frame signal correspondence,
+# without its 1- and 2-frame rounds, which removed almost nothing on M46 and took two thirds of
+# its time. When the correspondence empties the miter of flops, dprove ends with a combinational
+# check and prints UNSATISFIABLE for a proof.
+reduce="dretime -m; lcorr; fraig; dretime; dc2; scorr -F 4"
 {
   timeout "$timeout_s" yosys -q "$work/equiv.ys" &&
-    timeout "$timeout_s" yosys-abc -c "read_aiger $work/miter.aig; strash; print_stats; dprove"
+    timeout "$timeout_s" yosys-abc -c "read_aiger $work/miter.aig; strash; print_stats; $reduce; dprove"
 } >"$work/equiv.log" 2>&1 || exit 1
 
 # A miter left without flops was emptied by the flow, which proves nothing
-grep -qP "lat = +[1-9]" "$work/equiv.log" && grep -q "^Networks are equivalent" "$work/equiv.log"
+grep -qP "lat = +[1-9]" "$work/equiv.log" || exit 1
+grep -q "^Networks are equivalent" "$work/equiv.log" ||
+  { grep -q "^The network has no latches" "$work/equiv.log" && grep -q "^UNSATISFIABLE" "$work/equiv.log"; }
