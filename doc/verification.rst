@@ -677,6 +677,14 @@ module every time the mutants run:
 * M59 changes ``>=`` to ``>`` in the N - T compare of the code context, where
   both branches give 0 when T equals N.
 
+A mutant run ends at its first failed check (the argument ``stop_on_failure``
+of ``tools/run_test.sh``), because a kill needs no more, while a surviving run
+is the whole test. The rows with a proof start first, because they take
+longest. ``dv/mutants/run_one.sh M46``, run from the top of the clone, runs one
+row alone and prints the same line as ``make mutants``. On a shared machine
+with two jobs, the 55 rows took 270 s of CPU time and ``make mutants`` 245 s.
+The proof of M46 takes about two thirds of both.
+
 Coverage
 --------
 
