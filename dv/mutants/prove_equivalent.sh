@@ -44,6 +44,8 @@ fi
 # reset included. A mutated reset value can leave internal signals different while idle, which
 # the matched-signal check cannot accept. Each submodule named with --blackboxed-module is cut
 # out: its outputs become inputs shared by both copies and its inputs are compared as outputs.
+# The miter compares every output bit. With -ignore_gold_x, the later setundef turned its test for
+# x into a test for 0, which hid every bit that is 0 in the original and 1 in the mutant.
 slang_options=${parameters/--from-reset/}
 cuts=$(grep -oP -- "--blackboxed-module \K\S+" <<<"$parameters" | sed 's/^/t:/' | tr '\n' ' ')
 sources=$(grep -vx "$original" rtl/cfec.f | tr '\n' ' ')
@@ -55,7 +57,7 @@ ${cuts:+expose -evert $cuts}
 memory
 memory_map
 opt
-miter -equiv -flatten -ignore_gold_x ${module}_gold ${module}_gate miter
+miter -equiv -flatten ${module}_gold ${module}_gate miter
 hierarchy -top miter
 opt -fast
 setundef -undriven -zero
