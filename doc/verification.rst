@@ -681,9 +681,9 @@ A mutant run ends at its first failed check (the argument ``stop_on_failure``
 of ``tools/run_test.sh``), because a kill needs no more, while a surviving run
 is the whole test. The rows with a proof start first, because they take
 longest. ``dv/mutants/run_one.sh M46``, run from the top of the clone, runs one
-row alone and prints the same line as ``make mutants``. On a shared machine
-with two jobs, the 55 rows took 270 s of CPU time and ``make mutants`` 245 s.
-The proof of M46 takes about two thirds of both.
+row alone and prints the same line as ``make mutants``. With two jobs on a
+shared machine, the 55 rows took 268 s of CPU time and ``make mutants`` 213 s.
+The proof of M46 took 136 s of that CPU time and ran for 195 s.
 
 Coverage
 --------
