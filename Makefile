@@ -10,7 +10,6 @@ PARAMS_decoder_only := -GENCODER=0
 PARAMS_no_tail      := -GTAIL=0
 CASE_DIR    := build/cases
 CASE_L      := 8
-CASE_JOBS   ?= 4
 PYTHON      ?= python3
 
 .PHONY: all lint test elab model cases mutants coverage formal budget fer fer-rtl tailsearch tailcap crosscheck synth synth-units gls pnr eqcheck eqcheck-units clean
@@ -103,30 +102,17 @@ fer-rtl: $(FER_HARNESS)
 
 # The cases are made once and kept until a generator changes
 CASE_STAMP   := $(CASE_DIR)/made
-CASE_SOURCES := Makefile dv/model/gen_cases.py $(wildcard dv/model/cfec_model/*.py dv/units/*/*.py)
+CASE_SOURCES := Makefile dv/model/make_cases.sh dv/model/gen_cases.py $(wildcard dv/model/cfec_model/*.py dv/units/*/*.py)
 
 cases: $(CASE_STAMP)
 
 $(CASE_STAMP): $(CASE_SOURCES)
-	@mkdir -p $(CASE_DIR)
-	$(PYTHON) dv/model/gen_cases.py --L $(CASE_L) --jobs $(CASE_JOBS) $(CASE_DIR)
-	$(PYTHON) dv/model/gen_cases.py --L 2 $(CASE_DIR)/l2 --case dci_noisy --case random --case back_to_back --case blind_random
-	$(PYTHON) dv/model/gen_cases.py --L 4 $(CASE_DIR)/l4 --case uci_noisy --case random --case equal_metric_tie --case seg_sizes
-	$(PYTHON) dv/units/core/gen_core_cases.py --out $(CASE_DIR)/core_cases.txt --count 20 --seed 7
-	$(PYTHON) dv/units/core/gen_core_cases.py --L 4 --out $(CASE_DIR)/core_cases_l4.txt --count 20 --seed 8
-	$(PYTHON) dv/units/core/gen_core_cases.py --L 8 --out $(CASE_DIR)/core_cases_l8.txt --count 20 --seed 9
-	$(PYTHON) dv/units/core/gen_core_cases.py --L 2 --out $(CASE_DIR)/core_tail_l2.txt --count 0 --tail 24 --seed 10
-	$(PYTHON) dv/units/core/gen_core_cases.py --L 8 --out $(CASE_DIR)/core_tail_l8.txt --count 0 --tail 24 --seed 11
-	$(PYTHON) dv/units/codecon/expected.py --seed 1 --out $(CASE_DIR)/codecon
-	$(PYTHON) dv/units/encoder/gen_vectors.py --out $(CASE_DIR)/encoder
-	$(PYTHON) dv/units/metric/gen_metric_cases.py --out $(CASE_DIR)/metric --seed 1
-	$(PYTHON) dv/units/decmem/gen_decmem_cases.py --L 2 --seed 1 --out $(CASE_DIR)/decmem_l2.txt
-	$(PYTHON) dv/units/decmem/gen_decmem_cases.py --L 8 --seed 2 --out $(CASE_DIR)/decmem_l8.txt
-	touch $@
+	+@PYTHON=$(PYTHON) dv/model/make_cases.sh $(CASE_DIR) $(CASE_L)
+	@touch $@
 
 # SIMULATION TESTS
 test: $(CASE_STAMP)
-	@dv/tests/run_list.sh dv/tests/tests.txt
+	+@dv/tests/run_list.sh dv/tests/tests.txt
 
 # SYNTHESIS LINT
 elab:
@@ -139,26 +125,17 @@ elab:
 
 # COVERAGE
 coverage: $(CASE_STAMP)
-	@PYTHON=$(PYTHON) dv/coverage/run.sh
+	+@PYTHON=$(PYTHON) dv/coverage/run.sh
 
 # MUTANTS
 mutants: $(CASE_STAMP)
-	@dv/mutants/run_mutants.sh dv/mutants/mutants.tsv
+	+@dv/mutants/run_mutants.sh dv/mutants/mutants.tsv
 
 # FORMAL
-# The proof files run side by side, FORMAL_JOBS at a time. Every .sby file sets a time-out, and a
+# Every task of a proof file runs as its own job on one core. Every .sby file sets a time-out, and a
 # proof that reaches it fails.
-FORMAL_JOBS ?= $(shell nproc)
-
 formal:
-	@mkdir -p build/formal; ls formal/*/*.sby | xargs -P $(FORMAL_JOBS) -I{} sh -c \
-	  'dir=build/formal/$$(basename {} .sby); rm -rf $$dir $$dir.rc; mkdir -p $$dir; \
-	   sby -f --prefix $$dir/run {} >$$dir.log 2>&1; echo $$? >$$dir.rc'; \
-	status=0; for job in formal/*/*.sby; do name=$$(basename $$job .sby); \
-	  if [ "$$(cat build/formal/$$name.rc 2>/dev/null)" = 0 ]; then echo "PASS formal_$$name"; \
-	  else echo "FAIL formal_$$name (see build/formal/$$name.log)"; status=1; fi; \
-	  rm -f build/formal/$$name.rc; \
-	done; exit $$status
+	+@formal/run.sh
 
 # SYNTHESIS
 SYNTH_DIR      := build/synth

@@ -79,7 +79,12 @@ while read -r name rest; do goals+=("run_$name"); done \
 } >"$graph"
 rm -f "$graph.body"
 
-make -k -j "$jobs" -f "$graph" all >"$out/logs/make.log" 2>&1 || status=1
+# Under a parent make given -j, the graph takes its slots from the parent's jobserver
+case " ${MAKEFLAGS:-} " in
+  *--jobserver-auth=* | *--jobserver-fds=*) parallel=() ;;
+  *) parallel=(-j "$jobs") ;;
+esac
+make -k "${parallel[@]}" -f "$graph" all >"$out/logs/make.log" 2>&1 || status=1
 
 # VERDICTS
 for build in "${!built[@]}"; do

@@ -2754,7 +2754,11 @@ def main():
     parser.add_argument("--leaves", choices=("fast", "single"), default="fast",
                         help="decoder schedule of the expected values")
     parser.add_argument("--jobs", type=int, default=1, help="cases built in parallel")
+    parser.add_argument("--list", action="store_true", help="print the case names and stop")
     options = parser.parse_args()
+    if options.list:
+        print("\n".join(ALL_CASES))
+        return
     os.makedirs(options.folder, exist_ok=True)
     names = options.case or list(ALL_CASES)
     if options.jobs > 1:

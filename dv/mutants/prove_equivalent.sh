@@ -20,7 +20,7 @@ timeout_s=${EQUIV_TIMEOUT:-1800}
 # Flops and $equiv cells are not merged, so the matched signals and their induction are unchanged.
 if [[ " $parameters " != *" --from-reset "* ]]; then
   cat >"$work/equiv.ys" <<SCRIPT
-read_slang -DSYNTHESIS $packages $work/gold.sv $work/gate.sv --top ${module}_gold --top ${module}_gate $parameters
+read_slang -DSYNTHESIS --threads 1 $packages $work/gold.sv $work/gate.sv --top ${module}_gold --top ${module}_gate $parameters
 proc
 memory -norom
 memory_map
@@ -50,7 +50,7 @@ slang_options=${parameters/--from-reset/}
 cuts=$(grep -oP -- "--blackboxed-module \K\S+" <<<"$parameters" | sed 's/^/t:/' | tr '\n' ' ')
 sources=$(grep -vx "$original" rtl/cfec.f | tr '\n' ' ')
 cat >"$work/equiv.ys" <<SCRIPT
-read_slang -DSYNTHESIS --ignore-assertions $sources $work/gold.sv $work/gate.sv --top ${module}_gold --top ${module}_gate $slang_options
+read_slang -DSYNTHESIS --threads 1 --ignore-assertions $sources $work/gold.sv $work/gate.sv --top ${module}_gold --top ${module}_gate $slang_options
 proc
 opt_clean
 ${cuts:+expose -evert $cuts}

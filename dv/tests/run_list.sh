@@ -6,8 +6,10 @@ jobs=${TEST_JOBS:-$(nproc)}
 mkdir -p build/logs
 results=build/logs/results_$(basename "$list" .txt).txt
 
-grep -v '^\s*#' "$list" | grep -v '^\s*$' |
-  xargs -P "$jobs" -L 1 tools/run_test.sh >"$results"
+# One job a test
+commands=build/logs/jobs_$(basename "$list" .txt).txt
+grep -v '^\s*#' "$list" | grep -v '^\s*$' | sed 's|^|tools/run_test.sh |' >"$commands"
+dv/run_jobs.sh "$commands" "${commands%.txt}.mk" "$jobs" >"$results"
 
 passed=0; failed=0; known_failed=0
 while read -r verdict name rest; do

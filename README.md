@@ -132,12 +132,14 @@ At L = 8 with tail mode off, unless stated.
 
 ## Building and testing
 
-The test command is `make lint model test elab mutants formal coverage`.
-`.ci/run` installs the Python packages of `dv/model/requirements.txt`, makes
-the cases once (`make cases`) and then runs these targets side by side on
-every core, and it ends with the count of passed and failed checks. The time
-it takes is given in [doc/verification.rst](doc/verification.rst) under "CI
-run".
+The test command is `make -j$(nproc) lint model test elab mutants formal
+coverage`. `.ci/run` installs the Python packages of
+`dv/model/requirements.txt` and runs `make cases` and these targets as
+sub-makes of one make graph, so that they share one jobserver and together
+never run more jobs than there are cores. Every test, mutant row, proof task,
+case generator call and coverage build or run is one job. It ends with the
+count of passed and failed checks. Its wall and CPU time are given in
+[doc/verification.rst](doc/verification.rst) under "CI run".
 
 | Target | What it runs |
 |---|---|
