@@ -12,8 +12,11 @@ done
 mkdir -p build/logs
 log=build/logs/$name.log
 limit=${TEST_TIMEOUT:-900}
-# One thread a simulation, because the test lists run one simulation per core
-timeout "$limit" poppy sim --threads 1 --build-threads 1 -f "$list" --top "$top" --seed "$seed" "${args[@]}" >"$log" 2>&1
+# One simulation thread, because the test lists run one simulation per core. The code builder
+# still takes a second thread for part of the run (see tools/README.rst).
+TIMEFORMAT='%R %U %S'
+{ time timeout "$limit" poppy sim --threads 1 --build-threads 1 -f "$list" --top "$top" --seed "$seed" "${args[@]}" \
+    >"$log" 2>&1; } 2>"build/logs/$name.time"
 rc=$?
 if [ $rc -eq 0 ] && grep -qE "TEST( [a-z_0-9]+)? PASSED" "$log" && ! grep -qE "TEST( [a-z_0-9]+)? FAILED" "$log"; then
   echo "PASS $name"
