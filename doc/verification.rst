@@ -494,23 +494,59 @@ of one expression for the prover and again as concurrent SVA for the
 simulator (``unit_sorter``, ``unit_rings_sva`` and ``unit_ownership_sva``).
 The induction invariants of the ring proof also run in ``unit_rings_sva``.
 
-=================== ============================ ================ ==========
-Proof               Engine                       Result           Wall time
-=================== ============================ ================ ==========
-``sorter``          SMT k-induction (Bitwuzla)   depth 6          20 s
-``rings`` prove     SMT k-induction (Bitwuzla)   depth 3          6 min 17 s
-``rings`` cover     SMT BMC (Bitwuzla)           7 covers by 22   74 s
-``llr_mem`` prove   SMT k-induction (Yices)      depth 2          72 s
-``llr_mem`` cover   SMT BMC (Yices)              2 covers at 3    33 s
-``decmem`` prove    PDR (ABC)                    unbounded        23 s
-``decmem`` cover    SMT BMC (Yices)              1 cover at 7     2 s
-=================== ============================ ================ ==========
+The tasks of each file can also be run one at a time, as
+``sby -f --prefix DIR/run FILE.sby TASK``:
+
+=================== ==================
+File                Tasks
+=================== ==================
+``sorter.sby``      ``prove``
+``rings.sby``       ``prove``, ``cover``
+``llr_mem.sby``     ``prove``, ``cover``
+``decmem.sby``      ``prove``, ``cover``
+=================== ==================
+
+Each task was timed on its own, pinned to one core, first with the other
+cores left to the rest of the machine and then with a CPU-heavy loop
+(``xz -9``) pinned to a second core, as on a loaded two-core CI machine:
+
+.. code-block:: sh
+
+   taskset -c 7 /usr/bin/time -f "%e %U %S %M" \
+     sby -f --prefix build/x/run formal/rings/rings.sby prove
+
+=================== ============================ ================ ======= ====== =========
+Task                Engine                       Result           Alone   Loaded Time-out
+=================== ============================ ================ ======= ====== =========
+``sorter`` prove    SMT k-induction (Bitwuzla)   depth 6          22 s    21 s   600 s
+``rings`` prove     SMT k-induction (Bitwuzla)   depth 3          631 s   715 s  900 s
+``rings`` cover     SMT BMC (Bitwuzla)           7 covers by 22   87 s    78 s   900 s
+``llr_mem`` prove   SMT k-induction (Yices)      depth 2          74 s    98 s   600 s
+``llr_mem`` cover   SMT BMC (Yices)              2 covers at 3    28 s    39 s   600 s
+``decmem`` prove    PDR (ABC)                    unbounded        12 s    19 s   600 s
+``decmem`` cover    SMT BMC (Yices)              1 cover at 7     3 s     3 s    600 s
+=================== ============================ ================ ======= ====== =========
 
 Every prove task in the table is unbounded, and the cover tasks show that
-each harness reaches the cases its properties speak about. The times are
-from one run of ``make formal`` with all files and tasks side by side, on
-8 cores shared with other work (load average 14 to 24). The target took
-377 s, which is the time of the ring proof.
+each harness reaches the cases its properties speak about. The machine is an
+8-core Xeon at 2.0 GHz shared with other work (load average 13 to 44 during
+the runs), so times differ by a few seconds from run to run. The CPU time is
+within 10% of the wall time in every task.
+
+Every task except the ring prove ends within a third of its time-out. The
+ring prove spends 600 s of its time in one induction step, which checks all
+56 assertions of the harness (the 23 properties, the 20 invariants and the 13
+queue checks) together. ``payloads_a`` takes about half of it, and each of
+the others between 1 and 30 s. ``payloads_a`` needs the write-back
+invariants in its step, and they need those of the fetch side, so a task
+that proves ``payloads_a`` must carry nearly the whole set, and a split into
+tasks that each stand on their own saves no time. The other engines we
+tried ran past 10 minutes: Yices and Boolector on the same step, Bitwuzla on
+the gate-level model (``--syn``) and ABC PDR. Checking the assertions in the
+cycle of their inputs (``chformal -assert -early``) and extra ``opt`` passes
+on the model did not shorten the step either. A shorter ring proof needs
+invariants whose induction step is cheaper, mainly for the payload writes in
+flight that ``payloads_a`` counts.
 
 Sorter
 ~~~~~~
@@ -909,8 +945,8 @@ Test, mutants and coverage start after the cases, and coverage ends the run.
 Against the earlier run of 685 s, the test list has grown from 165 to 201
 tests and coverage from 130 to 164 runs, with the mixed-traffic, ring-clear
 and reset tests, and the ring proof is now the induction on the default
-build. Under this load the ring proof takes about 13 minutes against 6 alone
-(see Proofs), and the mutant equivalence proofs of M46 and M59, which take
+build. Under this load the ring proof takes about 13 minutes (see Proofs for
+its time on one core), and the mutant equivalence proofs of M46 and M59, which take
 1.5 and 3 minutes alone, ran past their earlier 10-minute limit, which is
 now 30 minutes.
 

@@ -1,3 +1,6 @@
+[tasks]
+prove
+
 [options]
 timeout 600
 mode prove
