@@ -486,9 +486,10 @@ that runs the decoder:
 Proofs
 ------
 
-``make formal`` runs SymbiYosys on every ``formal/*/*.sby``, ``FORMAL_JOBS``
-files at a time (every core by default). Each file sets a time-out, and a
-time-out or an undecided proof fails the target. The harnesses read the RTL
+``make formal`` (``formal/run.sh``) runs SymbiYosys on every task of every
+``formal/*/*.sby`` as a job of its own, so that each task holds one core,
+and prints one verdict a task. Each file sets a time-out, and a time-out or
+an undecided proof fails the target. The harnesses read the RTL
 with ``-DSYNTHESIS``, so each property is written once as a clocked assertion
 of one expression for the prover and again as concurrent SVA for the
 simulator (``unit_sorter``, ``unit_rings_sva`` and ``unit_ownership_sva``).
@@ -912,52 +913,75 @@ properties, and each property was hit in these runs:
 CI run
 ------
 
-``.ci/run`` makes the cases first, beside ``make lint``, ``make model``,
-``make elab`` and ``make formal``, which do not read them. Once the cases are
-made, ``make coverage``, ``make test`` and ``make mutants`` start, and all
-targets run side by side on every core. Coverage takes longest, so the others
-run at a lower priority (``nice``), except the proofs, which run side by side.
-Every simulation of ``make test`` and ``make mutants`` runs on
-one thread, because the lists run one simulation per core. The cases are made
-once and kept until a generator changes.
+``.ci/run`` runs ``make cases`` and the CI targets as sub-makes of one make
+graph started with ``-j`` at the number of cores, and every target runs its
+work as jobs of a make graph of its own (``dv/run_jobs.sh``, and the job graph
+of ``dv/coverage/run.sh``). A sub-make started with ``-j`` from the graph
+takes its job slots from the graph's jobserver, so all targets together never
+run more jobs than there are cores. One job is one test, one mutant row, one
+proof task, one call of a case generator, or one coverage build or run. A
+target started alone runs its own graph on every core.
 
-One ``.ci/run`` from a fresh clone with an empty HOME took 1,397 s on 8
-cores, with 435 checks passed and none failed: 201 tests, 53 mutant runs,
-four proof files, 167 coverage checks, six lint runs, three synthesis-lint
-runs and the model's tests. Nothing else ran on the machine. The table gives
-each target's time within that run, from its start to its end.
+* ``make cases`` comes first, because test, mutants and coverage wait for
+  it. The cases of the top level go to eight generator calls, so that each
+  call sets up the model once.
+* Every target but ``make formal`` runs at a lower priority (``nice``). A
+  proof has a time-out, and the simulator runs a code builder on a second
+  thread beside each test (``tools/README.rst``), so one job a core still
+  left the proofs sharing their cores. The ring proof then reached its
+  900 s time-out in a CI run, and now takes 719 s there, as on a core of its
+  own.
+* ``.ci/run`` records the wall time and the CPU time (user and system) of
+  every target and prints them before the target's verdicts, with the total
+  at the end. The test runner keeps the times of each simulation in
+  ``build/logs/NAME.time``, and the coverage target those of each build and
+  run in ``build/coverage/times.txt``.
 
-==================== =============
-Target               In the CI run
-==================== =============
-``make cases``       110 s
-``make lint``        75 s
-``make model``       45 s
-``make elab``        27 s
-``make formal``      783 s
-``make test``        813 s
-``make mutants``     983 s
-``make coverage``    1,287 s
-whole ``.ci/run``    1,397 s
-==================== =============
+CPU time by target
+~~~~~~~~~~~~~~~~~~
 
-Test, mutants and coverage start after the cases, and coverage ends the run.
-Against the earlier run of 685 s, the test list has grown from 165 to 201
-tests and coverage from 130 to 164 runs, with the mixed-traffic, ring-clear
-and reset tests, and the ring proof is now the induction on the default
-build. Under this load the ring proof takes about 13 minutes (see Proofs for
-its time on one core), and the mutant equivalence proofs of M46 and M59, which take
-1.5 and 3 minutes alone, ran past their earlier 10-minute limit, which is
-now 30 minutes.
+The first column is the schedule of release 1.0, in which every target ran
+its own work on every core side by side. It was measured with
+``/usr/bin/time`` around each target, test, mutant row, proof file and
+coverage build step, in a run with other work on the same 8 cores, and its
+coverage target was measured in a separate run of ``make coverage`` at three
+jobs. The second column is the ``.ci/run`` of this schedule from a fresh
+clone with an empty HOME on 8 cores, with other work on the machine (load
+average about 12), from the times that ``.ci/run`` prints.
 
-Before this schedule, the targets ran one after another, and test and
-mutants each made the cases again. On the same shared machine ``make formal``
-took 155 s with its three proofs one after another, and ``make mutants`` 140 s.
-Run back to back on four jobs, the test list took 234 s and 808 s of CPU time
-with the simulator's default threads, and 164 s and 542 s with one thread a
-simulation. ``make coverage`` took 2,370 s on its three jobs, because each of
-its four top-level builds compiled one file at a time (about 1,140 s each),
-and unit runs at -O0 took up to 95 s.
+==================== ======================= =======================
+Target               Release 1.0 schedule    One jobserver
+==================== ======================= =======================
+``make cases``       463 s                   746 s
+``make lint``        74 s                    132 s
+``make model``       62 s                    105 s
+``make elab``        10 s                    14 s
+``make formal``      ring proof 615 to 700   974 s
+                     s, the rest 128 s
+``make test``        about 3,100 s           2,707 s
+``make mutants``     614 s                   304 s
+``make coverage``    11,650 s (builds 9,880  10,631 s
+                     s, runs 1,770 s)
+whole ``.ci/run``    about 16,600 s          15,613 s (260 minutes)
+==================== ======================= =======================
+
+The run of the second column passed 438 checks and failed none, and took
+3,221 s of wall time. Its coverage target took 2,737 s and set the end of
+the run, and the test target 2,266 s.
+
+The CPU time of one target differs by up to a third between runs on the
+shared machine, so the small targets are within that noise. The cases cost
+more because each of the 20 generator calls sets up the model again, where
+release 1.0 made all cases of the top level in one call with a pool of
+processes. The mutants cost less because a killed mutant's run ends at its
+first failed check and the equivalence proofs are shorter (see Mutants).
+
+The coverage builds are most of the CPU time. Each of the four top-level
+builds (L = 8 with and without the encoder and tail mode) took about 150 s
+to verilate and 1,700 s to compile, and the unit builds 60 to 330 s each.
+The test list is next: about two thirds of its CPU time is the simulator's
+code builder rather than the simulation (``tools/README.rst``), and the
+mixed-traffic tests take 30 to 65 s each.
 
 Frame-error rate of the RTL
 ---------------------------
@@ -1344,6 +1368,18 @@ weaknesses found by review or probe.
 
    * - Item
      - Reason
+   * - CPU time of a CI run
+     - One ``.ci/run`` takes about 260 minutes of CPU time (15,613 s on 8
+       cores, see CI run), against the 120 minutes that would let it pass
+       on a 2-core machine within 80 minutes of wall time. A 2-core run was
+       therefore not made. The coverage builds take 10,600 s of it and the
+       test list 2,700 s, two thirds of which is the simulator's code builder.
+   * - Margin of the ring proof
+     - The prove task of ``formal/rings`` takes 631 s alone on one core and
+       715 s with the other core of a pair loaded, against its 900 s time-out
+       (see Proofs). No split into tasks that stand on their own, and no
+       other engine, was faster. In CI it runs at a higher priority than the
+       other targets and took 719 s.
    * - Encoder throughput
      - One encode job runs at a time, and the next payload read waits for
        the previous write. At the top a DCI job takes 117 cycles and a UCI job

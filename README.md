@@ -88,6 +88,9 @@ item with its reason and best figure. In short:
 - Blind descriptor word 3 and the odd trailing codeword bit are not specified.
 - Margin of the tail entries: DL 60/864 loses 0.098 dB on one seed in the
   model, against the 0.1 dB limit.
+- CI: one `.ci/run` takes about 260 minutes of CPU time, mostly coverage
+  builds and the test list, so it does not yet fit a 2-core machine within
+  80 minutes, and the ring proof takes 631 to 715 s of its 900 s time-out.
 - Checks left out or limited: KLayout DRC of the GDS, the scope of the ring
   and memory ownership proofs, fork caps of 2 and 3 at the top level, the
   tail entry of block 0 in segmented jobs, encoder output against py3gpp at
