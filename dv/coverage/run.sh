@@ -100,6 +100,10 @@ while read -r name rest; do
   case $verdict in PASS*) ;; *) status=1 ;; esac
 done <"$out/runs.txt"
 cat "$out"/build/*.time "$out"/logs/*.time 2>/dev/null >"$out/times.txt"
+# CPU seconds (user and system) of every build step and run
+cat "$out"/build/*.cpu "$out"/logs/*.cpu 2>/dev/null >"$out/cpu.txt"
+awk '$2 ~ /^(verilate|runtime|compile)$/ { builds += $4 + $5; next } { runs += $4 + $5 }
+  END { printf "coverage CPU: builds %d s, runs %d s\n", builds, runs }' "$out/cpu.txt"
 echo "coverage builds and runs: $(($(date +%s) - start)) s"
 
 # MERGE AND REPORT

@@ -22,8 +22,10 @@ if [ "$(cat "$out/build/$build.status" 2>/dev/null)" != ok ]; then
 fi
 
 start=$(date +%s)
-timeout "$limit" "$out/build/$build/sim" +verilator+seed+"$seed" \
-  +verilator+coverage+file+"$data" "${plusargs[@]}" >"$log" 2>&1
+# The wall, user and system seconds of the run go to $name.cpu
+TIMEFORMAT="$name $build %R %U %S"
+{ time timeout "$limit" "$out/build/$build/sim" +verilator+seed+"$seed" \
+  +verilator+coverage+file+"$data" "${plusargs[@]}" >"$log" 2>&1; } 2>"$out/logs/$name.cpu"
 rc=$?
 echo "run $name $build $(($(date +%s) - start)) s" >"$out/logs/$name.time"
 if [ $rc -eq 0 ] && grep -qE "TEST( [a-z_0-9]+)? PASSED" "$log" &&
