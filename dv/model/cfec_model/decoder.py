@@ -7,6 +7,9 @@ from .schedule import (LEAF_INFO, LEAF_PC, LEAF_RATE0, LEAF_RATE1, LEAF_REP, LEA
 LLR_MAX = 127
 METRIC_MAX = 1023
 PC_REGISTER = 5
+METRIC_NONE = np.iinfo(np.int32).max
+KEY_NONE = np.iinfo(np.int64).max
+ROTATE_ONCE = np.roll(np.arange(PC_REGISTER), -1)
 
 
 class InvariantError(AssertionError):
@@ -25,10 +28,7 @@ def g_sum(a, b, bits):
 
 def gather(array, index):
     """array (B, L, ...) reordered along the path axis by index (B, L)."""
-    if array.ndim == 2:
-        return np.take_along_axis(array, index, axis=1)
-    shaped = index.reshape(index.shape + (1,) * (array.ndim - 2))
-    return np.take_along_axis(array, shaped, axis=1)
+    return array[np.arange(index.shape[0])[:, None], index]
 
 
 def select_survivors(metric, valid, paths, check=True):
@@ -38,22 +38,23 @@ def select_survivors(metric, valid, paths, check=True):
     """
     batch, count = metric.shape
     index = np.arange(count)
-    key = np.where(valid, metric.astype(np.int64) * count + index, np.iinfo(np.int64).max)
+    key = np.where(valid, metric.astype(np.int64) * count + index, KEY_NONE)
     order = np.argsort(key, axis=1, kind="stable")[:, :paths]
-    live = np.take_along_axis(valid, order, axis=1)
+    live = gather(valid, order)
     if check:
         # ranks counted from pairwise wins, the way the sorter does it
         ahead = (metric[:, None, :] < metric[:, :, None]) | (
             (metric[:, None, :] == metric[:, :, None]) & (index[None, None, :] < index[None, :, None]))
         rank = np.sum(ahead & valid[:, None, :], axis=2)
-        for slot in range(paths):
-            hit = (rank == slot) & valid
-            has = hit.any(axis=1)
-            if not np.array_equal(has, live[:, slot]):
+        hit = (rank[:, None, :] == np.arange(paths)[None, :, None]) & valid[:, None, :]
+        has = hit.any(axis=2)
+        count_wrong = (has != live).any(axis=0)
+        pick_wrong = (has & (np.argmax(hit, axis=2) != order)).any(axis=0)
+        wrong = np.flatnonzero(count_wrong | pick_wrong)
+        if wrong.size:
+            if count_wrong[wrong[0]]:
                 raise InvariantError("survivor count differs from rank selection")
-            chosen = np.argmax(hit, axis=1)
-            if not np.array_equal(chosen[has], order[has, slot]):
-                raise InvariantError("survivor differs from rank selection")
+            raise InvariantError("survivor differs from rank selection")
     return order, live
 
 
@@ -88,6 +89,8 @@ class FixedDecoder:
         self.left = [None] * (self.log2n + 1)
         self.left_ptr = [None] * (self.log2n + 1)
         self.identity = np.broadcast_to(np.arange(paths), (batch, paths)).copy()
+        self.rows = np.arange(batch)[:, None]
+        self.columns = np.arange(paths)[None, :]
         self.metric = np.zeros((batch, paths), dtype=np.int32)
         self.live = np.zeros((batch, paths), dtype=bool)
         self.live[:, 0] = True
@@ -115,8 +118,7 @@ class FixedDecoder:
         self.register = gather(self.register, parent)
 
     def _normalize(self):
-        big = np.iinfo(np.int32).max
-        low = np.min(np.where(self.live, self.metric, big), axis=1)
+        low = np.min(np.where(self.live, self.metric, METRIC_NONE), axis=1)
         self.metric = np.where(self.live, self.metric - low[:, None], 0)
         if self.check:
             live_metric = self.metric[self.live]
@@ -140,7 +142,7 @@ class FixedDecoder:
         if self.trace is not None:
             self.forks.append({"candidate": candidate, "valid": valid, "order": order,
                                "live": live})
-        self.metric = np.where(live, np.take_along_axis(candidate, order, axis=1), 0)
+        self.metric = np.where(live, gather(candidate, order), 0)
         self.live = live
         for name in state:
             state[name] = gather(state[name], parent)
@@ -166,7 +168,7 @@ class FixedDecoder:
                                "metric_in": self.metric.copy()}
 
         if kind == LEAF_PC:
-            self.register = np.roll(self.register, -1, axis=2)
+            self.register = self.register[:, :, ROTATE_ONCE]
             beta = self.register[:, :, :1].copy()
             if not leaf.tail:
                 penalty = np.where(beta[:, :, 0] != hard[:, :, 0], magnitude[:, :, 0], 0)
@@ -227,13 +229,14 @@ class FixedDecoder:
             steps = min(steps, cap)
         order = self._reliability_order(magnitude)[:, :, :steps]
         state = {"origin": origin, "beta": hard.copy(), "order": order, "magnitude": magnitude}
+        rows, columns = self.rows, self.columns
         for step in range(steps):
             position = state["order"][:, :, step]
-            weight = np.take_along_axis(state["magnitude"], position[:, :, None], axis=2)[:, :, 0]
+            weight = state["magnitude"][rows, columns, position]
             _, bit = self._fork(np.zeros_like(weight), weight, state)
-            position = state["order"][:, :, step:step + 1]
-            flipped = np.take_along_axis(state["beta"], position, axis=2) ^ bit[:, :, None]
-            np.put_along_axis(state["beta"], position, flipped, axis=2)
+            beta = state["beta"]
+            position = state["order"][:, :, step]
+            beta[rows, columns, position] = beta[rows, columns, position] ^ bit
         return state["beta"], state["origin"]
 
     def _spc(self, hard, magnitude, origin, cap=0):
@@ -241,12 +244,12 @@ class FixedDecoder:
         if cap:
             steps = min(steps, cap + 1)
         order = self._reliability_order(magnitude)[:, :, :steps]
-        least = order[:, :, :1]
-        least_weight = np.take_along_axis(magnitude, least, axis=2)[:, :, 0]
+        rows, columns = self.rows, self.columns
+        least = order[:, :, 0]
+        least_weight = magnitude[rows, columns, least]
         parity = np.bitwise_xor.reduce(hard, axis=2)
         beta = hard.copy()
-        np.put_along_axis(beta, least, (np.take_along_axis(beta, least, axis=2) ^ parity[:, :, None]),
-                          axis=2)
+        beta[rows, columns, least] = beta[rows, columns, least] ^ parity
 
         # parity step, one candidate per path
         penalty = np.where(parity != 0, least_weight, 0)
@@ -257,29 +260,33 @@ class FixedDecoder:
         state = {"origin": origin, "beta": beta, "order": order, "magnitude": magnitude,
                  "hard": hard}
         for step in range(1, steps):
-            position = state["order"][:, :, step:step + 1]
-            least = state["order"][:, :, :1]
-            weight = np.take_along_axis(state["magnitude"], position, axis=2)[:, :, 0]
-            least_weight = np.take_along_axis(state["magnitude"], least, axis=2)[:, :, 0]
-            least_flipped = (np.take_along_axis(state["beta"], least, axis=2)
-                             != np.take_along_axis(state["hard"], least, axis=2))[:, :, 0]
+            position = state["order"][:, :, step]
+            least = state["order"][:, :, 0]
+            weight = state["magnitude"][rows, columns, position]
+            least_weight = state["magnitude"][rows, columns, least]
+            least_flipped = (state["beta"][rows, columns, least]
+                             != state["hard"][rows, columns, least])
             flip_cost = weight + np.where(least_flipped, -least_weight, least_weight)
             _, bit = self._fork(np.zeros_like(weight), flip_cost, state)
-            position = state["order"][:, :, step:step + 1]
-            least = state["order"][:, :, :1]
+            beta = state["beta"]
+            position = state["order"][:, :, step]
+            least = state["order"][:, :, 0]
             for where in (position, least):
-                flipped = np.take_along_axis(state["beta"], where, axis=2) ^ bit[:, :, None]
-                np.put_along_axis(state["beta"], where, flipped, axis=2)
+                beta[rows, columns, where] = beta[rows, columns, where] ^ bit
         return state["beta"], state["origin"]
 
     def _advance_register(self, leaf, u):
-        kinds = self.kinds[leaf.first:leaf.first + leaf.size]
-        register = self.register
-        for offset in range(leaf.size):
-            register = np.roll(register, -1, axis=2)
-            if kinds[offset] == INFO:
-                register[:, :, 0] ^= u[:, :, offset]
-        self.register = register
+        # Bit k of the leaf enters after k + 1 turns, so it lands on cell (k + 1) mod 5 of the
+        # register as it was, and the turns of the whole leaf are applied once at the end
+        size = leaf.size
+        info = np.asarray(self.kinds[leaf.first:leaf.first + size]) == INFO
+        rounds = -(-(size + 1) // PC_REGISTER)
+        lanes = np.zeros(u.shape[:2] + (rounds * PC_REGISTER,), dtype=u.dtype)
+        lanes[:, :, 1:size + 1] = np.where(info, u[:, :, :size], 0)
+        register = self.register.copy()
+        register ^= np.bitwise_xor.reduce(lanes.reshape(u.shape[:2] + (rounds, PC_REGISTER)),
+                                          axis=2)
+        self.register = register[:, :, (np.arange(PC_REGISTER) + size) % PC_REGISTER]
 
     def _record(self, leaf, origin, u):
         self.history.append((leaf.first, leaf.size, origin, u.astype(np.uint8)))
@@ -328,7 +335,7 @@ class FixedDecoder:
         index = self.identity.copy()
         for first, size, origin, bits in reversed(self.history):
             u[:, :, first:first + size] = gather(bits, index)
-            index = np.take_along_axis(origin, index, axis=1)
+            index = gather(origin, index)
         if self.check:
             encoded = polar_transform(u)
             mismatch = np.any(encoded != root, axis=2) & self.live
