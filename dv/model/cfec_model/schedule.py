@@ -22,6 +22,8 @@ TAIL_RULES = (TAIL_SPLIT, TAIL_WHOLE)
 TAIL_RULES_ALL = TAIL_RULES + (TAIL_SPLIT_S,)
 TAIL_RULE = TAIL_WHOLE
 
+_SCHEDULES = {}
+
 
 @dataclass(frozen=True)
 class Leaf:
@@ -67,6 +69,18 @@ def build_schedule(kinds, fast=True, tail_t=0, tail_s=(), tail_rule=TAIL_RULE, l
     if tail_rule not in TAIL_RULES_ALL:
         raise ValueError(tail_rule)
     kinds = np.asarray(kinds)
+
+    # The leaves keep the types of tail_t and fork_cap, so these are part of the key
+    key = (kinds.dtype.str, kinds.tobytes(), bool(fast), type(tail_t), tail_t,
+           frozenset(int(s) for s in tail_s), tail_rule, bool(large_tail), bool(frozen_in_list),
+           type(fork_cap), fork_cap)
+    if key not in _SCHEDULES:
+        _SCHEDULES[key] = tuple(_walk_schedule(kinds, fast, tail_t, tail_s, tail_rule, large_tail,
+                                               frozen_in_list, fork_cap))
+    return list(_SCHEDULES[key])
+
+
+def _walk_schedule(kinds, fast, tail_t, tail_s, tail_rule, large_tail, frozen_in_list, fork_cap):
     n = len(kinds)
     boundary = n - tail_t
     special = set(int(s) for s in tail_s)
