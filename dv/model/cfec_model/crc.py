@@ -35,12 +35,16 @@ _MATRICES = {}
 def _crc_matrix(width, length):
     key = (width, length)
     if key not in _MATRICES:
+        # Row i is the CRC of a one at bit i. The register after that one is the polynomial,
+        # and each of the width - 1 - i zeros after it is one more step of the register.
+        mask = (1 << length) - 1
+        poly = POLYNOMIALS[length] & mask
+        top = 1 << (length - 1)
         rows = np.zeros((width, length), dtype=np.int64)
-        unit = np.zeros(width, dtype=np.int8)
-        for i in range(width):
-            unit[:] = 0
-            unit[i] = 1
-            rows[i] = crc_bits(unit, length)
+        register = poly
+        for i in reversed(range(width)):
+            rows[i] = [(register >> (length - 1 - j)) & 1 for j in range(length)]
+            register = ((register << 1) & mask) ^ (poly if register & top else 0)
         _MATRICES[key] = rows
     return _MATRICES[key]
 
