@@ -16,7 +16,8 @@ from cfec_model.encoder import codeword_llrs, encode
 from cfec_model.job import (RING_BLIND, RING_ENCODE, ST_CAND_ERR, ST_CRC_FAIL,
                             ST_DESC_READ_ERR, ST_LLR_READ_ERR, ST_OK, ST_PARAM_ERR,
                             ST_TABLE_ERR, ST_WRITE_ERR, Job, Registers, Result, TailEntry,
-                            blind_search, decode_blocks, decode_job, encode_job, job_precheck)
+                            blind_search, decode_blocks, decode_job, decode_jobs, encode_job,
+                            job_precheck)
 from cfec_model.ratematch import scale_llrs
 from cfec_model.schedule import (LEAF_INFO, LEAF_NAMES, LEAF_PC, LEAF_RATE0, LEAF_RATE1, LEAF_REP,
                                  LEAF_SPC, build_schedule)
@@ -152,6 +153,7 @@ def expected_results(case, paths, fast=True):
     outcome, drops = stream_outcomes(case.jobs, prestatus, registers.stream_timeout != 0)
     case.stream_drops = drops
     results = []
+    decodes = []
     for number, job in enumerate(case.jobs):
         kinds = [fault[0] for fault in job.faults]
         if prestatus[number] == "desc_read":
@@ -173,10 +175,15 @@ def expected_results(case, paths, fast=True):
         if "llr_read" in kinds and not job.src_stream:
             results.append(Result(status=ST_LLR_READ_ERR))
             continue
-        result = decode_job(job, registers, paths, fast=fast)
-        if result.status == ST_OK and "payload_write" in kinds:
+        results.append(None)
+        decodes.append(number)
+
+    # decode jobs
+    decoded = decode_jobs([case.jobs[number] for number in decodes], registers, paths, fast=fast)
+    for number, result in zip(decodes, decoded):
+        if result.status == ST_OK and case.jobs[number].has_fault("payload_write"):
             result = Result(status=ST_WRITE_ERR)
-        results.append(result)
+        results[number] = result
     case.expected = results
     return results
 

@@ -104,28 +104,44 @@ class Result:
 def decode_blocks(params, channel_llrs, paths, rnti_table, fast=False, tail=None, check=True,
                   trace=False):
     """Decode each code block of a job from its 6-bit LLRs in arrival order."""
+    return decode_frames(params, [channel_llrs], paths, rnti_table, fast=fast, tail=tail,
+                         check=check, trace=trace)[0]
+
+
+def decode_frames(params, channels, paths, rnti_table, fast=False, tail=None, check=True,
+                  trace=False):
+    """decode_blocks of several frames of one code, decoded side by side.
+
+    Every frame is decoded as it would be alone, because the decoder keeps the
+    frames of a batch apart. A trace covers the whole batch and is handed out
+    with the outcomes of the first frame only.
+    """
     construction = construct(params)
     tail_t, tail_s = (tail.t, tail.s) if tail is not None else (0, ())
     forks = tail.forks if tail is not None else 0
     decoder = FixedDecoder(construction, paths, fast=fast, tail_t=tail_t, tail_s=tail_s,
                            check=check, fork_cap=forks)
-    outcomes = []
+    frames = [[] for _ in channels]
     for block in range(params.blocks):
-        piece = channel_llrs[block * params.e_block:(block + 1) * params.e_block]
-        buffer = recover(piece, params.n, params.mode, params.link)
+        buffers = np.stack([
+            recover(channel[block * params.e_block:(block + 1) * params.e_block], params.n,
+                    params.mode, params.link) for channel in channels])
         decoder.trace = [] if trace else None
-        result = decoder.decode(buffer[None, :])
+        result = decoder.decode(buffers)
         passed, rnti_index, rnti_value, payload = check_paths(
-            construction, result["u"][0], rnti_table, block)
-        choice = int(select_path(passed, result["live"][0], result["metric"][0]))
-        outcomes.append({"passed": passed, "live": result["live"][0],
-                         "metric": result["metric"][0], "choice": choice,
-                         "rnti_index": rnti_index, "rnti_value": rnti_value,
-                         "payload": payload, "u": result["u"][0], "stats": dict(decoder.stats),
-                         "channel": buffer, "construction": construction,
-                         "schedule": decoder.schedule, "trace": decoder.trace})
+            construction, result["u"], rnti_table, block)
+        choice = select_path(passed, result["live"], result["metric"])
+        stats = dict(decoder.stats)
+        for frame, outcomes in enumerate(frames):
+            outcomes.append({"passed": passed[frame], "live": result["live"][frame],
+                             "metric": result["metric"][frame], "choice": int(choice[frame]),
+                             "rnti_index": rnti_index[frame], "rnti_value": rnti_value[frame],
+                             "payload": payload[frame], "u": result["u"][frame],
+                             "stats": dict(stats), "channel": buffers[frame],
+                             "construction": construction, "schedule": decoder.schedule,
+                             "trace": decoder.trace if frame == 0 else None})
         decoder.stats = {"fork_steps": 0, "leaves": 0}
-    return outcomes
+    return frames
 
 
 def blind_count(job):
@@ -167,11 +183,8 @@ def candidate_precheck(candidate):
     return None
 
 
-def decode_job(job, registers, paths, fast=False, supported_tail=True,
-               supported_segmentation=True, check=True, trace=False):
-    status = job_precheck(job, supported_tail, supported_segmentation)
-    if status is not None:
-        return Result(status=status)
+def decode_inputs(job, registers):
+    """Code, scaled LLRs, tail entry and RNTI table of a decode job."""
     params = code_params(job.link, job.a, job.e)
     if job.scale_ovr:
         factor, shift = job.factor, job.shift
@@ -180,8 +193,44 @@ def decode_job(job, registers, paths, fast=False, supported_tail=True,
     channel = scale_llrs(job.llrs, factor, shift)
     tail = registers.tail[job.tail_idx] if job.tail_en else None
     table = registers.rnti_table(job.rnti_mask) if job.link == LINK_DL else None
+    return params, channel, tail, table
+
+
+def decode_job(job, registers, paths, fast=False, supported_tail=True,
+               supported_segmentation=True, check=True, trace=False):
+    status = job_precheck(job, supported_tail, supported_segmentation)
+    if status is not None:
+        return Result(status=status)
+    params, channel, tail, table = decode_inputs(job, registers)
     outcomes = decode_blocks(params, channel, paths, table, fast=fast, tail=tail, check=check,
                              trace=trace)
+    return job_result(job, params, outcomes)
+
+
+def decode_jobs(jobs, registers, paths, fast=False, check=True):
+    """decode_job of every job, with the jobs of one code, tail entry and RNTI table decoded
+    side by side."""
+    results = [None] * len(jobs)
+    groups = {}
+    for number, job in enumerate(jobs):
+        status = job_precheck(job)
+        if status is not None:
+            results[number] = Result(status=status)
+            continue
+        params, channel, tail, table = decode_inputs(job, registers)
+        entry = None if tail is None else (tail.t, tuple(tail.s), tail.forks)
+        key = (params, entry, None if table is None else tuple(table))
+        groups.setdefault(key, (params, tail, table, []))[3].append((number, channel))
+    for params, tail, table, members in groups.values():
+        frames = decode_frames(params, [channel for _, channel in members], paths, table,
+                               fast=fast, tail=tail, check=check)
+        for (number, _), outcomes in zip(members, frames):
+            results[number] = job_result(jobs[number], params, outcomes)
+    return results
+
+
+def job_result(job, params, outcomes):
+    """Completion of a decode job from the outcomes of its code blocks."""
     if any(outcome["choice"] < 0 for outcome in outcomes):
         return Result(status=ST_CRC_FAIL, blocks=outcomes)
 
@@ -224,6 +273,7 @@ def blind_search(job, registers, paths, fast=False, check=True):
     table_fault = job.fault("table_read")
     first_bad = int(table_fault[0]) if table_fault is not None else len(job.candidates)
     entries = []
+    decodes = {}
     for index, candidate in enumerate(job.candidates):
         if index >= first_bad:
             entries.append(Result(status=ST_TABLE_ERR))
@@ -234,10 +284,13 @@ def blind_search(job, registers, paths, fast=False, check=True):
         if status is not None:
             entries.append(Result(status=status))
             continue
-        decode = Job(link=LINK_DL, a=candidate.a, e=candidate.e, rnti_mask=job.rnti_mask,
-                     scale_ovr=job.scale_ovr, factor=job.factor, shift=job.shift,
-                     tail_en=job.tail_en, tail_idx=job.tail_idx, llrs=candidate.llrs)
-        entries.append(decode_job(decode, registers, paths, fast=fast, check=check))
+        entries.append(None)
+        decodes[index] = Job(link=LINK_DL, a=candidate.a, e=candidate.e, rnti_mask=job.rnti_mask,
+                             scale_ovr=job.scale_ovr, factor=job.factor, shift=job.shift,
+                             tail_en=job.tail_en, tail_idx=job.tail_idx, llrs=candidate.llrs)
+    decoded = decode_jobs(list(decodes.values()), registers, paths, fast=fast, check=check)
+    for index, result in zip(decodes, decoded):
+        entries[index] = result
 
     passed = sum(entry.status == ST_OK for entry in entries)
     status = ST_OK
@@ -249,4 +302,5 @@ def blind_search(job, registers, paths, fast=False, check=True):
 
 
 __all__ = ["Job", "Registers", "Result", "TailEntry", "blind_search", "decode_job", "encode_job",
-           "decode_blocks", "job_precheck", "candidate_precheck", "STATUS_OK", "STATUS_CRC_FAIL"]
+           "decode_blocks", "decode_frames", "decode_jobs", "job_precheck", "candidate_precheck",
+           "STATUS_OK", "STATUS_CRC_FAIL"]
