@@ -1763,17 +1763,45 @@ def slot_matters(kinds, tail, slot):
             != build_schedule(kinds, tail_t=tail.t, tail_s=others + (index,)))
 
 
+def search_frames(case, rng, code, rnti, snr, entries, paths, attempts, take):
+    """Draws up to attempts frames of a code and hands each to take, with whether its record
+    differs between the entries, until take returns True.
+
+    The frames are drawn and decoded in batches. The generator is then set back to its state
+    before the first frame not handed over, where a search of one frame at a time leaves it.
+    """
+    drawn, batch = 0, 8
+    while drawn < attempts:
+        states, frames = [], []
+        for _ in range(min(batch, attempts - drawn)):
+            states.append(rng.bit_generator.state)
+            frames.append(build_job(rng, *code, rnti=rnti, snr=snr, tail_en=1,
+                                    tail_idx=entries[0]))
+        drawn += len(frames)
+        records = [set() for _ in frames]
+        for entry in entries:
+            results = decode_jobs([replace(job, tail_idx=entry) for job, _ in frames],
+                                  case.registers, paths, fast=case.fast)
+            for record, result in zip(records, results):
+                record.add(result_key(result))
+        for index, ((job, payload), record) in enumerate(zip(frames, records)):
+            if take(job, payload, len(record) > 1):
+                if index + 1 < len(frames):
+                    rng.bit_generator.state = states[index + 1]
+                return
+        batch = min(2 * batch, 32)
+
+
 def pick_frames(case, rng, code, rnti, snr, count, entries, paths, attempts=60):
     """Frames of a code whose records differ between some of the entries, topped up with
     frames whose records do not."""
     differing, alike = [], []
-    for attempt in range(attempts):
-        job, payload = build_job(rng, *code, rnti=rnti, snr=snr, tail_en=1, tail_idx=entries[0])
-        outcomes = {result_key(decode_job(replace(job, tail_idx=entry), case.registers, paths,
-                                          fast=case.fast)) for entry in entries}
-        (differing if len(outcomes) > 1 else alike).append((job, payload))
-        if len(differing) >= count - 1 and len(differing) + len(alike) >= count:
-            break
+
+    def take(job, payload, differs):
+        (differing if differs else alike).append((job, payload))
+        return len(differing) >= count - 1 and len(differing) + len(alike) >= count
+
+    search_frames(case, rng, code, rnti, snr, entries, paths, attempts, take)
     frames = differing[:count]
     return frames + alike[:count - len(frames)], min(len(differing), count)
 
@@ -1862,16 +1890,15 @@ FORK_PLAN = (
 def pick_capped_frames(case, rng, code, rnti, snr, entries, paths, wanted, plain, attempts):
     """Frames of a code for which some FORKS value changes the record, and plain frames."""
     differing, alike = [], []
-    for attempt in range(attempts):
-        if len(differing) >= wanted and len(alike) >= plain:
-            break
-        job, payload = build_job(rng, *code, rnti=rnti, snr=snr, tail_en=1, tail_idx=entries[0])
-        outcomes = {result_key(decode_job(replace(job, tail_idx=entry), case.registers, paths,
-                                          fast=case.fast)) for entry in entries}
-        if len(outcomes) > 1 and len(differing) < wanted:
+
+    def take(job, payload, differs):
+        if differs and len(differing) < wanted:
             differing.append((job, payload))
-        elif len(outcomes) == 1 and len(alike) < plain:
+        elif not differs and len(alike) < plain:
             alike.append((job, payload))
+        return len(differing) >= wanted and len(alike) >= plain
+
+    search_frames(case, rng, code, rnti, snr, entries, paths, attempts, take)
     return differing, alike
 
 
