@@ -16,7 +16,7 @@ from cfec_model.encoder import codeword_llrs, encode
 from cfec_model.job import (RING_BLIND, RING_ENCODE, ST_CAND_ERR, ST_CRC_FAIL,
                             ST_DESC_READ_ERR, ST_LLR_READ_ERR, ST_OK, ST_PARAM_ERR,
                             ST_TABLE_ERR, ST_WRITE_ERR, Job, Registers, Result, TailEntry,
-                            blind_search, decode_blocks, decode_job, decode_jobs, encode_job,
+                            blind_search, decode_frames, decode_job, decode_jobs, encode_job,
                             job_precheck)
 from cfec_model.ratematch import scale_llrs
 from cfec_model.schedule import (LEAF_INFO, LEAF_NAMES, LEAF_PC, LEAF_RATE0, LEAF_RATE1, LEAF_REP,
@@ -138,6 +138,29 @@ def make_loop(case, rng, link, a, e, rnti=0, src_stream=0, stream_tag=0, magnitu
 
 def program_rnti(case, entry, value, enable=True):
     case.registers.rnti[entry] = (value, enable)
+
+
+def search_draws(rng, attempts, draw, judge, take):
+    """Hands each of up to attempts draws to take, with its verdict, until take returns True.
+
+    draw(attempt) takes one item from rng alone, and judge gives the verdicts of a list of
+    items. The items are drawn and judged in batches, because the decoder is far faster on a
+    batch of frames. The generator is then set back to its state before the first item not
+    handed over, where a search of one item at a time leaves it.
+    """
+    drawn, batch = 0, 8
+    while drawn < attempts:
+        states, items = [], []
+        for _ in range(min(batch, attempts - drawn)):
+            states.append(rng.bit_generator.state)
+            items.append(draw(drawn + len(items)))
+        drawn += len(items)
+        for index, (item, verdict) in enumerate(zip(items, judge(items))):
+            if take(item, verdict):
+                if index + 1 < len(items):
+                    rng.bit_generator.state = states[index + 1]
+                return
+        batch = min(2 * batch, 32)
 
 
 # EXPECTED VALUES
@@ -1596,22 +1619,30 @@ def case_tail_blind(case, rng, paths):
     case.registers.tail[3] = tail_slots(64, slots, forks=1)
     case.registers.tail[4] = tail_slots(64, slots)
     found, kept = 0, []
-    for attempt in range(300):
-        candidate = blind_candidate(rng, 40, 432, rntis[attempt % 4], snr=-7.0,
-                                    note="A=40 E=432 Es/N0 -7.0 dB")
-        probe = Job(link=LINK_DL, a=40, e=432, tail_en=1, llrs=candidate[0].llrs)
-        capped = result_key(decode_job(replace(probe, tail_idx=3), case.registers, paths,
-                                       fast=case.fast))
-        uncapped = result_key(decode_job(replace(probe, tail_idx=4), case.registers, paths,
-                                         fast=case.fast))
-        if capped != uncapped and found < 3:
+
+    def draw(attempt):
+        return blind_candidate(rng, 40, 432, rntis[attempt % 4], snr=-7.0,
+                               note="A=40 E=432 Es/N0 -7.0 dB")
+
+    def judge(candidates):
+        probes = [Job(link=LINK_DL, a=40, e=432, tail_en=1, llrs=candidate.llrs)
+                  for candidate, _ in candidates]
+        capped, uncapped = (decode_jobs([replace(probe, tail_idx=index) for probe in probes],
+                                        case.registers, paths, fast=case.fast)
+                            for index in (3, 4))
+        return [result_key(one) != result_key(two) for one, two in zip(capped, uncapped)]
+
+    def take(candidate, differs):
+        nonlocal found
+        if differs and found < 3:
             candidate[0].note += ", FORKS 1 changes the entry"
             kept.append(candidate)
             found += 1
-        elif capped == uncapped and len(kept) - found < 2:
+        elif not differs and len(kept) - found < 2:
             kept.append(candidate)
-        if found == 3 and len(kept) == 5:
-            break
+        return found == 3 and len(kept) == 5
+
+    search_draws(rng, 300, draw, judge, take)
     if found == 0:
         raise RuntimeError("tail_blind: FORKS 1 changes no candidate")
     add_tail_blind(case, kept, 105, tail_en=1, tail_idx=3)
@@ -1765,31 +1796,20 @@ def slot_matters(kinds, tail, slot):
 
 def search_frames(case, rng, code, rnti, snr, entries, paths, attempts, take):
     """Draws up to attempts frames of a code and hands each to take, with whether its record
-    differs between the entries, until take returns True.
+    differs between the entries, until take returns True."""
+    def draw(attempt):
+        return build_job(rng, *code, rnti=rnti, snr=snr, tail_en=1, tail_idx=entries[0])
 
-    The frames are drawn and decoded in batches. The generator is then set back to its state
-    before the first frame not handed over, where a search of one frame at a time leaves it.
-    """
-    drawn, batch = 0, 8
-    while drawn < attempts:
-        states, frames = [], []
-        for _ in range(min(batch, attempts - drawn)):
-            states.append(rng.bit_generator.state)
-            frames.append(build_job(rng, *code, rnti=rnti, snr=snr, tail_en=1,
-                                    tail_idx=entries[0]))
-        drawn += len(frames)
+    def judge(frames):
         records = [set() for _ in frames]
         for entry in entries:
             results = decode_jobs([replace(job, tail_idx=entry) for job, _ in frames],
                                   case.registers, paths, fast=case.fast)
             for record, result in zip(records, results):
                 record.add(result_key(result))
-        for index, ((job, payload), record) in enumerate(zip(frames, records)):
-            if take(job, payload, len(record) > 1):
-                if index + 1 < len(frames):
-                    rng.bit_generator.state = states[index + 1]
-                return
-        batch = min(2 * batch, 32)
+        return [len(record) > 1 for record in records]
+
+    search_draws(rng, attempts, draw, judge, lambda frame, differs: take(*frame, differs))
 
 
 def pick_frames(case, rng, code, rnti, snr, count, entries, paths, attempts=60):
@@ -1966,11 +1986,13 @@ def case_tail_forks(case, rng, paths):
                   + ["capped spc %d" % size for size in (4, 8, 16, 32, 64)])
 
 
-def block_outcomes(case, job, tail, paths):
-    """Per-block decode of a segmented job with the given entry, or None for no tail mode."""
-    params = code_params(job.link, job.a, job.e)
-    channel = scale_llrs(job.llrs, case.registers.scale_factor, case.registers.scale_shift)
-    return params, decode_blocks(params, channel, paths, None, fast=case.fast, tail=tail)
+def block_outcomes(case, jobs, tail, paths):
+    """Per-block decodes of segmented jobs of one code with the given entry, or None for no
+    tail mode."""
+    params = code_params(jobs[0].link, jobs[0].a, jobs[0].e)
+    channels = [scale_llrs(job.llrs, case.registers.scale_factor, case.registers.scale_shift)
+                for job in jobs]
+    return params, decode_frames(params, channels, paths, None, fast=case.fast, tail=tail)
 
 
 def joined_key(params, blocks):
@@ -1999,26 +2021,33 @@ def case_tail_segmented(case, rng, paths):
     for number, (code, index, snr) in enumerate(SEGMENT_PLAN):
         tail = case.registers.tail[index]
         kept = {"block 0 fails": 0, "block 1 fails": 0, "both pass": 0}
-        for attempt in range(120):
-            if all(kept.values()) and sum(kept.values()) >= 4:
-                break
-            job, payload = build_job(rng, *code, snr=snr, tail_en=1, tail_idx=index)
-            params, tailed = block_outcomes(case, job, tail, paths)
+
+        def draw(attempt):
+            return build_job(rng, *code, snr=snr, tail_en=1, tail_idx=index)
+
+        def judge(frames):
+            return block_outcomes(case, [job for job, _ in frames], tail, paths)[1]
+
+        def take(frame, tailed):
+            job, payload = frame
             passed = [block["choice"] >= 0 for block in tailed]
             kind = ("both pass" if all(passed) else "block 0 fails" if not passed[0]
                     else "block 1 fails" if passed == [True, False] else None)
-            if kind is None or (kept[kind] and sum(kept.values()) >= 4) or kept[kind] >= 2:
-                continue
-            _, plain = block_outcomes(case, job, None, paths)
-            full = joined_key(params, tailed)
-            for block in (0, 1):
-                mixed = [tailed[k] if k == block else plain[k] for k in (0, 1)]
-                if joined_key(params, mixed) != full:
-                    shown["block %d" % (1 - block)] += 1
-            add_job(case, job, payload)
-            job.note = tail_note(job, case.registers, snr) + ", " + kind
-            kept[kind] += 1
-            counts[kind] += 1
+            skip = kind is None or (kept[kind] and sum(kept.values()) >= 4) or kept[kind] >= 2
+            if not skip:
+                params, (plain,) = block_outcomes(case, [job], None, paths)
+                full = joined_key(params, tailed)
+                for block in (0, 1):
+                    mixed = [tailed[k] if k == block else plain[k] for k in (0, 1)]
+                    if joined_key(params, mixed) != full:
+                        shown["block %d" % (1 - block)] += 1
+                add_job(case, job, payload)
+                job.note = tail_note(job, case.registers, snr) + ", " + kind
+                kept[kind] += 1
+                counts[kind] += 1
+            return all(kept.values()) and sum(kept.values()) >= 4
+
+        search_draws(rng, 120, draw, judge, take)
 
         # flipped LLRs fail a block whatever the noise
         job = make_job(case, rng, *code, snr=snr + 3.0, tail_en=1, tail_idx=index)
@@ -2031,7 +2060,7 @@ def case_tail_segmented(case, rng, paths):
         job.note = tail_note(job, case.registers, snr + 3.0) + (
             ", one block of the code of A=%d E=%d" % (code[1], code[2]))
     assert_segmented(case, lambda job: "one block" not in job.note)
-    results = [decode_job(job, case.registers, paths, fast=case.fast) for job in case.jobs]
+    results = decode_jobs(case.jobs, case.registers, paths, fast=case.fast)
     failed = sum(result.status == ST_CRC_FAIL for result in results)
     case.notes.append("noisy jobs: %s" % ", ".join("%d %s" % (count, kind)
                                                    for kind, count in counts.items()))
