@@ -1671,6 +1671,14 @@ def entry_outcome(case, job, tail, paths):
                                  fast=case.fast))
 
 
+def entry_outcomes(case, jobs, entries, paths):
+    """Records of tail-mode jobs, each decoded with entries[index] in place of its entry."""
+    registers = replace(case.registers, tail=list(case.registers.tail))
+    for index, tail in entries.items():
+        registers.tail[index] = tail
+    return [result_key(result) for result in decode_jobs(jobs, registers, paths, fast=case.fast)]
+
+
 def swap_word(base, other, word):
     """Entry base with one of its five registers taken from entry other."""
     def slots_of(tail):
@@ -1880,16 +1888,18 @@ def case_tail_s_tables(case, rng, paths):
             slot_used, slot_unused))
 
     # records that the S table or the S on a frozen bit changes
-    changed = frozen_changed = 0
-    for job in case.jobs:
-        tail = case.registers.tail[job.tail_idx]
-        own = entry_outcome(case, job, tail, paths)
-        if own != entry_outcome(case, job, tail_slots(tail.t, ()), paths):
-            changed += 1
-        if job.tail_idx in frozen_slots:
-            rest = [(index, valid and slot != frozen_slots[job.tail_idx])
-                    for slot, (index, valid) in enumerate(tail.slots)]
-            frozen_changed += own != entry_outcome(case, job, tail_slots(tail.t, rest), paths)
+    tails = case.registers.tail
+    bare = {job.tail_idx: tail_slots(tails[job.tail_idx].t, ()) for job in case.jobs}
+    own = entry_outcomes(case, case.jobs, {}, paths)
+    changed = sum(one != two for one, two in zip(own, entry_outcomes(case, case.jobs, bare, paths)))
+    thawed = {}
+    for index, frozen in frozen_slots.items():
+        slots = tails[index].slots
+        thawed[index] = tail_slots(tails[index].t, [(s, valid and slot != frozen)
+                                                    for slot, (s, valid) in enumerate(slots)])
+    numbers = [number for number, job in enumerate(case.jobs) if job.tail_idx in frozen_slots]
+    records = entry_outcomes(case, [case.jobs[number] for number in numbers], thawed, paths)
+    frozen_changed = sum(own[number] != record for number, record in zip(numbers, records))
     case.notes.append("%d of %d jobs give another record without their S, %d of the jobs on the "
                       "8-S tables without their S on a frozen bit" % (
                           changed, len(case.jobs), frozen_changed))
@@ -1964,12 +1974,11 @@ def case_tail_forks(case, rng, paths):
             raise RuntimeError("tail_forks: T = 0 with FORKS changes a record in the model")
 
     # what the caps change
-    for job in case.jobs:
-        if not job.tail_en:
-            continue
+    tailed = [job for job in case.jobs if job.tail_en]
+    uncapped = {job.tail_idx: replace(case.registers.tail[job.tail_idx], forks=0) for job in tailed}
+    for job, own, loose in zip(tailed, entry_outcomes(case, tailed, {}, paths),
+                               entry_outcomes(case, tailed, uncapped, paths)):
         tail = case.registers.tail[job.tail_idx]
-        own = entry_outcome(case, job, tail, paths)
-        loose = entry_outcome(case, job, replace(tail, forks=0), paths)
         if tail.forks >= paths - 1 and own != loose:
             raise RuntimeError("tail_forks: FORKS %d changes a record in the model" % tail.forks)
         if own != loose:
