@@ -21,6 +21,20 @@ module tb
   string test_name = "case";
   string case_path;
 
+  // Case run of the test
+  int case_passes = 1;
+  bit software_beside;  // a branch of the test runs beside the software
+  bit case_finished = 1;  // finish_case checks the run
+  bit software_done;
+  bit test_ended;  // the setup found errors, so the case is not run
+
+  // Second case file
+  string       alternate_path;
+  cfec_tb_job  alternates[$];
+  int          alternate_offset[$];
+  int unsigned alternate_value[$];
+  int          rewrite_after = -1;
+
   localparam int TAIL_WORDS = TAIL_S_WORDS + 1;
 
   function automatic void fail(string message);
@@ -286,20 +300,12 @@ module tb
     return 0;
   endfunction
 
-  task automatic test_reset();
-    int unsigned value;
-    logic [1:0] write_resp;
-    logic [1:0] read_resp;
-    int unsigned read_data;
-    int reads_before;
-    int writes_before;
-    int beats_before;
-    int first_stream = -1;
-    int waited = 0;
-    int first_low = 6;  // reset cycles before the stream is flushed
-    int middle_low = 2;
+  int first_stream = -1;
+  int first_low = 6;  // reset cycles before the stream is flushed
+  int middle_low = 2;
+
+  task automatic reset_setup();
     int low;
-    bit busy;
 
     // The reset lasts exactly +reset_cycles when given
     if ($value$plusargs("reset_cycles=%d", low)) begin
@@ -312,64 +318,72 @@ module tb
       if (first_stream < 0 && harness.jobs[i].ring == RING_DECODE && harness.jobs[i].src_stream) first_stream = i;
     if (first_stream >= 0 && harness.jobs[first_stream].fault_kind.size() != 0)
       fail("reset test: the first stream job carries a fault");
+  endtask
 
-    // Run until a decode is under way with the bus busy
-    harness.start_case();
-    fork
-      harness.run_software();
-      begin
-        while (harness.records < 1 && waited < 500_000) begin
-          @(posedge harness.clk);
-          waited++;
-        end
-        // A random point in a later decode, with the bus busy
-        repeat ($urandom_range(1500, 100)) @(posedge harness.clk);
-        if ($test$plusargs("reset_in_blind")) begin
-          waited = 0;
-          while (!blind_in_progress() && waited < 500_000) begin
-            @(posedge harness.clk);
-            waited++;
-          end
-          if (!blind_in_progress()) fail("reset test: no blind search in progress to reset under");
-          else repeat ($urandom_range(200, 0)) @(posedge harness.clk);
-        end
-        if ($test$plusargs("reset_in_halt")) begin
-          int unsigned status_value = 0;
-          waited = 0;
-          // Polled with gaps, so that the software's own accesses get the bus
-          while (!(status_value & STATUS_CPL_HALTED) && waited < 20000) begin
-            repeat (20) @(posedge harness.clk);
-            harness.reg_read(REG_STATUS, status_value);
-            waited++;
-          end
-          if (!(status_value & STATUS_CPL_HALTED)) fail("reset test: the completion ring never halted");
-          repeat ($urandom_range(300, 0)) @(posedge harness.clk);
-          harness.reg_expect(REG_STATUS, STATUS_CPL_HALTED, STATUS_CPL_HALTED, "STATUS.CPL_HALTED before the reset");
-        end
-        waited = 0;
-        busy = $test$plusargs("reset_in_halt");
-        while (!busy && waited < 2000) begin
-          int unsigned status_value;
-          harness.reg_read(REG_STATUS, status_value);
-          if ($test$plusargs("reset_in_encode"))
-            busy = (status_value & STATUS_ENC_BUSY) != 0 && encode_in_progress();
-          else
-            busy = (status_value & STATUS_DEC_BUSY) != 0 &&
-                (harness.memory.reads_in_flight > 0 || harness.memory.write_queue.size() > 0 || harness.llr_tvalid);
-          waited++;
-        end
-        if (harness.records < 1) fail("reset test: no job completed before the reset");
-        if ($test$plusargs("reset_in_blind") && !blind_in_progress()) fail("reset test: the blind search ended before the reset");
-        if ($test$plusargs("reset_in_encode") && !encode_in_progress()) fail("reset test: no encode job in progress at the reset");
-        if (!busy) fail("reset test: no decode with bus traffic to reset under");
-        $display("reset at cycle %0d: %0d records, %0d reads in flight, %0d writes open, stream valid %b", harness.cycle,
-                 harness.records, harness.memory.reads_in_flight, harness.memory.write_queue.size(), harness.llr_tvalid);
-        harness.abort = 1;
+  // Runs beside the software until a decode is under way with the bus busy
+  task automatic reset_traffic();
+    int waited = 0;
+    bit busy;
+    while (harness.records < 1 && waited < 500_000) begin
+      @(posedge harness.clk);
+      waited++;
+    end
+    // A random point in a later decode, with the bus busy
+    repeat ($urandom_range(1500, 100)) @(posedge harness.clk);
+    if ($test$plusargs("reset_in_blind")) begin
+      waited = 0;
+      while (!blind_in_progress() && waited < 500_000) begin
         @(posedge harness.clk);
-        harness.rst_n <= 1'b0;
-        repeat (first_low) @(posedge harness.clk);
+        waited++;
       end
-    join
+      if (!blind_in_progress()) fail("reset test: no blind search in progress to reset under");
+      else repeat ($urandom_range(200, 0)) @(posedge harness.clk);
+    end
+    if ($test$plusargs("reset_in_halt")) begin
+      int unsigned status_value = 0;
+      waited = 0;
+      // Polled with gaps, so that the software's own accesses get the bus
+      while (!(status_value & STATUS_CPL_HALTED) && waited < 20000) begin
+        repeat (20) @(posedge harness.clk);
+        harness.reg_read(REG_STATUS, status_value);
+        waited++;
+      end
+      if (!(status_value & STATUS_CPL_HALTED)) fail("reset test: the completion ring never halted");
+      repeat ($urandom_range(300, 0)) @(posedge harness.clk);
+      harness.reg_expect(REG_STATUS, STATUS_CPL_HALTED, STATUS_CPL_HALTED, "STATUS.CPL_HALTED before the reset");
+    end
+    waited = 0;
+    busy = $test$plusargs("reset_in_halt");
+    while (!busy && waited < 2000) begin
+      int unsigned status_value;
+      harness.reg_read(REG_STATUS, status_value);
+      if ($test$plusargs("reset_in_encode"))
+        busy = (status_value & STATUS_ENC_BUSY) != 0 && encode_in_progress();
+      else
+        busy = (status_value & STATUS_DEC_BUSY) != 0 &&
+            (harness.memory.reads_in_flight > 0 || harness.memory.write_queue.size() > 0 || harness.llr_tvalid);
+      waited++;
+    end
+    if (harness.records < 1) fail("reset test: no job completed before the reset");
+    if ($test$plusargs("reset_in_blind") && !blind_in_progress()) fail("reset test: the blind search ended before the reset");
+    if ($test$plusargs("reset_in_encode") && !encode_in_progress()) fail("reset test: no encode job in progress at the reset");
+    if (!busy) fail("reset test: no decode with bus traffic to reset under");
+    $display("reset at cycle %0d: %0d records, %0d reads in flight, %0d writes open, stream valid %b", harness.cycle,
+             harness.records, harness.memory.reads_in_flight, harness.memory.write_queue.size(), harness.llr_tvalid);
+    harness.abort = 1;
+    @(posedge harness.clk);
+    harness.rst_n <= 1'b0;
+    repeat (first_low) @(posedge harness.clk);
+  endtask
+
+  task automatic reset_restart();
+    logic [1:0] write_resp;
+    logic [1:0] read_resp;
+    int unsigned read_data;
+    int reads_before;
+    int writes_before;
+    int beats_before;
+
     harness.stream.flush();
     repeat (middle_low) @(posedge harness.clk);
     // Past the edge that lowered the reset, so that the access below is not
@@ -429,7 +443,8 @@ module tb
     end
 
     // The case runs again from scratch
-    harness.run_case();
+    software_beside = 0;
+    case_finished = 1;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -474,128 +489,122 @@ module tb
   // ---------------------------------------------------------------------------
   // TEST: INTERRUPT COALESCING
   // ---------------------------------------------------------------------------
-  task automatic test_coalescing();
-    int count = 3;
-    int timer = 150;
-    int seen = 0;
-    int raised_count = 0;
-    int raised_timer = 0;
+  int coal_count = 3;
+  int coal_timer = 150;
+  int coal_records;  // records handled in count mode, the rest in timer mode
+  int coal_seen = 0;
+  int coal_raised_count = 0;
+  int coal_raised_timer = 0;
 
-    int count_records = 2 * count;  // records handled in count mode, the rest in timer mode
-
-    if ($test$plusargs("timer_only")) count_records = 0;
-    harness.serial = 1;
-    harness.start_case();
+  task automatic coalescing_start();
     harness.reg_write(REG_IRQ_ENABLE, IRQ_STATUS_CPL);
-    harness.reg_write(REG_COAL_COUNT, count_records > 0 ? count : 255);
-    harness.reg_write(REG_COAL_TIMER, count_records > 0 ? 0 : timer);
-    fork
-      harness.run_software();
-      while (seen < harness.jobs.size()) begin
-        @(posedge harness.clk);
-        if (harness.records > seen) begin
-          cfec_tb_job job;
-          longint written;
-          seen = harness.records;
-          job = harness.jobs[0];
-          foreach (harness.jobs[i]) if (harness.jobs[i].done && harness.jobs[i].record_cycle > job.record_cycle) job = harness.jobs[i];
-          written = job.record_cycle;
+    harness.reg_write(REG_COAL_COUNT, coal_records > 0 ? coal_count : 255);
+    harness.reg_write(REG_COAL_TIMER, coal_records > 0 ? 0 : coal_timer);
+  endtask
 
-          if (seen <= count_records) begin
-            // Count: CPL on every third record, checked once its B response is in
-            int log_index = harness.find_write(harness.ring_base[RING_COMPLETION] + 16 * job.slot_record);
-            while (log_index >= 0 && harness.memory.write_log[log_index].response_cycle < 0) @(posedge harness.clk);
-            repeat (20) @(posedge harness.clk);
-            if (seen % count == 0) begin
-              check(harness.irq_cpl === 1'b1, $sformatf("coalescing: o_irq_cpl low after record %0d with COAL_COUNT %0d", seen, count));
-              harness.reg_expect(REG_IRQ_STATUS, IRQ_STATUS_CPL, IRQ_STATUS_CPL, "IRQ_STATUS.CPL");
-              harness.reg_write(REG_IRQ_STATUS, IRQ_STATUS_CPL);
-              check(harness.irq_cpl === 1'b0, "coalescing: o_irq_cpl high after the W1C clear");
-              raised_count++;
-              if (seen == count_records) begin
-                harness.reg_write(REG_COAL_COUNT, 255);
-                harness.reg_write(REG_COAL_TIMER, timer);
-              end
-            end else begin
-              check(harness.irq_cpl === 1'b0, $sformatf("coalescing: o_irq_cpl high after record %0d with COAL_COUNT %0d", seen, count));
-            end
-          end else begin
-            // Timer: CPL a fixed time after the first record of the count. The
-            // record counts as written between its last W beat and its B
-            // response, so the window spans both.
-            longint rise = -1;
-            longint response;
-            int log_index = harness.find_write(harness.ring_base[RING_COMPLETION] + 16 * job.slot_record);
-            while (log_index >= 0 && (harness.memory.write_log[log_index].response_cycle < 0 ||
-                                      harness.cycle < harness.memory.write_log[log_index].response_cycle + timer + 20)) begin
-              @(posedge harness.clk);
-              if (rise < 0 && harness.irq_cpl === 1'b1) rise = harness.cycle;
-            end
-            response = log_index >= 0 ? harness.memory.write_log[log_index].response_cycle : -1;
-            if (response < 0) fail($sformatf("coalescing: no B response for record %0d", seen));
-            else if (rise < 0) fail($sformatf("coalescing: no interrupt %0d cycles after the B response of record %0d with COAL_TIMER %0d", timer + 20, seen, timer));
-            else begin
-              check(rise >= written + timer - 2 && rise <= response + timer + 12,
-                    $sformatf("coalescing: timer interrupt %0d cycles after the last W beat of record %0d (B after %0d), COAL_TIMER %0d",
-                              rise - written, seen, response - written, timer));
-              raised_timer++;
-            end
+  task automatic coalescing_branch();
+    while (coal_seen < harness.jobs.size()) begin
+      @(posedge harness.clk);
+      if (harness.records > coal_seen) begin
+        cfec_tb_job job;
+        longint written;
+        coal_seen = harness.records;
+        job = harness.jobs[0];
+        foreach (harness.jobs[i]) if (harness.jobs[i].done && harness.jobs[i].record_cycle > job.record_cycle) job = harness.jobs[i];
+        written = job.record_cycle;
+
+        if (coal_seen <= coal_records) begin
+          // Count: CPL on every third record, checked once its B response is in
+          int log_index = harness.find_write(harness.ring_base[RING_COMPLETION] + 16 * job.slot_record);
+          while (log_index >= 0 && harness.memory.write_log[log_index].response_cycle < 0) @(posedge harness.clk);
+          repeat (20) @(posedge harness.clk);
+          if (coal_seen % coal_count == 0) begin
+            check(harness.irq_cpl === 1'b1, $sformatf("coalescing: o_irq_cpl low after record %0d with COAL_COUNT %0d", coal_seen, coal_count));
+            harness.reg_expect(REG_IRQ_STATUS, IRQ_STATUS_CPL, IRQ_STATUS_CPL, "IRQ_STATUS.CPL");
             harness.reg_write(REG_IRQ_STATUS, IRQ_STATUS_CPL);
             check(harness.irq_cpl === 1'b0, "coalescing: o_irq_cpl high after the W1C clear");
+            coal_raised_count++;
+            if (coal_seen == coal_records) begin
+              harness.reg_write(REG_COAL_COUNT, 255);
+              harness.reg_write(REG_COAL_TIMER, coal_timer);
+            end
+          end else begin
+            check(harness.irq_cpl === 1'b0, $sformatf("coalescing: o_irq_cpl high after record %0d with COAL_COUNT %0d", coal_seen, coal_count));
           end
+        end else begin
+          // Timer: CPL a fixed time after the first record of the count. The
+          // record counts as written between its last W beat and its B
+          // response, so the window spans both.
+          longint rise = -1;
+          longint response;
+          int log_index = harness.find_write(harness.ring_base[RING_COMPLETION] + 16 * job.slot_record);
+          while (log_index >= 0 && (harness.memory.write_log[log_index].response_cycle < 0 ||
+                                    harness.cycle < harness.memory.write_log[log_index].response_cycle + coal_timer + 20)) begin
+            @(posedge harness.clk);
+            if (rise < 0 && harness.irq_cpl === 1'b1) rise = harness.cycle;
+          end
+          response = log_index >= 0 ? harness.memory.write_log[log_index].response_cycle : -1;
+          if (response < 0) fail($sformatf("coalescing: no B response for record %0d", coal_seen));
+          else if (rise < 0) fail($sformatf("coalescing: no interrupt %0d cycles after the B response of record %0d with COAL_TIMER %0d", coal_timer + 20, coal_seen, coal_timer));
+          else begin
+            check(rise >= written + coal_timer - 2 && rise <= response + coal_timer + 12,
+                  $sformatf("coalescing: timer interrupt %0d cycles after the last W beat of record %0d (B after %0d), COAL_TIMER %0d",
+                            rise - written, coal_seen, response - written, coal_timer));
+            coal_raised_timer++;
+          end
+          harness.reg_write(REG_IRQ_STATUS, IRQ_STATUS_CPL);
+          check(harness.irq_cpl === 1'b0, "coalescing: o_irq_cpl high after the W1C clear");
         end
       end
-    join
-    check(raised_count == count_records / count, $sformatf("coalescing: %0d count interrupts seen, %0d expected", raised_count,
-                                                           count_records / count));
-    check(raised_timer > 0, "coalescing: the case has too few jobs to test the timer");
+    end
+  endtask
+
+  task automatic check_coalescing();
+    check(coal_raised_count == coal_records / coal_count,
+          $sformatf("coalescing: %0d count interrupts seen, %0d expected", coal_raised_count, coal_records / coal_count));
+    check(coal_raised_timer > 0, "coalescing: the case has too few jobs to test the timer");
   endtask
 
   // ---------------------------------------------------------------------------
   // TEST: COMPLETION WRITE-BACK HELD BY CPL_EN
   // ---------------------------------------------------------------------------
-  task automatic test_completion_pause();
-    int unsigned running = CTRL_DEC_EN | CTRL_BLIND_EN | CTRL_ENC_EN | CTRL_CPL_EN;
-    int pause_cycles = 5000;
-    int held_min = 0;  // jobs that must be loaded and held when the pause ends
-    int held = 0;
-    longint paused;
-    longint resumed;
-    void'($value$plusargs("pause_cycles=%d", pause_cycles));
-    void'($value$plusargs("held_jobs=%d", held_min));
-    harness.start_case();
-    fork
-      harness.run_software();
-      begin
-        int writes = 0;
-        int records_before;
-        while (harness.records < 1) @(posedge harness.clk);
-        harness.reg_write(REG_CTRL, running & ~CTRL_CPL_EN);
-        paused = harness.axil.last_write_cycle;
-        records_before = harness.records;
-        repeat (pause_cycles) @(posedge harness.clk);
-        harness.reg_write(REG_CTRL, running);
-        resumed = harness.axil.last_write_cycle;
+  int     cpl_pause_cycles = 5000;
+  int     cpl_held_min = 0;  // jobs that must be loaded and held when the pause ends
+  longint cpl_resumed;
 
-        // A write already under way when CPL_EN fell may finish
-        foreach (harness.memory.write_log[i])
-          if (harness.memory.write_log[i].request_cycle > paused + 4 && harness.memory.write_log[i].request_cycle <= resumed) writes++;
-        check(writes == 0, $sformatf("completion_pause: %0d writes while CPL_EN was clear", writes));
-        check(harness.records <= records_before + 1, $sformatf("completion_pause: %0d records while CPL_EN was clear",
-                                                                harness.records - records_before));
-      end
-    join
-    harness.finish_case();
+  task automatic completion_pause_branch();
+    int unsigned running = CTRL_DEC_EN | CTRL_BLIND_EN | CTRL_ENC_EN | CTRL_CPL_EN;
+    longint paused;
+    int writes = 0;
+    int records_before;
+    while (harness.records < 1) @(posedge harness.clk);
+    harness.reg_write(REG_CTRL, running & ~CTRL_CPL_EN);
+    paused = harness.axil.last_write_cycle;
+    records_before = harness.records;
+    repeat (cpl_pause_cycles) @(posedge harness.clk);
+    harness.reg_write(REG_CTRL, running);
+    cpl_resumed = harness.axil.last_write_cycle;
+
+    // A write already under way when CPL_EN fell may finish
+    foreach (harness.memory.write_log[i])
+      if (harness.memory.write_log[i].request_cycle > paused + 4 && harness.memory.write_log[i].request_cycle <= cpl_resumed) writes++;
+    check(writes == 0, $sformatf("completion_pause: %0d writes while CPL_EN was clear", writes));
+    check(harness.records <= records_before + 1, $sformatf("completion_pause: %0d records while CPL_EN was clear",
+                                                            harness.records - records_before));
+  endtask
+
+  task automatic check_completion_pause();
+    int held = 0;
 
     // Jobs loaded but not completed when the write-back resumes are held in
     // the pipeline behind it
     foreach (harness.jobs[i])
-      if (harness.jobs[i].last_llr_cycle >= 0 && harness.jobs[i].last_llr_cycle < resumed &&
-          harness.jobs[i].record_cycle > resumed)
+      if (harness.jobs[i].last_llr_cycle >= 0 && harness.jobs[i].last_llr_cycle < cpl_resumed &&
+          harness.jobs[i].record_cycle > cpl_resumed)
         held++;
-    $display("completion_pause: %0d jobs loaded and held at the end of the %0d-cycle pause", held, pause_cycles);
-    check(held >= held_min, $sformatf("completion_pause: %0d jobs held at the end of the pause, %0d needed", held,
-                                      held_min));
+    $display("completion_pause: %0d jobs loaded and held at the end of the %0d-cycle pause", held, cpl_pause_cycles);
+    check(held >= cpl_held_min, $sformatf("completion_pause: %0d jobs held at the end of the pause, %0d needed", held,
+                                      cpl_held_min));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -641,26 +650,18 @@ module tb
     return -1;
   endfunction
 
-  task automatic test_blind_throughput();
+  int overhead_limit = -1;
+
+  task automatic check_blind_throughput();
     cfec_tb_job decode_job;
     cfec_tb_job single;
     cfec_tb_job search;
     longint entry_cycle[$];
     longint decode_spacing[$];
     int skip = 4;  // the first entries include the pipeline fill
-    int overhead_limit = -1;
     real decode_per_candidate;
     real cycles_per_candidate;
     real overhead;
-
-    void'($value$plusargs("overhead_limit=%d", overhead_limit));
-    // Each ring's jobs go in one doorbell, and the rings one after the other
-    harness.serial = 1;
-    harness.serial_batch = 64;
-    for (int r = 0; r < 3; r++) harness.ring_log2[r] = 7;
-    harness.memory.nominal = 1;
-    harness.axil.gap_max = 0;
-    harness.run_case();
 
     foreach (harness.jobs[i]) begin
       cfec_tb_job job = harness.jobs[i];
@@ -721,13 +722,8 @@ module tb
   // ---------------------------------------------------------------------------
   // Jobs are posted in pairs at nominal latency. The second job of a pair must
   // have all its LLRs read before the first job's record is written.
-  task automatic test_load_overlap();
+  task automatic check_load_overlap();
     int pairs = 0;
-    harness.serial = 1;
-    harness.serial_batch = 2;
-    harness.memory.nominal = 1;
-    harness.axil.gap_max = 0;
-    harness.run_case();
     for (int i = 0; i + 1 < harness.ring_jobs[RING_DECODE].size(); i += 2) begin
       cfec_tb_job first = harness.ring_jobs[RING_DECODE][i];
       cfec_tb_job second = harness.ring_jobs[RING_DECODE][i + 1];
@@ -762,9 +758,8 @@ module tb
     return job.link == 1 && (job.a >= 1013 || (job.a >= 360 && job.e >= 1088));
   endfunction
 
-  task automatic test_segment_cycles();
+  task automatic check_segment_cycles();
     int failed_checked = 0;
-    harness.run_case();
 
     foreach (harness.ring_jobs[RING_DECODE][i]) begin
       cfec_tb_job job = harness.ring_jobs[RING_DECODE][i];
@@ -807,15 +802,9 @@ module tb
   // ---------------------------------------------------------------------------
   // Encode jobs of one code go in one doorbell at nominal latency. The spacing
   // of their codeword writes is the cost of a job at the ports.
-  task automatic test_encode_throughput();
+  task automatic check_encode_throughput();
     cfec_tb_job previous;
     int codes = 0;
-    harness.serial = 1;
-    harness.serial_batch = 64;
-    for (int r = 0; r < 3; r++) harness.ring_log2[r] = 7;
-    harness.memory.nominal = 1;
-    harness.axil.gap_max = 0;
-    harness.run_case();
 
     foreach (harness.ring_jobs[RING_ENCODE][i]) begin
       cfec_tb_job job = harness.ring_jobs[RING_ENCODE][i];
@@ -850,7 +839,8 @@ module tb
   // entries that no job reads (and the others with their own values), writes
   // read-only registers and the bases and sizes of enabled rings, and reads
   // registers. No record may change.
-  bit churn_stop;
+  int churn_operations[12] = '{default: 0};
+  bit churn_error_ack = 1;
 
   function automatic int unsigned setup_value_of(int offset, int unsigned fallback);
     int unsigned value = fallback;
@@ -882,10 +872,10 @@ module tb
                          ring_register(RING_COMPLETION, RING_PROD)};
     int unmapped[$] = '{'h018, 'h034, 'h058, 'h070, 'h114, 'h134, 'h154, 'h174, 'h180, 'h220, 'h2FC, 'h314, 'h500, 'hFFC};
 
-    while (!churn_stop) begin
+    while (!software_done) begin
       int operation = $urandom_range(error_ack ? 11 : 10, 0);
       repeat ($urandom_range(50, 0)) @(posedge harness.clk);
-      if (churn_stop) break;
+      if (software_done) break;
       operations[operation]++;
       case (operation)
         // Coalescing, never without a timer so that every record raises CPL
@@ -975,28 +965,21 @@ module tb
     end
   endtask
 
-  task automatic test_busy_registers();
-    int operations[12] = '{default: 0};
-    int total = 0;
-    bit error_ack = 1;
-    foreach (harness.jobs[i]) if (harness.jobs[i].has_fault("cpl_write")) error_ack = 0;
-
+  task automatic busy_registers_setup();
+    foreach (harness.jobs[i]) if (harness.jobs[i].has_fault("cpl_write")) churn_error_ack = 0;
     harness.irq_driven = 1;
-    churn_stop = 0;
-    harness.start_case();
+  endtask
+
+  task automatic busy_registers_start();
     harness.reg_write(REG_COAL_COUNT, 4);
     harness.reg_write(REG_COAL_TIMER, 300);
-    fork
-      begin
-        harness.run_software();
-        churn_stop = 1;
-      end
-      register_churn(error_ack, operations);
-    join
-    harness.finish_case();
-    foreach (operations[i]) total += operations[i];
+  endtask
+
+  task automatic check_busy_registers();
+    int total = 0;
+    foreach (churn_operations[i]) total += churn_operations[i];
     $display("busy_registers: %0d register operations (%0d pauses, %0d base or size writes, %0d read-only writes), %0d interrupts for %0d records",
-             total, operations[1], operations[6], operations[5], harness.interrupts, harness.records);
+             total, churn_operations[1], churn_operations[6], churn_operations[5], harness.interrupts, harness.records);
     check(total >= 50, $sformatf("busy_registers: only %0d register operations during the case", total));
     check(harness.interrupts > 1, "busy_registers: fewer than two completion interrupts");
   endtask
@@ -1009,37 +992,32 @@ module tb
   // jobs run. A job takes the table as it stands when its decision starts, so
   // its record must be that of a value the register held between its doorbell
   // and its record.
-  task automatic test_rnti_toggle();
-    string       alternate_path;
-    cfec_tb_job  alternates[$];
-    int          alternate_offset[$];
-    int unsigned alternate_value[$];
-    int          offset = -1;
-    int unsigned values[2];
-    longint      switch_cycle[$];
-    int          switch_state[$];
-    bit          stop = 0;
-    int          differ = 0;
-    int          taken[2] = '{0, 0};
+  int          toggle_offset = -1;
+  int unsigned toggle_values[2];
+  longint      switch_cycle[$];
+  int          switch_state[$];
+  int          toggle_differ = 0;
 
+  function automatic bit rnti_toggle_arguments();
     if (!$value$plusargs("alternate=%s", alternate_path)) fail("rnti_toggle: no +alternate=PATH given");
-    if (harness.errors > 0) return;
-    harness.load_case(alternate_path);
-    alternates = harness.jobs;
-    alternate_offset = harness.setup_offset;
-    alternate_value = harness.setup_value;
-    harness.load_case(case_path);
+    return harness.errors == 0;
+  endfunction
+
+  task automatic rnti_toggle_setup();
     foreach (alternate_offset[j])
       foreach (harness.setup_offset[i])
         if (harness.setup_offset[i] == alternate_offset[j] && harness.setup_value[i] != alternate_value[j]) begin
-          if (offset >= 0) fail("rnti_toggle: the case files differ in more than one register");
-          offset = alternate_offset[j];
-          values[0] = harness.setup_value[i];
-          values[1] = alternate_value[j];
+          if (toggle_offset >= 0) fail("rnti_toggle: the case files differ in more than one register");
+          toggle_offset = alternate_offset[j];
+          toggle_values[0] = harness.setup_value[i];
+          toggle_values[1] = alternate_value[j];
         end
-    if (offset < REG_RNTI0 || offset >= REG_RNTI0 + 32) fail($sformatf("rnti_toggle: the case files differ at %h, not in an RNTI register", offset));
+    if (toggle_offset < REG_RNTI0 || toggle_offset >= REG_RNTI0 + 32) fail($sformatf("rnti_toggle: the case files differ at %h, not in an RNTI register", toggle_offset));
     if (alternates.size() != harness.jobs.size()) fail("rnti_toggle: the case files hold different jobs");
-    if (harness.errors > 0) return;
+    if (harness.errors > 0) begin
+      test_ended = 1;
+      return;
+    end
 
     foreach (harness.jobs[i]) begin
       cfec_tb_job job = harness.jobs[i];
@@ -1056,28 +1034,29 @@ module tb
                 $sformatf("rnti_toggle: candidate %0d of blind job %0d differs between the files", c, i));
       end else if (!same) begin
         job.alternate = alternates[i];
-        differ++;
+        toggle_differ++;
       end
     end
-    check(differ > 0, "rnti_toggle: no job depends on the register");
+    check(toggle_differ > 0, "rnti_toggle: no job depends on the register");
+  endtask
 
-    harness.start_case();
+  task automatic rnti_toggle_start();
     switch_cycle.push_back(harness.cycle);
     switch_state.push_back(0);
-    fork
-      begin
-        harness.run_software();
-        stop = 1;
-      end
-      while (!stop) begin
-        repeat ($urandom_range(600, 10)) @(posedge harness.clk);
-        if (stop) break;
-        harness.reg_write(offset, values[switch_state[$] ^ 1]);
-        switch_cycle.push_back(harness.axil.last_write_cycle);
-        switch_state.push_back(switch_state[$] ^ 1);
-      end
-    join
-    harness.finish_case();
+  endtask
+
+  task automatic rnti_toggle_branch();
+    while (!software_done) begin
+      repeat ($urandom_range(600, 10)) @(posedge harness.clk);
+      if (software_done) break;
+      harness.reg_write(toggle_offset, toggle_values[switch_state[$] ^ 1]);
+      switch_cycle.push_back(harness.axil.last_write_cycle);
+      switch_state.push_back(switch_state[$] ^ 1);
+    end
+  endtask
+
+  task automatic check_rnti_toggle();
+    int taken[2] = '{0, 0};
 
     // The value taken must be one the register held while the job was in flight
     foreach (harness.jobs[i]) begin
@@ -1092,10 +1071,10 @@ module tb
         if (ended + 2 >= job.doorbell_cycle && switch_cycle[k] <= job.record_cycle + 2) held[switch_state[k]] = 1;
       end
       check(held[state], $sformatf("rnti_toggle: job %0d (tag %0d) took value %h, which the register never held between its doorbell at %0d and its record at %0d",
-                                   i, job.tag, values[state], job.doorbell_cycle, job.record_cycle));
+                                   i, job.tag, toggle_values[state], job.doorbell_cycle, job.record_cycle));
     end
-    $display("rnti_toggle: register %h switched %0d times, %0d jobs depend on it, %0d took %h and %0d took %h", offset,
-             switch_cycle.size() - 1, differ, taken[0], values[0], taken[1], values[1]);
+    $display("rnti_toggle: register %h switched %0d times, %0d jobs depend on it, %0d took %h and %0d took %h", toggle_offset,
+             switch_cycle.size() - 1, toggle_differ, taken[0], toggle_values[0], taken[1], toggle_values[1]);
     check(switch_cycle.size() > 3, "rnti_toggle: the register was switched fewer than three times");
   endtask
 
@@ -1103,14 +1082,11 @@ module tb
   // TEST: TAIL-MODE SAVING
   // ---------------------------------------------------------------------------
   // The case holds each code twice, without and then with its tail entry.
-  task automatic test_tail_saving();
+  task automatic check_tail_saving();
     real total = 0.0;
     real average;
     int codes = 0;
 
-    harness.serial = 1;
-    harness.memory.nominal = 1;
-    harness.run_case();
     if (harness.jobs.size() == 0 || harness.jobs.size() % 2 != 0)
       fail($sformatf("tail_saving: %0d jobs, expected pairs", harness.jobs.size()));
 
@@ -1168,69 +1144,62 @@ module tb
     return 1;
   endfunction
 
-  task automatic test_tail_rewrite();
-    string       alternate_path;
-    cfec_tb_job  alternates[$];
-    int          alternate_offset[$];
-    int unsigned alternate_value[$];
-    int          offsets[$];
-    int unsigned values[$];
-    int          entry = -1;
-    int          rewrite_after = -1;
-    int          passed = 0;  // CONS must reach this before the rewrite
-    int unsigned consumer = 0;
-    int unsigned consumer_after;
-    longint      rewrite_end = -1;
-    int          queued = 0;
-    int          waited = 0;
+  int          rewrite_offsets[$];
+  int unsigned rewrite_values[$];
+  int          rewrite_entry = -1;
+  int          rewrite_passed = 0;  // CONS must reach this before the rewrite
+  int unsigned rewrite_consumer = 0;
+  int unsigned rewrite_consumer_after;
+  longint      rewrite_end = -1;
 
+  function automatic bit tail_rewrite_arguments();
     if (!$value$plusargs("alternate=%s", alternate_path)) fail("tail_rewrite: no +alternate=PATH given");
     if (!$value$plusargs("rewrite_after=%d", rewrite_after)) fail("tail_rewrite: no +rewrite_after=JOBS given");
-    if (harness.errors > 0) return;
-    harness.load_case(alternate_path);
-    alternates = harness.jobs;
-    alternate_offset = harness.setup_offset;
-    alternate_value = harness.setup_value;
-    harness.load_case(case_path);
+    return harness.errors == 0;
+  endfunction
 
+  task automatic tail_rewrite_setup();
     // The rewrite is every register the two files set differently
     foreach (alternate_offset[j]) begin
       bit same = 0;
       foreach (harness.setup_offset[i])
         if (harness.setup_offset[i] == alternate_offset[j] && harness.setup_value[i] == alternate_value[j]) same = 1;
       if (same) continue;
-      offsets.push_back(alternate_offset[j]);
-      values.push_back(alternate_value[j]);
+      rewrite_offsets.push_back(alternate_offset[j]);
+      rewrite_values.push_back(alternate_value[j]);
     end
-    foreach (offsets[i]) begin
-      int this_entry = (offsets[i] - REG_TAIL_T0) / REG_TAIL_STRIDE;
-      if (offsets[i] < REG_TAIL_T0 || this_entry > 15 || offsets[i] - tail_offset(this_entry, 0) >= 4 * TAIL_WORDS)
-        fail($sformatf("tail_rewrite: the case files differ at %h, not in a tail register", offsets[i]));
-      else if (entry >= 0 && this_entry != entry)
-        fail($sformatf("tail_rewrite: the case files differ in entries %0d and %0d", entry, this_entry));
-      entry = this_entry;
+    foreach (rewrite_offsets[i]) begin
+      int this_entry = (rewrite_offsets[i] - REG_TAIL_T0) / REG_TAIL_STRIDE;
+      if (rewrite_offsets[i] < REG_TAIL_T0 || this_entry > 15 || rewrite_offsets[i] - tail_offset(this_entry, 0) >= 4 * TAIL_WORDS)
+        fail($sformatf("tail_rewrite: the case files differ at %h, not in a tail register", rewrite_offsets[i]));
+      else if (rewrite_entry >= 0 && this_entry != rewrite_entry)
+        fail($sformatf("tail_rewrite: the case files differ in entries %0d and %0d", rewrite_entry, this_entry));
+      rewrite_entry = this_entry;
     end
-    if (offsets.size() != TAIL_WORDS)
-      fail($sformatf("tail_rewrite: the case files differ in %0d registers, not the %0d of one entry", offsets.size(), TAIL_WORDS));
+    if (rewrite_offsets.size() != TAIL_WORDS)
+      fail($sformatf("tail_rewrite: the case files differ in %0d registers, not the %0d of one entry", rewrite_offsets.size(), TAIL_WORDS));
     if (alternates.size() != harness.jobs.size()) fail("tail_rewrite: the case files hold different jobs");
     foreach (harness.jobs[i])
-      if (harness.jobs[i].ring != RING_DECODE && harness.jobs[i].tail_en && harness.jobs[i].tail_idx == entry)
+      if (harness.jobs[i].ring != RING_DECODE && harness.jobs[i].tail_en && harness.jobs[i].tail_idx == rewrite_entry)
         fail($sformatf("tail_rewrite: job %0d outside the decode ring names the rewritten entry", i));
     if (rewrite_after <= 0 || rewrite_after >= harness.ring_jobs[RING_DECODE].size())
       fail($sformatf("tail_rewrite: +rewrite_after=%0d with %0d decode jobs", rewrite_after,
                      harness.ring_jobs[RING_DECODE].size()));
-    if (harness.errors > 0) return;
+    if (harness.errors > 0) begin
+      test_ended = 1;
+      return;
+    end
 
     // Expected entry of each job
     foreach (harness.jobs[i]) begin
       cfec_tb_job job = harness.jobs[i];
-      bit names = job.tail_en && job.tail_idx == entry;
+      bit names = job.tail_en && job.tail_idx == rewrite_entry;
       if (!names) begin
         check(job.expects(alternates[i].expect_status, alternates[i].expect_path, alternates[i].expect_metric) &&
               same_bytes(job.expect_payload, alternates[i].expect_payload),
               $sformatf("tail_rewrite: job %0d names no rewritten entry, but the files expect different records", i));
       end else if (job.position < rewrite_after) begin
-        passed = job.position + 1;
+        rewrite_passed = job.position + 1;
       end else begin
         job.alternate = alternates[i];
         job.take_alternate();
@@ -1240,41 +1209,43 @@ module tb
 
     harness.ring_log2[RING_DECODE] = 5;
     harness.hold_at = rewrite_after;
-    harness.start_case();
-    fork
-      harness.run_software();
-      begin
-        while (consumer < passed && waited < 20000) begin
-          repeat (2) @(posedge harness.clk);
-          harness.reg_read(ring_register(RING_DECODE, RING_CONS), consumer);
-          consumer &= 'hFFF;
-          waited++;
-        end
-        foreach (offsets[i]) harness.reg_write(offsets[i], values[i]);
-        rewrite_end = harness.axil.last_write_cycle;
-        harness.reg_read(ring_register(RING_DECODE, RING_CONS), consumer_after);
-        consumer_after &= 'hFFF;
-        $display("tail_rewrite: entry %0d rewritten by cycle %0d, CONS %0d before and %0d after, %0d jobs posted",
-                 entry, rewrite_end, consumer, consumer_after, rewrite_after);
-        harness.hold_at = -1;
-      end
-    join
-    harness.finish_case();
+  endtask
+
+  task automatic tail_rewrite_branch();
+    int waited = 0;
+    while (rewrite_consumer < rewrite_passed && waited < 20000) begin
+      repeat (2) @(posedge harness.clk);
+      harness.reg_read(ring_register(RING_DECODE, RING_CONS), rewrite_consumer);
+      rewrite_consumer &= 'hFFF;
+      waited++;
+    end
+    foreach (rewrite_offsets[i]) harness.reg_write(rewrite_offsets[i], rewrite_values[i]);
+    rewrite_end = harness.axil.last_write_cycle;
+    harness.reg_read(ring_register(RING_DECODE, RING_CONS), rewrite_consumer_after);
+    rewrite_consumer_after &= 'hFFF;
+    $display("tail_rewrite: entry %0d rewritten by cycle %0d, CONS %0d before and %0d after, %0d jobs posted",
+             rewrite_entry, rewrite_end, rewrite_consumer, rewrite_consumer_after, rewrite_after);
+    harness.hold_at = -1;
+  endtask
+
+  task automatic check_tail_rewrite();
+    int queued = 0;
+
     harness.hold_at = -1;
 
-    check(consumer >= passed, $sformatf("tail_rewrite: CONS %0d never passed the %0d jobs before the rewrite", consumer, passed));
+    check(rewrite_consumer >= rewrite_passed, $sformatf("tail_rewrite: CONS %0d never passed the %0d jobs before the rewrite", rewrite_consumer, rewrite_passed));
     foreach (harness.jobs[i]) begin
       cfec_tb_job job = harness.jobs[i];
       if (!job.tail_en) continue;
       $display("TAIL_REWRITE job %0d: entry %0d, doorbell %0d, record %0d, expects the %s entry", i, job.tail_idx,
                job.doorbell_cycle, job.record_cycle, job.took_alternate ? "new" : "old");
-      if (job.ring == RING_DECODE && job.tail_idx == entry && job.position < rewrite_after &&
+      if (job.ring == RING_DECODE && job.tail_idx == rewrite_entry && job.position < rewrite_after &&
           job.record_cycle > rewrite_end)
         queued++;
     end
     check(queued > 0, "tail_rewrite: no job on the rewritten entry was decoded after the rewrite");
-    check(consumer_after < rewrite_after,
-          $sformatf("tail_rewrite: CONS %0d passed every posted descriptor before the rewrite ended", consumer_after));
+    check(rewrite_consumer_after < rewrite_after,
+          $sformatf("tail_rewrite: CONS %0d passed every posted descriptor before the rewrite ended", rewrite_consumer_after));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1345,140 +1316,144 @@ module tb
     if (next < first + count) fail($sformatf("ring %0d stayed full, %0d jobs not posted", ring, first + count - next));
   endtask
 
-  task automatic test_ring_move();
-    int ring = RING_DECODE;
-    int setup_writes = 2;
-    int move_after = -1;
-    int first_batch;
-    int moved;
+  int              move_ring = RING_DECODE;
+  int              move_writes = 2;
+  int              move_after = -1;
+  int              first_batch;
+  int              moved;
+  int              in_flight = 0;
+  int              unread = 0;
+  int              in_flight_jobs[$];
+  longint unsigned old_base;
+  int              old_bytes;
+
+  task automatic ring_move_setup();
+    void'($value$plusargs("move_ring=%d", move_ring));
+    void'($value$plusargs("setup_writes=%d", move_writes));
+    void'($value$plusargs("move_after=%d", move_after));
+    if (move_ring < 0 || move_ring > 2) fail($sformatf("ring_move: +move_ring=%0d", move_ring));
+    else if (move_after < 2 || move_after >= harness.ring_jobs[move_ring].size() || move_after >= (1 << harness.ring_log2[move_ring]))
+      fail($sformatf("ring_move: +move_after=%0d with %0d jobs on ring %0d", move_after, harness.ring_jobs[move_ring].size(), move_ring));
+    if (move_writes < 1 || move_writes > 3) fail($sformatf("ring_move: +setup_writes=%0d", move_writes));
+    if (harness.errors > 0) begin
+      test_ended = 1;
+      return;
+    end
+    first_batch = move_after / 2;
+    moved = harness.ring_jobs[move_ring].size() - move_after;
+    for (int k = 0; k < harness.ring_jobs[move_ring].size(); k++) harness.ring_jobs[move_ring][k].doorbell_cycle = -1;
+
+    harness.manual_ring = move_ring;
+  endtask
+
+  task automatic ring_move_start();
+    old_base = harness.ring_base[move_ring];
+    old_bytes = 32 << harness.ring_log2[move_ring];
+  endtask
+
+  task automatic ring_move_branch();
     int producer = 0;
     int fetched = 0;
-    int in_flight = 0;
-    int unread = 0;
-    int completed_in_flight = 0;
-    int in_flight_jobs[$];
     int waited = 0;
     int unsigned control;
     int unsigned value;
-    longint unsigned old_base;
-    int old_bytes;
     longint clear_start;
     longint clear_end;
+    // Old ring: the first doorbell fetched, the second in flight
+    post_ring(move_ring, 0, first_batch, producer);
+    value = 0;
+    while (value != first_batch && waited < 5000) begin
+      read_ring_index(move_ring, RING_CONS, value);
+      waited++;
+    end
+    check(value == first_batch, $sformatf("ring_move: CONS %0d, never reached the %0d jobs of the first doorbell", value, first_batch));
+    post_ring(move_ring, first_batch, move_after - first_batch, producer);
+    waited = 0;
+    while (!descriptor_read_open(move_ring, first_batch, move_after - first_batch) && waited < 20000) begin
+      @(posedge harness.clk);
+      waited++;
+    end
+    if (!descriptor_read_open(move_ring, first_batch, move_after - first_batch))
+      fail("ring_move: no descriptor read of the second doorbell was in flight");
 
-    void'($value$plusargs("move_ring=%d", ring));
-    void'($value$plusargs("setup_writes=%d", setup_writes));
-    void'($value$plusargs("move_after=%d", move_after));
-    if (ring < 0 || ring > 2) fail($sformatf("ring_move: +move_ring=%0d", ring));
-    else if (move_after < 2 || move_after >= harness.ring_jobs[ring].size() || move_after >= (1 << harness.ring_log2[ring]))
-      fail($sformatf("ring_move: +move_after=%0d with %0d jobs on ring %0d", move_after, harness.ring_jobs[ring].size(), ring));
-    if (setup_writes < 1 || setup_writes > 3) fail($sformatf("ring_move: +setup_writes=%0d", setup_writes));
-    if (harness.errors > 0) return;
-    first_batch = move_after / 2;
-    moved = harness.ring_jobs[ring].size() - move_after;
-    for (int k = 0; k < harness.ring_jobs[ring].size(); k++) harness.ring_jobs[ring][k].doorbell_cycle = -1;
+    // Clear and move
+    harness.reg_read(REG_CTRL, control);
+    harness.reg_write(REG_CTRL, control & ~(32'h1 << move_ring));
+    clear_start = harness.axil.last_aw_cycle < harness.axil.last_write_cycle ? harness.axil.last_aw_cycle : harness.axil.last_write_cycle;
+    clear_end = harness.axil.last_aw_cycle > harness.axil.last_write_cycle ? harness.axil.last_aw_cycle : harness.axil.last_write_cycle;
+    harness.retired_base[move_ring].push_back(old_base);
+    harness.retired_bytes[move_ring].push_back(old_bytes);
+    harness.ring_base[move_ring] = old_base ^ 40'h00_0040_0000;
+    if (move_writes >= 2) harness.ring_base[move_ring] += 40'h03_0000_0000;
+    harness.reg_write(ring_register(move_ring, RING_BASE_LO), int'(harness.ring_base[move_ring]) & 32'hFFFF_FFF0);
+    if (move_writes >= 2) harness.reg_write(ring_register(move_ring, RING_BASE_HI), int'(harness.ring_base[move_ring] >> 32) & 32'hFF);
+    if (move_writes >= 3) begin
+      harness.ring_log2[move_ring] = harness.ring_log2[move_ring] - 1;
+      harness.reg_write(ring_register(move_ring, RING_SIZE), harness.ring_log2[move_ring]);
+    end
+    read_ring_index(move_ring, RING_CONS, value);
+    check(value == 0, $sformatf("ring_move: CONS %0d right after the move, expected 0", value));
+    read_ring_index(move_ring, RING_PROD, value);
+    check(value == 0, $sformatf("ring_move: PROD %0d right after the move, expected 0", value));
 
-    harness.manual_ring = ring;
-    harness.start_case();
-    old_base = harness.ring_base[ring];
-    old_bytes = 32 << harness.ring_log2[ring];
-    fork
-      harness.run_software();
-      begin
-        // Old ring: the first doorbell fetched, the second in flight
-        post_ring(ring, 0, first_batch, producer);
-        value = 0;
-        while (value != first_batch && waited < 5000) begin
-          read_ring_index(ring, RING_CONS, value);
-          waited++;
-        end
-        check(value == first_batch, $sformatf("ring_move: CONS %0d, never reached the %0d jobs of the first doorbell", value, first_batch));
-        post_ring(ring, first_batch, move_after - first_batch, producer);
-        waited = 0;
-        while (!descriptor_read_open(ring, first_batch, move_after - first_batch) && waited < 20000) begin
-          @(posedge harness.clk);
-          waited++;
-        end
-        if (!descriptor_read_open(ring, first_batch, move_after - first_batch))
-          fail("ring_move: no descriptor read of the second doorbell was in flight");
-
-        // Clear and move
-        harness.reg_read(REG_CTRL, control);
-        harness.reg_write(REG_CTRL, control & ~(32'h1 << ring));
-        clear_start = harness.axil.last_aw_cycle < harness.axil.last_write_cycle ? harness.axil.last_aw_cycle : harness.axil.last_write_cycle;
-        clear_end = harness.axil.last_aw_cycle > harness.axil.last_write_cycle ? harness.axil.last_aw_cycle : harness.axil.last_write_cycle;
-        harness.retired_base[ring].push_back(old_base);
-        harness.retired_bytes[ring].push_back(old_bytes);
-        harness.ring_base[ring] = old_base ^ 40'h00_0040_0000;
-        if (setup_writes >= 2) harness.ring_base[ring] += 40'h03_0000_0000;
-        harness.reg_write(ring_register(ring, RING_BASE_LO), int'(harness.ring_base[ring]) & 32'hFFFF_FFF0);
-        if (setup_writes >= 2) harness.reg_write(ring_register(ring, RING_BASE_HI), int'(harness.ring_base[ring] >> 32) & 32'hFF);
-        if (setup_writes >= 3) begin
-          harness.ring_log2[ring] = harness.ring_log2[ring] - 1;
-          harness.reg_write(ring_register(ring, RING_SIZE), harness.ring_log2[ring]);
-        end
-        read_ring_index(ring, RING_CONS, value);
-        check(value == 0, $sformatf("ring_move: CONS %0d right after the move, expected 0", value));
-        read_ring_index(ring, RING_PROD, value);
-        check(value == 0, $sformatf("ring_move: PROD %0d right after the move, expected 0", value));
-
-        // What the old ring had done at the clear
-        for (int k = 0; k < move_after; k++) begin
-          cfec_tb_job job = harness.ring_jobs[ring][k];
-          int bytes_back = 0;
-          bit requested = 0;
-          for (int i = harness.first_read; i < harness.memory.read_log.size(); i++) begin
-            if (!read_covers(i, job.desc_addr, 32)) continue;
-            if (harness.memory.read_log[i].valid_cycle <= clear_end) requested = 1;
-            if (harness.memory.read_log[i].last_data_cycle >= 0 && harness.memory.read_log[i].last_data_cycle < clear_start)
-              bytes_back += 16 * harness.memory.read_log[i].beats;
-          end
-          if (bytes_back >= 32) begin
-            fetched++;
-            continue;
-          end
-          job.optional = 1;
-          if (requested) begin
-            in_flight++;
-            in_flight_jobs.push_back(k);
-          end else begin
-            unread++;
-          end
-        end
-        $display("ring_move: ring %0d cleared at cycle %0d, %0d descriptors fetched, %0d in flight, %0d not read",
-                 ring, clear_end, fetched, in_flight, unread);
-        check(in_flight > 0, "ring_move: no descriptor read in flight at the clear");
-
-        // Old reads back, nothing posted to the new ring
-        waited = 0;
-        while (old_ring_read_open(old_base, old_bytes) && waited < 20000) begin
-          @(posedge harness.clk);
-          waited++;
-        end
-        check(!old_ring_read_open(old_base, old_bytes), "ring_move: a read of the old ring never returned");
-        repeat (50) @(posedge harness.clk);
-        read_ring_index(ring, RING_CONS, value);
-        check(value == 0, $sformatf("ring_move: CONS %0d after the old reads returned, expected 0", value));
-        read_ring_index(ring, RING_PROD, value);
-        check(value == 0, $sformatf("ring_move: PROD %0d after the old reads returned, expected 0", value));
-        for (int i = harness.first_read; i < harness.memory.read_log.size(); i++)
-          if (read_covers(i, old_base, old_bytes) && harness.memory.read_log[i].valid_cycle > clear_end + 2)
-            fail($sformatf("ring_move: descriptor read at %h issued at cycle %0d, after the enable was cleared at %0d",
-                           harness.memory.read_log[i].address, harness.memory.read_log[i].valid_cycle, clear_end));
-
-        // New ring
-        harness.reg_write(REG_CTRL, control);
-        producer = 0;
-        post_ring(ring, move_after, moved, producer);
+    // What the old ring had done at the clear
+    for (int k = 0; k < move_after; k++) begin
+      cfec_tb_job job = harness.ring_jobs[move_ring][k];
+      int bytes_back = 0;
+      bit requested = 0;
+      for (int i = harness.first_read; i < harness.memory.read_log.size(); i++) begin
+        if (!read_covers(i, job.desc_addr, 32)) continue;
+        if (harness.memory.read_log[i].valid_cycle <= clear_end) requested = 1;
+        if (harness.memory.read_log[i].last_data_cycle >= 0 && harness.memory.read_log[i].last_data_cycle < clear_start)
+          bytes_back += 16 * harness.memory.read_log[i].beats;
       end
-    join
-    harness.cons_expect[ring] = moved % (1 << harness.ring_log2[ring]);
-    harness.finish_case();
+      if (bytes_back >= 32) begin
+        fetched++;
+        continue;
+      end
+      job.optional = 1;
+      if (requested) begin
+        in_flight++;
+        in_flight_jobs.push_back(k);
+      end else begin
+        unread++;
+      end
+    end
+    $display("ring_move: ring %0d cleared at cycle %0d, %0d descriptors fetched, %0d in flight, %0d not read",
+             move_ring, clear_end, fetched, in_flight, unread);
+    check(in_flight > 0, "ring_move: no descriptor read in flight at the clear");
+
+    // Old reads back, nothing posted to the new ring
+    waited = 0;
+    while (old_ring_read_open(old_base, old_bytes) && waited < 20000) begin
+      @(posedge harness.clk);
+      waited++;
+    end
+    check(!old_ring_read_open(old_base, old_bytes), "ring_move: a read of the old ring never returned");
+    repeat (50) @(posedge harness.clk);
+    read_ring_index(move_ring, RING_CONS, value);
+    check(value == 0, $sformatf("ring_move: CONS %0d after the old reads returned, expected 0", value));
+    read_ring_index(move_ring, RING_PROD, value);
+    check(value == 0, $sformatf("ring_move: PROD %0d after the old reads returned, expected 0", value));
+    for (int i = harness.first_read; i < harness.memory.read_log.size(); i++)
+      if (read_covers(i, old_base, old_bytes) && harness.memory.read_log[i].valid_cycle > clear_end + 2)
+        fail($sformatf("ring_move: descriptor read at %h issued at cycle %0d, after the enable was cleared at %0d",
+                       harness.memory.read_log[i].address, harness.memory.read_log[i].valid_cycle, clear_end));
+
+    // New ring
+    harness.reg_write(REG_CTRL, control);
+    producer = 0;
+    post_ring(move_ring, move_after, moved, producer);
+  endtask
+
+  task automatic check_ring_move();
+    int completed_in_flight = 0;
     for (int k = 0; k < move_after; k++)
-      if (harness.ring_jobs[ring][k].optional && harness.ring_jobs[ring][k].done) completed_in_flight++;
+      if (harness.ring_jobs[move_ring][k].optional && harness.ring_jobs[move_ring][k].done) completed_in_flight++;
     foreach (in_flight_jobs[i]) begin
-      cfec_tb_job job = harness.ring_jobs[ring][in_flight_jobs[i]];
+      cfec_tb_job job = harness.ring_jobs[move_ring][in_flight_jobs[i]];
       check(job.done, $sformatf("ring_move: job %0d of ring %0d (tag %0d), read in flight at the clear, never completed",
-                                in_flight_jobs[i], ring, job.tag));
+                                in_flight_jobs[i], move_ring, job.tag));
     end
     $display("ring_move: %0d of the %0d descriptors in flight or unread at the clear completed, %0d jobs on the new ring",
              completed_in_flight, in_flight + unread, moved);
@@ -1515,33 +1490,23 @@ module tb
     return -1;
   endfunction
 
-  task automatic test_scale_rewrite();
-    string       alternate_path;
-    cfec_tb_job  alternates[$];
-    int          alternate_offset[$];
-    int unsigned alternate_value[$];
-    int unsigned old_value = 0;
-    int unsigned new_value = 0;
-    int          differing = 0;
-    int          rewrite_after = -1;
-    int          rewrites = 3;
-    bit          either[$];  // both files expect the same record
-    longint      epoch_start[$];
-    int unsigned epoch_value[$];
-    int          epoch = 0;
-    int          queued = 0;
-    int          waited = 0;
+  int unsigned scale_old = 0;
+  int unsigned scale_new = 0;
+  int          scale_rewrites = 3;
+  bit          either[$];  // both files expect the same record
+  longint      epoch_start[$];
+  int unsigned epoch_value[$];
 
+  function automatic bit scale_rewrite_arguments();
     if (!$value$plusargs("alternate=%s", alternate_path)) fail("scale_rewrite: no +alternate=PATH given");
     if (!$value$plusargs("rewrite_after=%d", rewrite_after)) fail("scale_rewrite: no +rewrite_after=JOBS given");
-    void'($value$plusargs("rewrites=%d", rewrites));
-    if (rewrites % 2 == 0) fail($sformatf("scale_rewrite: +rewrites=%0d must be odd to end on the new value", rewrites));
-    if (harness.errors > 0) return;
-    harness.load_case(alternate_path);
-    alternates = harness.jobs;
-    alternate_offset = harness.setup_offset;
-    alternate_value = harness.setup_value;
-    harness.load_case(case_path);
+    void'($value$plusargs("rewrites=%d", scale_rewrites));
+    if (scale_rewrites % 2 == 0) fail($sformatf("scale_rewrite: +rewrites=%0d must be odd to end on the new value", scale_rewrites));
+    return harness.errors == 0;
+  endfunction
+
+  task automatic scale_rewrite_setup();
+    int differing = 0;
 
     // The files differ in LLR_SCALE alone
     foreach (alternate_offset[j]) begin
@@ -1550,8 +1515,8 @@ module tb
         differing++;
         if (alternate_offset[j] != REG_LLR_SCALE)
           fail($sformatf("scale_rewrite: the case files differ at %h, not in LLR_SCALE", alternate_offset[j]));
-        old_value = harness.setup_value[i];
-        new_value = alternate_value[j];
+        scale_old = harness.setup_value[i];
+        scale_new = alternate_value[j];
       end
     end
     if (differing != 1) fail($sformatf("scale_rewrite: the case files differ in %0d registers", differing));
@@ -1559,7 +1524,10 @@ module tb
       fail("scale_rewrite: the case files hold different jobs, or jobs outside the decode ring");
     if (rewrite_after < 2 || rewrite_after >= harness.jobs.size() || rewrite_after >= 32)
       fail($sformatf("scale_rewrite: +rewrite_after=%0d with %0d jobs", rewrite_after, harness.jobs.size()));
-    if (harness.errors > 0) return;
+    if (harness.errors > 0) begin
+      test_ended = 1;
+      return;
+    end
 
     foreach (harness.jobs[i]) begin
       cfec_tb_job job = harness.jobs[i];
@@ -1574,56 +1542,58 @@ module tb
 
     harness.ring_log2[RING_DECODE] = 5;
     harness.hold_at = rewrite_after;
-    harness.start_case();
-    fork
-      harness.run_software();
-      begin
-        for (int r = 0; r < rewrites; r++) begin
-          int loading = -1;
-          waited = 0;
-          while (waited < 200_000) begin
-            loading = harness.records < rewrite_after - 1 ? loading_job(rewrite_after) : -1;
-            if (loading >= 0) break;
-            @(posedge harness.clk);
-            waited++;
-          end
-          if (loading < 0) begin
-            fail($sformatf("scale_rewrite: no queued job loading its LLRs for rewrite %0d", r + 1));
-            break;
-          end
-          harness.reg_write(REG_LLR_SCALE, r % 2 == 0 ? new_value : old_value);
-          epoch_start.push_back(harness.axil.last_aw_cycle > harness.axil.last_write_cycle ? harness.axil.last_aw_cycle :
-                                harness.axil.last_write_cycle);
-          epoch_value.push_back(r % 2 == 0 ? new_value : old_value);
-          $display("scale_rewrite: LLR_SCALE %h at cycle %0d, job %0d loading, %0d records", epoch_value[$], epoch_start[$],
-                   loading, harness.records);
-          repeat ($urandom_range(700, 200)) @(posedge harness.clk);
-        end
-        waited = 0;
-        while (harness.records < rewrite_after && waited < 500_000) begin
-          @(posedge harness.clk);
-          waited++;
-        end
-        check(harness.records >= rewrite_after, "scale_rewrite: the queued jobs never completed");
-        harness.reg_expect(REG_LLR_SCALE, 32'hFFFF_FFFF, new_value, "LLR_SCALE after the rewrites");
-        harness.hold_at = -1;
+  endtask
+
+  task automatic scale_rewrite_branch();
+    int waited = 0;
+    for (int r = 0; r < scale_rewrites; r++) begin
+      int loading = -1;
+      waited = 0;
+      while (waited < 200_000) begin
+        loading = harness.records < rewrite_after - 1 ? loading_job(rewrite_after) : -1;
+        if (loading >= 0) break;
+        @(posedge harness.clk);
+        waited++;
       end
-    join
-    harness.finish_case();
+      if (loading < 0) begin
+        fail($sformatf("scale_rewrite: no queued job loading its LLRs for rewrite %0d", r + 1));
+        break;
+      end
+      harness.reg_write(REG_LLR_SCALE, r % 2 == 0 ? scale_new : scale_old);
+      epoch_start.push_back(harness.axil.last_aw_cycle > harness.axil.last_write_cycle ? harness.axil.last_aw_cycle :
+                            harness.axil.last_write_cycle);
+      epoch_value.push_back(r % 2 == 0 ? scale_new : scale_old);
+      $display("scale_rewrite: LLR_SCALE %h at cycle %0d, job %0d loading, %0d records", epoch_value[$], epoch_start[$],
+               loading, harness.records);
+      repeat ($urandom_range(700, 200)) @(posedge harness.clk);
+    end
+    waited = 0;
+    while (harness.records < rewrite_after && waited < 500_000) begin
+      @(posedge harness.clk);
+      waited++;
+    end
+    check(harness.records >= rewrite_after, "scale_rewrite: the queued jobs never completed");
+    harness.reg_expect(REG_LLR_SCALE, 32'hFFFF_FFFF, scale_new, "LLR_SCALE after the rewrites");
+    harness.hold_at = -1;
+  endtask
+
+  task automatic check_scale_rewrite();
+    int epoch = 0;
+    int queued = 0;
 
     // Values in ring order against the rewrites, each job taking its value between
     // its doorbell and its record. Two cycles are allowed around every rewrite.
     if (epoch_start.size() == 0) return;
     for (int i = 0; i < rewrite_after; i++) begin
       cfec_tb_job job = harness.ring_jobs[RING_DECODE][i];
-      int unsigned used = job.took_alternate ? new_value : old_value;
+      int unsigned used = job.took_alternate ? scale_new : scale_old;
       int chosen = -1;
       if (!job.done) continue;
       if (job.doorbell_cycle < epoch_start[0] && job.record_cycle > epoch_start[0]) queued++;
       for (int e = epoch; e <= epoch_start.size() && chosen < 0; e++) begin
         longint from = e == 0 ? 0 : epoch_start[e-1] - 2;
         longint till = e == epoch_start.size() ? job.record_cycle : epoch_start[e] + 2;
-        int unsigned standing = e == 0 ? old_value : epoch_value[e-1];
+        int unsigned standing = e == 0 ? scale_old : epoch_value[e-1];
         if ((either[i] || standing == used) && from <= job.record_cycle && till >= job.doorbell_cycle) chosen = e;
       end
       $display("SCALE_REWRITE job %0d: doorbell %0d, record %0d, %s value, interval %0d", i, job.doorbell_cycle,
@@ -1644,41 +1614,44 @@ module tb
   // BASE_LO, 2 SIZE), writes ERR_ACK with +err_ack, and sets CPL_EN again. The
   // halted record must come back in slot 0 of the cleared ring with PHASE 1,
   // and the later records must follow it.
-  task automatic test_completion_clear();
+  bit first_seen = 0;
+
+  task automatic completion_clear_setup();
     int field_written = 0;
-    bit first_seen = 0;
-    int written_between = 0;
     void'($value$plusargs("clear_field=%d", field_written));
     harness.ring_log2[RING_COMPLETION] = 2;
     harness.halt_clear = $test$plusargs("err_ack") ? 2 : 1;
     harness.halt_clear_field = field_written;
     if (harness.jobs.size() < 9) fail("completion_clear: the case needs at least 9 jobs");
-    if (harness.errors > 0) return;
-    harness.start_case();
+    if (harness.errors > 0) test_ended = 1;
+  endtask
+
+  task automatic completion_clear_start();
     harness.memory.add_write_trigger(harness.ring_base[RING_COMPLETION] + 32, harness.ring_base[RING_COMPLETION] + 48,
                                      RESP_SLVERR, 1, 32'h8000_0000, 32'h0000_0000);
     harness.extra_cpl_faults = 1;
-    fork
-      harness.run_software();
-      begin
-        int waited = 0;
-        while (!(harness.cpl_on_cycle >= 0 && harness.records > harness.cpl_origin) && waited < 2_000_000) begin
-          @(posedge harness.clk);
-          waited++;
-        end
-        if (harness.cpl_on_cycle < 0) fail("completion_clear: the completion ring was never cleared");
-        else begin
-          int unsigned value;
-          first_seen = harness.records > harness.cpl_origin;
-          harness.reg_read(REG_STATUS, value);
-          check((value & STATUS_CPL_HALTED) == 0, "completion_clear: STATUS.CPL_HALTED still set after the record was written again");
-          harness.reg_read(REG_IRQ_STATUS, value);
-          check((value & IRQ_STATUS_CPL_WRITE_ERR) == 0, "completion_clear: CPL_WRITE_ERR set again after the clear");
-          check(harness.irq_err === |(value[3:1]), $sformatf("completion_clear: o_irq_err %b with IRQ_STATUS %h", harness.irq_err, value));
-        end
-      end
-    join
-    harness.finish_case();
+  endtask
+
+  task automatic completion_clear_branch();
+    int waited = 0;
+    while (!(harness.cpl_on_cycle >= 0 && harness.records > harness.cpl_origin) && waited < 2_000_000) begin
+      @(posedge harness.clk);
+      waited++;
+    end
+    if (harness.cpl_on_cycle < 0) fail("completion_clear: the completion ring was never cleared");
+    else begin
+      int unsigned value;
+      first_seen = harness.records > harness.cpl_origin;
+      harness.reg_read(REG_STATUS, value);
+      check((value & STATUS_CPL_HALTED) == 0, "completion_clear: STATUS.CPL_HALTED still set after the record was written again");
+      harness.reg_read(REG_IRQ_STATUS, value);
+      check((value & IRQ_STATUS_CPL_WRITE_ERR) == 0, "completion_clear: CPL_WRITE_ERR set again after the clear");
+      check(harness.irq_err === |(value[3:1]), $sformatf("completion_clear: o_irq_err %b with IRQ_STATUS %h", harness.irq_err, value));
+    end
+  endtask
+
+  task automatic check_completion_clear();
+    int written_between = 0;
     check(first_seen, "completion_clear: no record in the cleared ring");
     check(harness.memory.triggers_fired == 1, $sformatf("completion_clear: %0d of 1 record faults hit", harness.memory.triggers_fired));
     foreach (harness.memory.write_log[i])
@@ -1742,48 +1715,43 @@ module tb
     return 0;
   endfunction
 
-  task automatic test_payload_pause();
+  int     payload_pauses = 3;
+  int     payload_pause_cycles = 10000;
+  int     payload_held_min = 0;
+  longint payload_paused[$];
+  longint payload_resumed[$];
+
+  task automatic payload_pause_branch();
     int unsigned running = CTRL_DEC_EN | CTRL_BLIND_EN | CTRL_ENC_EN | CTRL_CPL_EN;
     string stage_names[4] = '{"payload data going out", "payload address waiting", "payload B response pending",
                               "a record write open"};
     int kinds = 4;
-    int bursts = 0;
-    int pauses = 3;
-    int pause_cycles = 10000;
-    int held_min = 0;
-    int held_most = 0;
-    longint paused[$];
-    longint resumed[$];
-    void'($value$plusargs("pauses=%d", pauses));
-    void'($value$plusargs("pause_cycles=%d", pause_cycles));
-    void'($value$plusargs("held_jobs=%d", held_min));
-    harness.axil.gap_max = 0;
-    harness.start_case();
-    fork
-      harness.run_software();
-      for (int p = 0; p < pauses; p++) begin
-        int waited = 0;
-        while (!payload_stage(p % kinds) && waited < 1_000_000) begin
-          @(posedge harness.clk);
-          waited++;
-        end
-        if (!payload_stage(p % kinds)) begin
-          fail($sformatf("payload_pause: no moment with %s for pause %0d", stage_names[p % kinds], p + 1));
-          break;
-        end
-        harness.reg_write(REG_CTRL, running & ~CTRL_CPL_EN);
-        paused.push_back(harness.axil.last_b_cycle);
-        $display("payload_pause: CPL_EN cleared at cycle %0d with %s, %0d records", paused[$], stage_names[p % kinds],
-                 harness.records);
-        repeat (pause_cycles) @(posedge harness.clk);
-        harness.reg_write(REG_CTRL, running);
-        resumed.push_back(harness.axil.last_aw_cycle < harness.axil.last_write_cycle ? harness.axil.last_aw_cycle :
-                          harness.axil.last_write_cycle);
+    for (int p = 0; p < payload_pauses; p++) begin
+      int waited = 0;
+      while (!payload_stage(p % kinds) && waited < 1_000_000) begin
+        @(posedge harness.clk);
+        waited++;
       end
-    join
-    harness.finish_case();
+      if (!payload_stage(p % kinds)) begin
+        fail($sformatf("payload_pause: no moment with %s for pause %0d", stage_names[p % kinds], p + 1));
+        break;
+      end
+      harness.reg_write(REG_CTRL, running & ~CTRL_CPL_EN);
+      payload_paused.push_back(harness.axil.last_b_cycle);
+      $display("payload_pause: CPL_EN cleared at cycle %0d with %s, %0d records", payload_paused[$], stage_names[p % kinds],
+               harness.records);
+      repeat (payload_pause_cycles) @(posedge harness.clk);
+      harness.reg_write(REG_CTRL, running);
+      payload_resumed.push_back(harness.axil.last_aw_cycle < harness.axil.last_write_cycle ? harness.axil.last_aw_cycle :
+                        harness.axil.last_write_cycle);
+    end
+  endtask
 
-    foreach (paused[p]) begin
+  task automatic check_payload_pause();
+    int bursts = 0;
+    int held_most = 0;
+
+    foreach (payload_paused[p]) begin
       int held = 0;
       int started = 0;
       longint nearest = -1;  // the first write presented after the B response of the clear
@@ -1794,12 +1762,12 @@ module tb
         longint valid = harness.memory.write_log[i].valid_cycle;
         longint unsigned address = harness.memory.write_log[i].address;
         int beats = harness.memory.write_log[i].beats;
-        if (valid <= paused[p] || valid >= resumed[p] || harness.memory.write_log[i].id != 0) continue;
+        if (valid <= payload_paused[p] || valid >= payload_resumed[p] || harness.memory.write_log[i].id != 0) continue;
         if (nearest < 0 || valid < nearest) nearest = valid;
         started++;
         if (harness.in_ring(RING_COMPLETION, address, address + 16)) begin
           check(started == 1, $sformatf("payload_pause: record write at cycle %0d, %0d cycles after the B response of the clear, is write %0d of the pause",
-                                        valid, valid - paused[p], started));
+                                        valid, valid - payload_paused[p], started));
           record_seen = 1;
         end else if (payload_address(address, beats)) begin
           longint first = payload_start(address, beats);
@@ -1814,23 +1782,23 @@ module tb
           next_address = address + 16 * beats;
         end else begin
           fail($sformatf("payload_pause: write at %h at cycle %0d, %0d cycles after the B response of the clear", address, valid,
-                         valid - paused[p]));
+                         valid - payload_paused[p]));
         end
       end
       foreach (harness.jobs[i])
-        if (harness.jobs[i].last_llr_cycle >= 0 && harness.jobs[i].last_llr_cycle < resumed[p] &&
-            harness.jobs[i].record_cycle > resumed[p])
+        if (harness.jobs[i].last_llr_cycle >= 0 && harness.jobs[i].last_llr_cycle < payload_resumed[p] &&
+            harness.jobs[i].record_cycle > payload_resumed[p])
           held++;
       if (held > held_most) held_most = held;
       $display("payload_pause: pause %0d from cycle %0d to %0d, %0d writes started in it, the first %0d cycles after the clear, %0d jobs loaded and held at its end",
-               p + 1, paused[p], resumed[p], started, nearest < 0 ? -1 : nearest - paused[p], held);
+               p + 1, payload_paused[p], payload_resumed[p], started, nearest < 0 ? -1 : nearest - payload_paused[p], held);
     end
     for (int i = harness.first_write; i < harness.memory.write_log.size(); i++)
       bursts += payload_address(harness.memory.write_log[i].address, harness.memory.write_log[i].beats);
     $display("payload_pause: %0d payload bursts for %0d jobs", bursts, harness.ring_jobs[RING_DECODE].size());
-    check(paused.size() == pauses, $sformatf("payload_pause: %0d of %0d pauses made", paused.size(), pauses));
-    check(held_most >= held_min, $sformatf("payload_pause: at most %0d jobs held at the end of a pause, %0d needed", held_most,
-                                           held_min));
+    check(payload_paused.size() == payload_pauses, $sformatf("payload_pause: %0d of %0d pauses made", payload_paused.size(), payload_pauses));
+    check(held_most >= payload_held_min, $sformatf("payload_pause: at most %0d jobs held at the end of a pause, %0d needed", held_most,
+                                           payload_held_min));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1989,11 +1957,67 @@ module tb
   endtask
 
   // ---------------------------------------------------------------------------
+  // CASE RUN
+  // ---------------------------------------------------------------------------
+  // Verilator copies a task into each of its calls, and the harness tasks that
+  // load and run a case are large. Every test therefore reaches them through
+  // the main block below, with its own steps in the dispatch tasks here.
+  function automatic bit alternate_arguments();
+    bit ready;
+    case (test_name)
+      "rnti_toggle": ready = rnti_toggle_arguments();
+      "tail_rewrite": ready = tail_rewrite_arguments();
+      "scale_rewrite": ready = scale_rewrite_arguments();
+      default: return 0;
+    endcase
+    if (!ready) test_ended = 1;
+    return ready;
+  endfunction
+
+  // Right after start_case
+  task automatic case_started();
+    case (test_name)
+      "completion_error": begin
+        // First lap at slot 1, second lap at slot 2
+        harness.memory.add_write_trigger(harness.ring_base[RING_COMPLETION] + 16, harness.ring_base[RING_COMPLETION] + 32,
+                                         RESP_SLVERR, 1, 32'h8000_0000, 32'h8000_0000);
+        harness.memory.add_write_trigger(harness.ring_base[RING_COMPLETION] + 32, harness.ring_base[RING_COMPLETION] + 48,
+                                         RESP_SLVERR, 1, 32'h8000_0000, 32'h0000_0000);
+        harness.extra_cpl_faults = 2;
+      end
+      "coalescing": coalescing_start();
+      "busy_registers": busy_registers_start();
+      "rnti_toggle": rnti_toggle_start();
+      "ring_move": ring_move_start();
+      "completion_clear": completion_clear_start();
+      default: ;
+    endcase
+  endtask
+
+  // Beside the software
+  task automatic software_branch();
+    case (test_name)
+      "reset": reset_traffic();
+      "coalescing": coalescing_branch();
+      "completion_pause": completion_pause_branch();
+      "busy_registers": register_churn(churn_error_ack, churn_operations);
+      "rnti_toggle": rnti_toggle_branch();
+      "tail_rewrite": tail_rewrite_branch();
+      "ring_move": ring_move_branch();
+      "scale_rewrite": scale_rewrite_branch();
+      "completion_clear": completion_clear_branch();
+      "payload_pause": payload_pause_branch();
+      default: ;
+    endcase
+  endtask
+
+  // ---------------------------------------------------------------------------
   // TEST SELECTION
   // ---------------------------------------------------------------------------
   initial begin
     int seed_value;
     int value;
+    string load_path;
 
     void'($value$plusargs("test=%s", test_name));
     if ($value$plusargs("watchdog=%d", value)) harness.watchdog_limit = value;
@@ -2023,127 +2047,271 @@ module tb
     harness.apply_reset(8);
     repeat (3) @(posedge harness.clk);
 
+    // Case files, with a second file read between two loads of the case
     if (test_name != "registers" && test_name != "software_header" && test_name != "tail_registers") begin
       if (!$value$plusargs("case=%s", case_path)) fail("no +case=PATH given");
-      else harness.load_case(case_path);
+      else load_path = case_path;
+    end
+    for (int stage = 0; stage == 0 || load_path != ""; stage++) begin
+      if (load_path != "") harness.load_case(load_path);
+      load_path = "";
+      if (stage == 0) begin
+        if (alternate_arguments()) load_path = alternate_path;
+      end else if (stage == 1) begin
+        alternates = harness.jobs;
+        alternate_offset = harness.setup_offset;
+        alternate_value = harness.setup_value;
+        load_path = case_path;
+      end
     end
 
-    case (test_name)
-      "case": begin
-        harness.run_case();
-        if ($test$plusargs("same_cycles")) check_schedule_cycles();
-      end
+    // Setup
+    if (!test_ended)
+      case (test_name)
+        "case": ;
 
-      "latency": begin
-        harness.serial = 1;
-        harness.memory.nominal = 1;
-        harness.stream.valid_percent = 100;
-        harness.axil.gap_max = 0;
-        harness.run_case();
-        if (harness.latency_limit > 0)
-          check(harness.latency_idle_count == harness.jobs.size(),
-                $sformatf("latency: %0d of %0d jobs measured", harness.latency_idle_count, harness.jobs.size()));
-      end
+        "latency": begin
+          harness.serial = 1;
+          harness.memory.nominal = 1;
+          harness.stream.valid_percent = 100;
+          harness.axil.gap_max = 0;
+        end
 
-      // Jobs are posted in pairs, so the second of each pair waits behind the
-      // first. The limit applies to the first only.
-      "latency_queued": begin
-        harness.serial = 1;
-        harness.serial_batch = 2;
-        harness.memory.nominal = 1;
-        harness.axil.gap_max = 0;
-        if (harness.jobs.size() < 2) fail("latency_queued: the case needs at least 2 jobs");
-        harness.run_case();
-        check(harness.latency_queued_count == harness.jobs.size() / 2,
-              $sformatf("latency_queued: %0d queued jobs measured, %0d expected", harness.latency_queued_count,
-                        harness.jobs.size() / 2));
-        check(harness.latency_idle_count == harness.jobs.size() - harness.jobs.size() / 2,
-              $sformatf("latency_queued: %0d idle jobs measured", harness.latency_idle_count));
-      end
+        // Jobs are posted in pairs, so the second of each pair waits behind the
+        // first. The limit applies to the first only.
+        "latency_queued": begin
+          harness.serial = 1;
+          harness.serial_batch = 2;
+          harness.memory.nominal = 1;
+          harness.axil.gap_max = 0;
+          if (harness.jobs.size() < 2) fail("latency_queued: the case needs at least 2 jobs");
+        end
 
-      "ring_wrap": begin
-        for (int r = 0; r < 4; r++) harness.ring_log2[r] = 1;
-        if (harness.jobs.size() < 3) fail("ring_wrap: the case needs at least 3 jobs");
-        harness.run_case();
-      end
+        "ring_wrap": begin
+          for (int r = 0; r < 4; r++) harness.ring_log2[r] = 1;
+          if (harness.jobs.size() < 3) fail("ring_wrap: the case needs at least 3 jobs");
+        end
 
-      "completion_full": begin
-        harness.ring_log2[RING_COMPLETION] = 2;
-        harness.full_wait = 1;
-        if (harness.jobs.size() < 4) fail("completion_full: the case needs at least 4 jobs");
-        harness.run_case();
-        check(harness.full_seen > 0, "completion_full: the completion ring never filled");
-        $display("completion_full: records held while the ring was full: %0d decode, %0d blind, %0d encode",
-                 harness.held_records[RING_DECODE], harness.held_records[RING_BLIND_SEARCH],
-                 harness.held_records[RING_ENCODE]);
-        check(harness.held_records.sum() > 0, "completion_full: no record waited while the completion ring was full");
-        if ($test$plusargs("blind_held")) check_blind_held();
-      end
+        "completion_full": begin
+          harness.ring_log2[RING_COMPLETION] = 2;
+          harness.full_wait = 1;
+          if (harness.jobs.size() < 4) fail("completion_full: the case needs at least 4 jobs");
+        end
 
-      "completion_error": begin
-        automatic int size = 4;
-        harness.ring_log2[RING_COMPLETION] = 2;
-        if (harness.jobs.size() < size + 3) fail($sformatf("completion_error: the case needs at least %0d jobs", size + 3));
-        harness.start_case();
-        // First lap at slot 1, second lap at slot 2
-        harness.memory.add_write_trigger(harness.ring_base[RING_COMPLETION] + 16, harness.ring_base[RING_COMPLETION] + 32,
-                                         RESP_SLVERR, 1, 32'h8000_0000, 32'h8000_0000);
-        harness.memory.add_write_trigger(harness.ring_base[RING_COMPLETION] + 32, harness.ring_base[RING_COMPLETION] + 48,
-                                         RESP_SLVERR, 1, 32'h8000_0000, 32'h0000_0000);
-        harness.extra_cpl_faults = 2;
+        "completion_error": begin
+          automatic int size = 4;
+          harness.ring_log2[RING_COMPLETION] = 2;
+          if (harness.jobs.size() < size + 3) fail($sformatf("completion_error: the case needs at least %0d jobs", size + 3));
+        end
+
+        "coalescing": begin
+          coal_records = 2 * coal_count;
+          if ($test$plusargs("timer_only")) coal_records = 0;
+          harness.serial = 1;
+          software_beside = 1;
+          case_finished = 0;
+        end
+
+        "blind_throughput": begin
+          void'($value$plusargs("overhead_limit=%d", overhead_limit));
+          // Each ring's jobs go in one doorbell, and the rings one after the other
+          harness.serial = 1;
+          harness.serial_batch = 64;
+          for (int r = 0; r < 3; r++) harness.ring_log2[r] = 7;
+          harness.memory.nominal = 1;
+          harness.axil.gap_max = 0;
+        end
+
+        "load_overlap": begin
+          harness.serial = 1;
+          harness.serial_batch = 2;
+          harness.memory.nominal = 1;
+          harness.axil.gap_max = 0;
+        end
+
+        "segment_cycles": ;
+
+        "encode_throughput": begin
+          harness.serial = 1;
+          harness.serial_batch = 64;
+          for (int r = 0; r < 3; r++) harness.ring_log2[r] = 7;
+          harness.memory.nominal = 1;
+          harness.axil.gap_max = 0;
+        end
+
+        "completion_pause": begin
+          void'($value$plusargs("pause_cycles=%d", cpl_pause_cycles));
+          void'($value$plusargs("held_jobs=%d", cpl_held_min));
+          software_beside = 1;
+        end
+
+        // The case runs once up to the reset and then again from scratch
+        "reset": begin
+          reset_setup();
+          software_beside = 1;
+          case_finished = 0;
+          case_passes = 2;
+        end
+
+        "busy_registers": begin
+          busy_registers_setup();
+          software_beside = 1;
+        end
+
+        // Every ring moved after each +relocate_every descriptors
+        "relocate": begin
+          if (!$value$plusargs("relocate_every=%d", value)) fail("relocate: no +relocate_every=DESCRIPTORS given");
+          harness.relocate_every = value;
+          harness.relocate_sizes = $test$plusargs("relocate_sizes");
+        end
+
+        "rnti_toggle": begin
+          rnti_toggle_setup();
+          software_beside = 1;
+        end
+
+        "registers": begin
+          test_registers();
+          case_passes = 0;
+        end
+
+        "software_header": begin
+          test_software_header();
+          case_passes = 0;
+        end
+
+        "tail_saving": begin
+          harness.serial = 1;
+          harness.memory.nominal = 1;
+        end
+
+        "tail_rewrite": begin
+          tail_rewrite_setup();
+          software_beside = 1;
+        end
+
+        "tail_registers": begin
+          test_tail_registers();
+          case_passes = 0;
+        end
+
+        "ring_move": begin
+          ring_move_setup();
+          software_beside = 1;
+        end
+
+        "scale_rewrite": begin
+          scale_rewrite_setup();
+          software_beside = 1;
+        end
+
+        "completion_clear": begin
+          completion_clear_setup();
+          software_beside = 1;
+        end
+
+        "payload_pause": begin
+          void'($value$plusargs("pauses=%d", payload_pauses));
+          void'($value$plusargs("pause_cycles=%d", payload_pause_cycles));
+          void'($value$plusargs("held_jobs=%d", payload_held_min));
+          harness.axil.gap_max = 0;
+          software_beside = 1;
+        end
+
+        default: begin
+          fail($sformatf("unknown test %s", test_name));
+          case_passes = 0;
+        end
+      endcase
+
+    // Case run
+    for (int pass = 0; pass < case_passes && !test_ended; pass++) begin
+      harness.start_case();
+      case_started();
+      if (software_beside) begin
+        software_done = 0;
+        fork
+          begin
+            harness.run_software();
+            software_done = 1;
+          end
+          software_branch();
+        join
+      end else begin
         harness.run_software();
+      end
+      if (case_finished) begin
+        if (test_name == "ring_move") harness.cons_expect[move_ring] = moved % (1 << harness.ring_log2[move_ring]);
         harness.finish_case();
-        check(harness.memory.triggers_fired == 2, $sformatf("completion_error: %0d of 2 record faults hit", harness.memory.triggers_fired));
       end
+      if (pass + 1 < case_passes) reset_restart();
+    end
 
-      "coalescing": test_coalescing();
+    // Checks
+    if (!test_ended)
+      case (test_name)
+        "case": if ($test$plusargs("same_cycles")) check_schedule_cycles();
 
-      "blind_throughput": test_blind_throughput();
+        "latency":
+          if (harness.latency_limit > 0)
+            check(harness.latency_idle_count == harness.jobs.size(),
+                  $sformatf("latency: %0d of %0d jobs measured", harness.latency_idle_count, harness.jobs.size()));
 
-      "load_overlap": test_load_overlap();
+        "latency_queued": begin
+          check(harness.latency_queued_count == harness.jobs.size() / 2,
+                $sformatf("latency_queued: %0d queued jobs measured, %0d expected", harness.latency_queued_count,
+                          harness.jobs.size() / 2));
+          check(harness.latency_idle_count == harness.jobs.size() - harness.jobs.size() / 2,
+                $sformatf("latency_queued: %0d idle jobs measured", harness.latency_idle_count));
+        end
 
-      "segment_cycles": test_segment_cycles();
+        "completion_full": begin
+          check(harness.full_seen > 0, "completion_full: the completion ring never filled");
+          $display("completion_full: records held while the ring was full: %0d decode, %0d blind, %0d encode",
+                   harness.held_records[RING_DECODE], harness.held_records[RING_BLIND_SEARCH],
+                   harness.held_records[RING_ENCODE]);
+          check(harness.held_records.sum() > 0, "completion_full: no record waited while the completion ring was full");
+          if ($test$plusargs("blind_held")) check_blind_held();
+        end
 
-      "encode_throughput": test_encode_throughput();
+        "completion_error":
+          check(harness.memory.triggers_fired == 2, $sformatf("completion_error: %0d of 2 record faults hit", harness.memory.triggers_fired));
 
-      "completion_pause": test_completion_pause();
+        "coalescing": check_coalescing();
 
-      "reset": test_reset();
+        "blind_throughput": check_blind_throughput();
 
-      "busy_registers": test_busy_registers();
+        "load_overlap": check_load_overlap();
 
-      // Every ring moved after each +relocate_every descriptors
-      "relocate": begin
-        if (!$value$plusargs("relocate_every=%d", value)) fail("relocate: no +relocate_every=DESCRIPTORS given");
-        harness.relocate_every = value;
-        harness.relocate_sizes = $test$plusargs("relocate_sizes");
-        harness.run_case();
-        check(harness.relocations > 0, "relocate: the rings were never moved");
-        harness.relocate_every = 0;
-      end
+        "segment_cycles": check_segment_cycles();
 
-      "rnti_toggle": test_rnti_toggle();
+        "encode_throughput": check_encode_throughput();
 
-      "registers": test_registers();
+        "completion_pause": check_completion_pause();
 
-      "software_header": test_software_header();
+        "busy_registers": check_busy_registers();
 
-      "tail_saving": test_tail_saving();
+        "relocate": begin
+          check(harness.relocations > 0, "relocate: the rings were never moved");
+          harness.relocate_every = 0;
+        end
 
-      "tail_rewrite": test_tail_rewrite();
+        "rnti_toggle": check_rnti_toggle();
 
-      "tail_registers": test_tail_registers();
+        "tail_saving": check_tail_saving();
 
-      "ring_move": test_ring_move();
+        "tail_rewrite": check_tail_rewrite();
 
-      "scale_rewrite": test_scale_rewrite();
+        "ring_move": check_ring_move();
 
-      "completion_clear": test_completion_clear();
+        "scale_rewrite": check_scale_rewrite();
 
-      "payload_pause": test_payload_pause();
+        "completion_clear": check_completion_clear();
 
-      default: fail($sformatf("unknown test %s", test_name));
-    endcase
+        "payload_pause": check_payload_pause();
+
+        default: ;
+      endcase
 
     harness.finish_test(test_name);
   end
