@@ -1959,9 +1959,11 @@ module tb
   // ---------------------------------------------------------------------------
   // CASE RUN
   // ---------------------------------------------------------------------------
-  // Verilator copies a task into each of its calls, and the harness tasks that
-  // load and run a case are large. Every test therefore reaches them through
-  // the main block below, with its own steps in the dispatch tasks here.
+  // A Verilator build copies a task into each of its calls, and the harness
+  // tasks that load and run a case are large. Every test therefore reaches them
+  // through the main block below, with its own steps in the dispatch tasks
+  // here. A step must keep its process and its place among the fork branches,
+  // because each process draws its own random numbers.
   function automatic bit alternate_arguments();
     bit ready;
     case (test_name)
