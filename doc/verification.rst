@@ -749,12 +749,23 @@ than excluded.
 Each bench and parameter set is built once, and all of its runs share the
 build. One make graph holds every build and run, so a run starts as soon as
 its own build is done, and the compile jobs of all builds share the job slots
-(one per core). Everything compiles at -O1, apart from source files of over
-4 MB. These hold the harness tasks that Verilator inlines into the top-level
-test program, and the cases of the decision bench, and they compile at -O0.
-The largest of these files took 140 s to compile at -O1 and takes 13 s at
--O0, and the top-level runs became 6% to 31% slower in the four compared. A
-top-level run takes 2 to 8 s.
+(one per core). Verilator copies a task into each of its calls, inside the
+coroutines of the initial blocks, so the top-level bench calls the harness
+tasks that load, start, run and check a case from one place each
+(``run_software`` from two, with and without a branch of the test beside it).
+Each test splits into a setup, an optional branch and a check around these
+calls, and every step keeps its process and its place among the fork
+branches, because each process draws its own random numbers. The generated
+code of the default top-level build went from 172 MB to 84 MB, and the logs
+of all 151 top-level tests in the simulator were unchanged.
+
+Where the compile units that hold mostly such coroutines add up to 4 MB or
+more, as in the codecon, decision, ingress and regs benches, they compile at
+-O0, and the rest at -O1, which builds in half the time of the default -Os
+and runs as fast. The run-time library objects are compiled once and copied into every
+build. The top-level test program and harness carry no line points
+(``dv/coverage/coverage.vlt``), because only ``rtl/`` is measured. With these
+changes every run's log and the coverage report were the same as before.
 
 Branches are the if and else arms, the arms of ``?:`` and the case items,
 merged over instances and builds. Only code that cannot run in a shipped build
