@@ -2,16 +2,17 @@
 set -u
 
 # ARGUMENTS
-name= top= netlist= golden= stages= out= root= list=
+name= top= netlist= golden= stages= out= root= list= part=
 wall=3600 rss= threads=4
-params=() libs=()
+params=() libs=() boxes=()
 for word in "$@"; do
   key=${word%%=*}
   value=${word#*=}
   case $key in
-    name | top | netlist | golden | stages | out | root | list | wall | rss | threads) printf -v "$key" '%s' "$value" ;;
+    name | top | netlist | golden | stages | out | root | list | part | wall | rss | threads) printf -v "$key" '%s' "$value" ;;
     param) [[ -n $value ]] && params+=("$value") ;;
     lib) libs+=("$value") ;;
+    box) boxes+=("$value") ;;
     *)
       echo "eqcheck.sh: '$word' is not a known key=value" >&2
       exit 2
@@ -42,7 +43,7 @@ for path in "$netlist" "${inputs[@]}" "${libs[@]}"; do
   [[ -s $path ]] || fail "missing $path"
 done
 mkdir -p "$out/in"
-rm -f "$out"/in/ref.v* "$out"/in/findings.txt "$out"/ref.log "$out"/job.yaml "$out"/report.json \
+rm -f "$out"/in/ref.v* "$out"/in/part.v "$out"/part.log "$out"/in/findings.txt "$out"/ref.log "$out"/job.yaml "$out"/report.json \
   "$out"/eqcheck.log "$out"/eqcheck.out "$out"/usage.txt
 
 # The checker refuses links and paths with .., and its inputs must lie below the folder it runs in,
@@ -65,6 +66,21 @@ placed() {
 }
 out_rel=$(inside "$out/job.yaml") || fail "run folder $shown is not below $root"
 out_rel=${out_rel%/job.yaml}
+
+# PART OF A HIERARCHICAL NETLIST
+# Under part=yes the candidate is the module top of the netlist with the modules below it, and each
+# box= module is left out, so that the boxes file stands for it on both sides.
+if [[ $part == yes ]]; then
+  part_args=()
+  for box in "${boxes[@]}"; do
+    part_args+=(--box "$box")
+  done
+  python3 "$(dirname "$0")/netlist_part.py" part "$netlist" "$top" "$out/in/part.v" "${part_args[@]}" \
+    >"$out/part.log" 2>&1 || fail "no part $top in $netlist, see $shown/part.log"
+  netlist=$out/in/part.v
+elif [[ ${#boxes[@]} -gt 0 ]]; then
+  fail "box= needs part=yes"
+fi
 netlist_rel=$(placed "$netlist" netlist.v) || fail "copy of $netlist"
 
 # GOLDEN
@@ -80,6 +96,9 @@ else
   ref_args=(--top "$top" --ignore-assertions --findings "$out/in/findings.txt" -o "$out/in/ref.v")
   for param in "${params[@]}"; do
     ref_args+=(-G "$param")
+  done
+  for box in "${boxes[@]}"; do
+    ref_args+=(--blackbox "$box")
   done
   # The macros are read from their Liberty files as in synthesis, so both sides hold them as cells
   for lib in "${libs[@]}"; do
@@ -140,13 +159,16 @@ read -r seconds kilobytes < <(tail -1 "$out/usage.txt" 2>/dev/null)
 usage="${seconds:-?} s, $(awk -v kb="${kilobytes:-0}" 'BEGIN { printf "%.1f", kb / 1048576 }') GB"
 
 # VERDICT
-# verdict, compared points, seconds and peak memory from the checker's own report
-read -r verdict points seconds megabytes < <(python3 -c '
-import json, sys
+# verdict, compared points, seconds, peak memory, boxes and use of the stages from the checker's
+# own report
+read -r verdict points seconds megabytes box_count ladder < <(python3 -c '
+import json, re, sys
 report = json.load(open(sys.argv[1]))
 resources = report.get("resources") or {}
+boxes = re.search(r"boxes, compared at their pins alone: (\d+)", report.get("claim", ""))
 print(report["verdict"], (report.get("comparison") or {}).get("compare_points_compared", 0),
-      round(resources.get("wall_s", 0)), resources.get("peak_rss_mb", 0))
+      round(resources.get("wall_s", 0)), resources.get("peak_rss_mb", 0), boxes.group(1) if boxes else 0,
+      "dropped" if "ladder left out" in (report.get("hints") or "") else "read")
 ' "$out/report.json" 2>/dev/null)
 why=$(python3 -c 'import json, sys; print(json.load(open(sys.argv[1])).get("why", ""))' "$out/report.json" 2>/dev/null)
 if [[ -n ${seconds:-} ]]; then
@@ -154,6 +176,12 @@ if [[ -n ${seconds:-} ]]; then
 fi
 if [[ $rc -eq 0 && ${verdict:-} == EQUIVALENT ]]; then
   [[ ${points:-0} -gt 0 ]] || fail "no point compared, see $shown/report.json"
+  # The unit boxes come on top of any macros, which the checker counts as boxes too
+  if [[ ${#boxes[@]} -gt 0 ]]; then
+    [[ ${box_count:-0} -ge ${#boxes[@]} ]] || fail "${box_count:-0} boxes compared for ${#boxes[@]} units, see $shown/report.json"
+    summary+=", $box_count boxes"
+  fi
+  [[ -z $golden && ${ladder:-} == dropped ]] && summary+=", stages not read"
   echo "PASS eqcheck_$name ($points points, $summary, $usage)"
   exit 0
 fi

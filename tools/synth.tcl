@@ -3,6 +3,7 @@ set settings [dict create threads 1 effort medium]
 set libs {}
 set params {}
 set dont_use {}
+set keep {}
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
     error "synth.tcl: '$word' is not key=value"
@@ -11,6 +12,7 @@ foreach word $argv {
     lib      { lappend libs $value }
     param    { lappend params $value }
     dont_use { lappend dont_use $value }
+    keep     { lappend keep $value }
     default  { dict set settings $key $value }
   }
 }
@@ -48,6 +50,11 @@ set_design_rules -same_polarity -keep_macros
 if {[dict exists $settings memory_max_bits]} { set_memory_limit [dict get $settings memory_max_bits] }
 set_reset_inputs i_rst_n
 
+# KEPT UNITS
+# Each kept module is built where it stands, with the ports of its text and nothing moved across
+# them, so that it can be proved against its own RTL.
+if {[llength $keep]} { set_keep_hierarchy -in_place {*}$keep }
+
 # CONSTRAINTS
 read_sdc [dict get $settings sdc]
 
@@ -64,14 +71,15 @@ report_checks -from [all_inputs] -group_count 10 -format end -digits 1 > $out/in
 report_checks -to [all_outputs] -group_count 10 -format end -digits 1 > $out/outputs.rpt
 
 # PATHS BY UNIT
+# Cells are grouped by the first level of their name, which ends in a slash where the unit is kept
 set units {}
 foreach cell [get_cells *] {
-  set parts [split [get_name $cell] .]
-  if {[llength $parts] > 1} { dict set units [lindex $parts 0] 1 }
+  set parts [split [get_name $cell] ./]
+  if {[llength $parts] > 1} { dict lappend units [lindex $parts 0] $cell }
 }
 file mkdir $out/units
-foreach unit [dict keys $units] {
-  report_checks -to [get_cells $unit.*] -group_count 10 -digits 1 > $out/units/$unit.rpt
+dict for {unit cells} $units {
+  report_checks -to $cells -group_count 10 -digits 1 > $out/units/$unit.rpt
 }
 report_cell_usage > $out/cells.rpt
 report_memories > $out/memories.rpt

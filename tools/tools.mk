@@ -4,10 +4,11 @@ RUN_TEST := tools/run_test.sh
 syn_lint = gatesyn lint --rules chip --no-latches --top $(1) $(2) \
   $(foreach model,$(3),--ours $(model) --empty-blackboxes) -f $(4)
 
-# $(call synth,NAME,TOP,PARAMS,OUT_DIR) with PARAMS as NAME=VALUE words
+# $(call synth,NAME,TOP,PARAMS,OUT_DIR[,KEEP]) with PARAMS as NAME=VALUE words and KEEP the
+# modules that stay as modules of the netlist
 synth = mkdir -p $(4) && \
   if gatesyn tools/synth.tcl top=$(2) out=$(4) list=$(RTL_LIST) sdc=$(SYNTH_SDC) \
-    $(addprefix lib=,$(SYNTH_LIBS)) $(addprefix param=,$(3)) \
+    $(addprefix lib=,$(SYNTH_LIBS)) $(addprefix param=,$(3)) $(addprefix keep=,$(5)) \
     $(foreach pattern,$(SYNTH_DONT_USE),'dont_use=$(pattern)') \
     tie_high=$(SYNTH_TIE_HIGH) tie_low=$(SYNTH_TIE_LOW) threads=$(SYNTH_THREADS) \
     $(if $(SYNTH_MEMORY_MAX_BITS),memory_max_bits=$(SYNTH_MEMORY_MAX_BITS)) \
@@ -46,9 +47,11 @@ pnr = nick=$$(basename $(1)); work=$(CURDIR)/$(3); \
     -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish) >>$$work/flow.log 2>&1; \
   $(PYTHON) syn/pnr_report.py $$work $$nick
 
-# $(call equiv,NAME,TOP,PARAMS,NETLIST,STAGES,OUT_DIR) proves NETLIST against the RTL
+# $(call equiv,NAME,TOP,PARAMS,NETLIST,STAGES,OUT_DIR[,BOXES]) proves NETLIST against the RTL. With
+# BOXES the module TOP is taken out of a hierarchical NETLIST and proved with the modules BOXES as
+# black boxes on both sides (- for none).
 equiv = tools/eqcheck.sh name=$(1) top=$(2) netlist=$(4) stages=$(5) out=$(6) root=build list=$(RTL_LIST) \
-  $(addprefix param=,$(3)) $(EQCHECK_ARGS)
+  $(addprefix param=,$(3)) $(if $(7),part=yes $(addprefix box=,$(filter-out -,$(7)))) $(EQCHECK_ARGS)
 
 # $(call equiv_netlists,NAME,TOP,GOLDEN,NETLIST,OUT_DIR) proves NETLIST against the netlist GOLDEN
 equiv_netlists = tools/eqcheck.sh name=$(1) top=$(2) golden=$(3) netlist=$(4) out=$(5) root=build $(EQCHECK_ARGS)
