@@ -12,7 +12,7 @@ CASE_DIR    := build/cases
 CASE_L      := 8
 PYTHON      ?= python3
 
-.PHONY: all lint test elab model cases mutants coverage formal budget fer fer-rtl tailsearch tailcap crosscheck synth synth-units gls pnr eqcheck eqcheck-units clean
+.PHONY: all lint test elab model cases mutants coverage formal budget fer fer-rtl tailsearch tailcap crosscheck synth synth-units synth-hierarchical gls pnr eqcheck eqcheck-units eqcheck-top eqcheck-top-routed clean
 
 all: lint test elab
 
@@ -176,6 +176,14 @@ synth-units:
 	  $(call synth,$$top,$$top,$$params,$(SYNTH_DIR)/units/$$top) || status=1; \
 	done; exit $$status
 
+# Whole top of the default build with every unit of SYNTH_UNITS kept as a module of its own, for
+# the equivalence proof in pieces (outside CI)
+SYNTH_HIERARCHICAL  := default_L8_hierarchical
+SYNTH_KEPT_UNITS    := $(foreach unit,$(SYNTH_UNITS),$(firstword $(subst :, ,$(unit))))
+
+synth-hierarchical:
+	@$(call synth,$(SYNTH_HIERARCHICAL),$(TOP),L=8 ENCODER=1 TAIL=1,$(SYNTH_DIR)/$(SYNTH_HIERARCHICAL),$(SYNTH_KEPT_UNITS))
+
 # GATE-LEVEL SIMULATION, outside CI
 # The netlist of make synth by default, or a routed one given on the command line
 GLS_NETLIST ?= $(SYNTH_DIR)/default_L8/netlist.v
@@ -240,6 +248,52 @@ eqcheck-units:
 	  top=$${unit%%:*}; params=$$(echo $$unit | sed -n 's/^[^:]*://p'); \
 	  $(call equiv,$$top,$$top,$$params,$(SYNTH_DIR)/units/$$top/netlist.v,$(SYNTH_DIR)/units/$$top/stages,$(EQCHECK_DIR)/units/$$top) || status=1; \
 	done; exit $$status
+
+# The netlist of make synth-hierarchical is proved in pieces. Each kept unit is proved against its
+# RTL, and the logic of cfec_top and of cfec_dec_core between their units is proved with those
+# units as black boxes on both sides.
+EQCHECK_TOP_DIR     := $(EQCHECK_DIR)/$(SYNTH_HIERARCHICAL)
+EQCHECK_TOP_NETLIST := $(SYNTH_DIR)/$(SYNTH_HIERARCHICAL)/netlist.v
+EQCHECK_TOP_STAGES  := $(SYNTH_DIR)/$(SYNTH_HIERARCHICAL)/stages
+TOP_UNITS  := cfec_regs cfec_irq cfec_dma cfec_jobq cfec_encoder cfec_dec_ctl cfec_ingress cfec_codecon \
+  cfec_dec_core cfec_decision
+CORE_UNITS := cfec_seq cfec_llr_mem cfec_array cfec_psum cfec_metric cfec_tail cfec_sorter cfec_decmem
+
+# The planted faults of a copy swap two bits of a unit input in cfec_top and turn one AND gate of
+# cfec_dec_core into an OR gate, and both glue proofs must find them
+TOP_PLANT_DIR := $(EQCHECK_TOP_DIR)/planted_faults
+
+eqcheck-top:
+	@test -f $(EQCHECK_TOP_NETLIST) || { echo "FAIL eqcheck_top (no netlist at $(EQCHECK_TOP_NETLIST))"; exit 1; }
+	@status=0; mkdir -p $(TOP_PLANT_DIR)/in; \
+	sed -E '/^module cfec_top\(/,/^endmodule/ s/(\.i_irq_clear\(\{ )([^,]+), ([^,]+),/\1\3, \2,/' $(EQCHECK_TOP_NETLIST) | \
+	  awk '/^module cfec_dec_core\(/ { core = 1 } /^endmodule/ { core = 0 } \
+	    core && / AND2x2_ASAP7_75t_R / && ++count == 20 { sub("AND2x2_", "OR2x2_") } { print }' >$(TOP_PLANT_DIR)/in/netlist.v; \
+	$(call equiv,planted_top_glue,$(TOP),L=8 ENCODER=1 TAIL=1,$(TOP_PLANT_DIR)/in/netlist.v,$(EQCHECK_TOP_STAGES),$(TOP_PLANT_DIR)/cfec_top,$(TOP_UNITS)) \
+	  >$(TOP_PLANT_DIR)/verdicts.txt; \
+	$(call equiv,planted_dec_core_glue,cfec_dec_core,L=8 TAIL=1,$(TOP_PLANT_DIR)/in/netlist.v,$(EQCHECK_TOP_STAGES),$(TOP_PLANT_DIR)/cfec_dec_core,$(CORE_UNITS)) \
+	  >>$(TOP_PLANT_DIR)/verdicts.txt; \
+	if [ $$(grep -c '(not equivalent' $(TOP_PLANT_DIR)/verdicts.txt) -eq 2 ]; then echo "PASS eqcheck_top_planted_faults (found by both)"; \
+	else echo "FAIL eqcheck_top_planted_faults (not found: $$(grep -v '(not equivalent' $(TOP_PLANT_DIR)/verdicts.txt))"; status=1; fi; \
+	$(call equiv,top_glue,$(TOP),L=8 ENCODER=1 TAIL=1,$(EQCHECK_TOP_NETLIST),$(EQCHECK_TOP_STAGES),$(EQCHECK_TOP_DIR)/cfec_top,$(TOP_UNITS)) || status=1; \
+	$(call equiv,dec_core_glue,cfec_dec_core,L=8 TAIL=1,$(EQCHECK_TOP_NETLIST),$(EQCHECK_TOP_STAGES),$(EQCHECK_TOP_DIR)/cfec_dec_core,$(CORE_UNITS)) || status=1; \
+	for unit in $(SYNTH_UNITS); do \
+	  top=$${unit%%:*}; params=$$(echo $$unit | sed -n 's/^[^:]*://p'); \
+	  [ $$top = cfec_dec_core ] && continue; \
+	  $(call equiv,top_$$top,$$top,$$params,$(EQCHECK_TOP_NETLIST),$(EQCHECK_TOP_STAGES),$(EQCHECK_TOP_DIR)/$$top,-) || status=1; \
+	done; exit $$status
+
+# The routed netlist of a layout of make synth-hierarchical (make pnr PNR_BUILDS=default_L8_hierarchical)
+# against the netlist that layout started from, flip-flop by flip-flop. The chain to the RTL holds
+# only if the layout started from the netlist that make eqcheck-top proved.
+ROUTED_HIERARCHICAL ?= $(PNR_DIR)/$(SYNTH_HIERARCHICAL)/results/asap7/$(SYNTH_HIERARCHICAL)/base/6_final.v
+
+eqcheck-top-routed:
+	@status=0; from=$(dir $(ROUTED_HIERARCHICAL))1_2_yosys.v; \
+	if cmp -s $$from $(EQCHECK_TOP_NETLIST); then echo "PASS eqcheck_top_layout_input"; \
+	else echo "FAIL eqcheck_top_layout_input ($$from is not $(EQCHECK_TOP_NETLIST))"; status=1; fi; \
+	$(call equiv_netlists,top_routed,$(TOP),$(EQCHECK_TOP_NETLIST),$(ROUTED_HIERARCHICAL),$(EQCHECK_TOP_DIR)/routed) || status=1; \
+	exit $$status
 
 clean:
 	rm -rf build
