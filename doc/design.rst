@@ -716,12 +716,13 @@ top is synthesized at the product size in every shipped build. A unit run
 puts the top level's port delays on the unit's own ports, so paths that start
 at a unit input are pessimistic there.
 
-============================== ======== ========= ========== ==========================
+============================== ======== ========= ========== ===========================
 Run                            Cells    Registers Slack      Measured by
-============================== ======== ========= ========== ==========================
+============================== ======== ========= ========== ===========================
 whole top, default, L = 8      702,312  103,893   +82 ps     ``make synth``
 whole top, decoder-only, L = 8 615,541  91,735    +159 ps    ``make synth``
 whole top, no tail mode, L = 8 665,678  99,514    +114 ps    ``make synth``
+whole top, units kept, L = 8   727,375  104,664   +87 ps     ``make synth-hierarchical``
 ``cfec_dec_core``, L = 8       387,344  43,397    +77 ps     ``make synth-units``
 ``cfec_metric``, L = 8         174,439  14,448    -75 ps     ``make synth-units``
 ``cfec_sorter``, L = 8         3,677    362       +1,118 ps  ``make synth-units``
@@ -740,10 +741,12 @@ whole top, no tail mode, L = 8 665,678  99,514    +114 ps    ``make synth``
 ``cfec_encoder``               62,076   6,154     +460 ps    ``make synth-units``
 ``cfec_regs``                  11,378   2,301     +849 ps    ``make synth-units``
 ``cfec_jobq``                  18,177   4,839     +355 ps    ``make synth-units``
-============================== ======== ========= ========== ==========================
+============================== ======== ========= ========== ===========================
 
-The whole-top rows and the ``cfec_jobq`` and ``cfec_dma`` rows come from the
-current RTL, and the other unit rows from the RTL before the ring fixes of
+The units-kept row is the default build with the 18 units of the table kept
+as modules of the netlist for the equivalence proof in pieces, and the layout
+estimate of that run meets the clock by 5 ps. The whole-top rows and the
+``cfec_jobq`` and ``cfec_dma`` rows come from the current RTL, and the other unit rows from the RTL before the ring fixes of
 the job queues and the WLAST gate of the DMA, which change no other unit's
 logic. The worst path runs from the sorter into the
 decision memory in the default build, through the metric unit in the

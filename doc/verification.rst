@@ -1274,6 +1274,10 @@ flip-flop from the first cycle. A step between them checks that this is the
 same file as the netlist of ``make synth``. The three passes together give
 the routed netlist against the RTL.
 
+``make eqcheck-top`` proves a second whole-top netlist, that of ``make
+synth-hierarchical``, in pieces (see Whole top in pieces), and ``make
+eqcheck-top-routed`` is the routed step for a layout of that netlist.
+
 Whole top
 ~~~~~~~~~
 
@@ -1285,7 +1289,82 @@ no answer. It could not read the hints within its share of the budget, and
 without them it found no relation between the registers of the two designs.
 A third run, which also held the reset low for the first two cycles, ran out
 of a 45-minute budget at 6.9 GB, again without the hints. We therefore prove
-the design unit by unit.
+the design unit by unit, and the whole top in pieces.
+
+Whole top in pieces
+~~~~~~~~~~~~~~~~~~~
+
+``make synth-hierarchical`` synthesizes the default build at L = 8 with the
+18 units of ``SYNTH_UNITS`` kept as modules of the netlist. A kept unit has
+the ports of its RTL, and synthesis neither moves logic nor folds constants
+across them, but each unit is built where it stands under the timing of the
+whole top. The run gave 727,375 cells, 104,664 registers and +87 ps. This is
+a netlist of its own, and not the netlist of ``make synth`` (702,312 cells),
+which ``make pnr`` lays out and ``make gls`` runs.
+
+``make eqcheck-top`` proves this netlist in 19 pieces, each against the RTL
+with the parameters of the default build:
+
+* the logic of ``cfec_top`` between its ten units, with every unit a black
+  box in both designs;
+* the logic of ``cfec_dec_core`` between its eight units, with those units
+  black boxes;
+* each of the 17 other units, taken out of the netlist with its own cells.
+
+A black box is compared at its pins. Every input pin of a unit instance is a
+compared point, and its outputs are the same free inputs in both designs. A
+unit passes as a box only when the netlist holds it exactly once under its
+parent, so the pieces cover every cell of the netlist. Before the glue
+proofs, the target plants two faults in a copy of the netlist (two bits of
+the interrupt-clear input of ``cfec_irq`` swapped in ``cfec_top``, and one
+AND gate of ``cfec_dec_core`` turned into an OR gate). That step passes only
+when both glue proofs find them, and both did.
+
+The claim is that of the other proofs against the RTL. Each piece shows that
+every state its netlist can power up in behaves as some power-up state of
+its RTL, for any inputs, with the unit outputs of the glue proofs free. We
+take the 19 pieces together as the proof of the whole netlist against the
+whole RTL, under the same claim.
+
+Every piece ran on 2 threads with a 30-minute, 6 GB budget on the shared
+machine (``make eqcheck-top EQCHECK_THREADS=2 EQCHECK_WALL_S=1800``). The
+stages of the hierarchical run describe the whole top, and the checker could
+not use them for any piece, so every piece was proved without hints.
+
+======================== ======= ========== ====================== ======= =======
+Piece                    Points  x free     Result                 Time    Memory
+======================== ======= ========== ====================== ======= =======
+``cfec_top`` glue        7,323   no         equivalent             1 s     0.2 GB
+``cfec_dec_core`` glue   16,883  no         equivalent             7 s     0.6 GB
+``cfec_seq``             118     no         equivalent             1 s     0.1 GB
+``cfec_llr_mem``         8,336   yes        equivalent             43 s    1.5 GB
+``cfec_array``           2,066   no         equivalent             12 s    0.6 GB
+``cfec_psum``            256     no         equivalent             41 s    1.1 GB
+``cfec_metric``          \-      no         no answer, 486 open    1,798 s 2.2 GB
+``cfec_tail``            564     no         equivalent             68 s    0.7 GB
+``cfec_sorter``          121     no         equivalent             3 s     0.2 GB
+``cfec_decmem``          1,240   no         equivalent             14 s    0.7 GB
+``cfec_decision``        511     yes        equivalent             80 s    1.7 GB
+``cfec_ingress``         455     yes        equivalent             126 s   1.2 GB
+``cfec_codecon``         600     yes        equivalent             52 s    1.2 GB
+``cfec_dma``             1,330   yes        equivalent             22 s    0.7 GB
+``cfec_jobq``            943     yes        equivalent             15 s    0.7 GB
+``cfec_regs``            2,134   yes        equivalent             10 s    0.6 GB
+``cfec_encoder``         329     yes        equivalent             167 s   1.8 GB
+``cfec_irq``             6       no         equivalent             1 s     0.1 GB
+``cfec_dec_ctl``         899     no         equivalent             6 s     0.6 GB
+======================== ======= ========== ====================== ======= =======
+
+"Points" counts the compared outputs, macro pins and unit input pins. The
+``cfec_metric`` row is of the first run of the target. The run that gave the
+other rows left it out (``SYNTH_UNITS`` without it) to save its 30 minutes,
+on an unchanged netlist and script. The open points that the checker names
+first are bits of ``part_zero_r``, the partial sums of the metric unit, which
+were also among the open points of ``cfec_dec_core`` as a whole. A second
+run with the stages of the unit's own ``make synth-units`` run as hints had
+3,908 points open after 1,787 s at 3.0 GB, since those stages are of another
+netlist. The chain from this netlist to the RTL is therefore complete but
+for ``cfec_metric``.
 
 Units
 ~~~~~
@@ -1367,6 +1446,17 @@ The chain from the routed netlist to the RTL is therefore incomplete. The
 routed netlist equals the synthesized netlist, but the synthesized netlist is
 proved only unit by unit, from synthesis runs of its own.
 
+``make eqcheck-top-routed`` proves the routed netlist of a layout of the
+hierarchical netlist (``make pnr PNR_BUILDS=default_L8_hierarchical``)
+against that netlist, flip-flop by flip-flop, after checking that the layout
+started from the netlist that ``make eqcheck-top`` proved. Neither the layout
+nor this step has been run, because the layout takes about 16 minutes and
+10 GB of a machine that was shared with other runs. As a trial of the step
+alone, a flat copy of the hierarchical netlist, written by the router's own
+netlist reader with no layout step, passed the same proof against the
+hierarchical netlist (215,574 points in 45 s, 2.0 GB), and a copy of it with
+one AND gate turned into an OR gate failed it.
+
 Known issues
 ------------
 
@@ -1424,11 +1514,15 @@ weaknesses found by review or probe.
        proof ran out of a 6 GB budget, and with 9 GB it ended after 30
        minutes with no answer (see Equivalence). The 17 units of ``cfec_top``
        and ``cfec_dec_core`` are proved alone (``make eqcheck-units``), each
-       from a synthesis run of its own, which leaves out the logic between
-       the units and the whole-top netlist itself. Only the default build is
-       proved. The routed netlist passes against the synthesized one. The
-       proofs against the RTL let registers merge and let an x of the RTL
-       take any value.
+       from a synthesis run of its own. The whole-top netlist with its units
+       kept (``make synth-hierarchical``) is proved in 19 pieces (``make
+       eqcheck-top``), and 18 pass. The proof of its ``cfec_metric`` had 486
+       points open after its 30-minute budget, so that netlist is not proved
+       in full. It has not been laid out, and its routed step (``make
+       eqcheck-top-routed``) has not been run. Only the default build is
+       proved. The routed netlist of ``make synth`` passes against the
+       synthesized one. The proofs against the RTL let registers merge and
+       let an x of the RTL take any value.
    * - Hold at BC after layout
      - ``make pnr`` fails one check. Hold at BC misses by 2.0 ps on one
        endpoint, from the decision memory into the write data of a

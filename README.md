@@ -116,6 +116,7 @@ At L = 8 with tail mode off, unless stated.
 | Control outputs known after a reset from unknown state, RTL and netlist | 14 of 14 | | all 14 | `make test` (`top_reset_from_x`), `make gls` (`gls_top_reset_from_x`) |
 | Layout of the whole top at 3,125 ps, default build, WC and BC | setup +303 ps (WC) and +755 ps (BC), hold +75 ps (WC) and -2.0 ps on one endpoint (BC), 0 router DRC violations, every net routed, 558 x 558 um at 48.6% | | no negative slack at either corner, no DRC violation | `make pnr` (outside CI) |
 | Netlists proved equal to the RTL, default build | 17 units alone; the whole top ran out of time or memory without an answer | | | `make eqcheck-units`, `make eqcheck` (outside CI) |
+| Whole-top netlist with its units kept, default build, proved against the RTL in pieces | the glue of `cfec_top` and `cfec_dec_core` and 16 of 17 units pass; `cfec_metric` had 486 points open after 30 minutes | | | `make eqcheck-top` (outside CI) |
 | Routed netlist against the netlist its layout started from | equal, 214,032 points in 15 s (layout with a 60 ps hold margin) | | | `make eqcheck` (outside CI) |
 | Line and branch coverage of `rtl/`, all builds | 99.3% lines, 98.4% branches | | 90% each | `make coverage` |
 | Mutants | 55 rows: 46 killed, 7 proved equivalent, 2 waived | | every row killed or proved, at most 2 waived | `make mutants` |
@@ -157,6 +158,8 @@ count of passed and failed checks. Its wall and CPU time are given in
 | `make synth`, `make synth-units` | whole-top and unit synthesis at 3,125 ps (outside CI) |
 | `make pnr` | layout of the synthesized whole top under OpenROAD-flow-scripts, one PASS or FAIL line per check (outside CI, about 16 minutes and 10.4 GB) |
 | `make eqcheck`, `make eqcheck-units` | equivalence of the synthesized and routed netlists of the default build with the RTL, whole and unit by unit (outside CI) |
+| `make synth-hierarchical`, `make eqcheck-top` | the whole top of the default build synthesized with its units kept, and that netlist proved against the RTL unit by unit and between the units, with the units as black boxes (outside CI) |
+| `make eqcheck-top-routed` | the routed netlist of a layout of that netlist (`make pnr PNR_BUILDS=default_L8_hierarchical`) against the netlist it started from (outside CI, not yet run) |
 | `make fer-rtl` | frame-error rate of the RTL in Verilator (outside CI) |
 | `make gls` | top-level tests on the synthesized netlist (or `GLS_NETLIST`), compared with their RTL runs (outside CI) |
 | `make budget`, `make fer`, `make tailsearch` | the model's figures (outside CI) |
