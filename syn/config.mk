@@ -36,8 +36,9 @@ export PLACE_DENSITY    ?= 0.60
 
 # TIMING REPAIR
 # Hold is repaired to 30 ps above zero. With 10 ps, routing took 6.4 ps of hold from the
-# decision-memory write data into the register-file macros at BC. With 60 ps the repair reaches
-# its buffer limit sooner and leaves more behind.
+# decision-memory write data into the register-file macros at BC. With 60 ps, and the port delays
+# and hold uncertainty that syn/cfec.sdc had then, the repair reached its buffer limit sooner and
+# left more behind.
 export HOLD_SLACK_MARGIN  ?= 30
 export SETUP_SLACK_MARGIN ?= 0
 export PRE_CTS_TCL         = $(CFEC_ROOT)/syn/reset_timing.tcl

@@ -1,5 +1,20 @@
-# CORNERS
 set report [open $::env(REPORTS_DIR)/6_corners.rpt w]
+
+# ROUTING
+set nets 0
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net isSpecial] || [$net getITermCount] + [$net getBTermCount] < 2} {
+    continue
+  }
+  incr nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $report "nets $nets unrouted $unrouted"
+
+# CORNERS
 set reset [get_ports i_rst_n]
 
 foreach corner $::env(CORNERS) {
