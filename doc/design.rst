@@ -787,8 +787,11 @@ with the stock OpenROAD-flow-scripts flow for ASAP7, from floorplan to GDS,
 with ``make pnr``. Nothing is left out or reduced. The inputs are the netlist
 of ``make synth``, the settings in ``syn/config.mk`` and the constraints in
 ``syn/cfec.sdc``, the same file that synthesis reads. ``syn/pnr_report.py``
-reads the flow's reports and prints one PASS or FAIL line per check. A missing
-report or section, or a line it cannot parse, is a FAIL.
+reads the flow's reports and prints one PASS or FAIL line per check: nets
+without wires, opens, the router's DRC count, the worst setup and hold slack
+at each corner, and a minimum and maximum delay on every port. A missing
+report, or a report without the line or section that a check reads, is a
+FAIL.
 
 The floorplan is square at 40% utilization with a 2 um core margin. The flow's
 macro placer places the 18 ``fakeram7_64x256`` and 8 ``fakeregfile_128x64``
@@ -811,62 +814,72 @@ Three hooks add to the stock flow:
   path of ``i_rst_n``. Placement has built the reset tree by then, so the
   reset is timed like a data input in every later step and in the final
   constraints.
-* ``syn/corner_report.tcl``, after the final extraction, writes the worst
-  slack, total negative slack and worst path of each corner, and the worst
-  reset path, to ``6_corners.rpt``.
+* ``syn/corner_report.tcl``, after the final extraction, writes the count of
+  nets with two or more pins and of those without wires, and the worst slack,
+  total negative slack and worst path of each corner, and the worst reset
+  path, to ``6_corners.rpt``.
 
 The final constraints hold no timing exception. Every port but the clock has
-its own minimum (5% of the period) and maximum (30%) delay.
+its own minimum (5% of the period) and maximum (30%) delay, counted from a
+virtual clock, ``port_clock``, with 200 ps of source latency. The blocks
+around this one take the same clock through a tree like ours, so their
+registers switch about one insertion delay after the edge at ``i_clk``.
+Counted from that edge, as in the earlier layouts, every input reached its
+register one insertion delay early, and the hold repair buffered each input
+path. The 200 ps stay below our insertion delay at WC, because the reset
+input had only about 300 ps of setup slack there. Until clock tree synthesis
+``core_clock`` carries the same 200 ps as ideal latency, so that the ports are
+timed before the tree as they are behind it.
+
+Setup is checked with 50 ps of clock uncertainty and hold with 20 ps. Hold is
+checked against the same edge, so jitter drops out, and behind the tree the
+skew is timed as built. The clock pins of the macros keep 50 ps for hold. The
+macros have one Liberty view, which BC times as well, so their hold at BC is
+not characterized, and routing took 25 ps to 32 ps of hold from the
+register-file write data after repair.
 
 Results
 ~~~~~~~
 
 Timing is on the parasitics extracted from the routed layout at 3,125 ps. The
-release netlist (``make synth``, 702,312 cells) was laid out three times, and
-the table gives the run with the settings of ``syn/config.mk``.
+release netlist (``make synth``, 702,312 cells) was laid out twice with the
+constraints and settings above (``make pnr``, 4 threads). Both runs pass every
+check of ``syn/pnr_report.py`` but the opens check, which no report of the
+flow can answer (see the known issues of the verification notes). The second
+run started again from the netlist with the same inputs and gave the same
+layout: the flow's checksum of every stage's database matches the first run's,
+and so does every figure below.
 
 ========================= =========== ========= ========== ========
 Corner                    Setup WNS   Setup TNS Hold WNS   Hold TNS
 ========================= =========== ========= ========== ========
-WC (SS, 0.63 V, 100 C)    +302.6 ps   0         +75.3 ps   0
-BC (FF, 0.77 V, 25 C)     +754.6 ps   0         -2.0 ps    -2.0 ps
+WC (SS, 0.63 V, 100 C)    +567.2 ps   0         +71.1 ps   0
+BC (FF, 0.77 V, 25 C)     +886.9 ps   0         +5.6 ps    0
 ========================= =========== ========= ========== ========
 
-Hold fails at BC on one endpoint, by 2.0 ps, from ``open_r[3][39]`` of the
-decision memory into the write data of its register-file macro
-``g_bank[3]``. The macros have one Liberty view, so both corners time them
-with it. The runs differ only in the hold repair margin:
+The worst hold path at BC still runs from the decision memory
+(``open_r[5][11]``) into the write data of its register-file macro
+``g_bank[5]``, with the 50 ps of the macro clock pins. The worst setup path at
+both corners starts at ``i_rst_n``. The clock tree reaches the registers
+after about 270 ps at BC and 400 ps to 450 ps at WC.
 
-============= ================= =============== ==============================
-Hold margin   BC hold WNS       Router DRC      BC hold TNS
-============= ================= =============== ==============================
-10 ps         -6.4 ps           0               TNS -28.7 ps
-30 ps         -2.0 ps           0               TNS -2.0 ps, one endpoint
-60 ps         -20.4 ps          0               TNS -109.0 ps
-============= ================= =============== ==============================
-
-With 60 ps the hold repair stopped at its buffer limit, after 157,628 hold
-buffers at clock tree synthesis and 189,156 more after global routing, and
-left more behind. In a layout of an earlier netlist, hold failed on 87,096
-endpoints before repair. The port delays are counted from the clock at the port, while the
-registers see 300 ps to 450 ps of clock tree latency, and the 50 ps clock
-uncertainty applies to hold as well as setup. A separate, smaller hold
-uncertainty or port delays referred to the clock tree latency would cut the
-hold buffers. Neither has been run. The worst setup path at WC runs from
-``i_rst_n`` to ``u_dec_core.u_decmem.open_r[0][25]``. The reset paths have
-+302.6 ps of setup and +255.1 ps of hold slack at WC, and +754.6 ps and
-+129.3 ps at BC.
+Hold repair inserted 56,536 buffers at clock tree synthesis and 2,531 after
+global routing, and met its 30 ps margin both times. With the port delays
+counted from the clock at the port and 50 ps of hold uncertainty everywhere,
+the earlier layouts of this netlist needed 157,628 and 189,156 at a 60 ps
+margin, stopped at the repair's buffer limit and missed hold at BC by 2.0 ps
+at best (margins of 10, 30 and 60 ps gave -6.4, -2.0 and -20.4 ps).
 
 ============================== =============================================
-Quantity                       Value (``make pnr``, 30 ps hold margin)
+Quantity                       Value (``make pnr``)
 ============================== =============================================
 Die                            558.1 x 558.1 um
-Utilization of the core        48.6% (cells 118,983 um2, macros 30,257 um2)
-Standard cells                 1,031,498 (taps included, fill left out)
+Utilization of the core        43.4% (cells 103,005 um2, macros 30,257 um2)
+Standard cells                 846,407 (taps included, fill left out)
 Registers                      102,457
-Nets routed                    1,027,307 of 1,027,307
+Nets of two or more pins       842,218, every one with wires
 Router DRC violations          0
-Run time, 8 threads            15.9 min, peak memory 10.4 GB (routing)
+Run time, 4 threads            27.4 and 26.5 min, peak memory 9.8 GB (routing)
 ============================== =============================================
 
 The flow's floorplan step removes logic without loads, so the routed netlist

@@ -1523,15 +1523,18 @@ weaknesses found by review or probe.
        proved. The routed netlist of ``make synth`` passes against the
        synthesized one. The proofs against the RTL let registers merge and
        let an x of the RTL take any value.
-   * - Hold at BC after layout
-     - ``make pnr`` fails one check. Hold at BC misses by 2.0 ps on one
-       endpoint, from the decision memory into the write data of a
-       register-file macro, with every other check passing (best of three
-       runs with hold margins of 10, 30 and 60 ps: -6.4, -2.0 and -20.4 ps).
-       The hold repair inserts well over 100,000 buffers and reaches its
-       buffer limit, because the 50 ps clock uncertainty applies to hold and
-       the port delays are counted from the clock at the port. A separate
-       hold uncertainty has not been run.
+   * - Opens after layout
+     - ``make pnr`` fails one check, ``opens``, in both runs of the
+       release netlist. No report of the flow checks the wires against the
+       pins. The router's DRC finds shorts and spacing faults, and the net
+       count of ``6_corners.rpt`` finds nets without wires, but a net whose
+       wires miss a pin would pass both. The router has a check of the
+       wiring by metal, which the layout recipe does not yet call. Every
+       other check passes. Hold at BC, which missed by 2.0 ps in the three
+       earlier runs, now holds +5.6 ps (both runs gave the same layout),
+       since the port delays count from a virtual clock with 200 ps of
+       latency and hold has 20 ps of uncertainty of its own (50 ps at the
+       macro clock pins). The design notes give both runs.
    * - Limits of the cover points
      - Which block of a segmented decode failed, and the N and mode of an
        encode job, come from the model's lines of the case file rather than
@@ -1543,9 +1546,8 @@ weaknesses found by review or probe.
        held by a full ring, the one-block points, the stream-frame points).
    * - Layout checks left out
      - The router's own DRC is the only rule check. KLayout's DRC of the GDS
-       is not run, "every net routed" means every net has wires in the DEF
-       and is no check for opens, and the macro hook rests on the pin
-       patterns seen in these runs rather than on a rule.
+       is not run, opens are not checked (see above), and the macro hook
+       rests on the pin patterns seen in these runs rather than on a rule.
    * - Independent check of puncturing, shortening, channel interleaving and
        PC bits
      - Partly open. sionna matches the model's encoder and rate recovery

@@ -73,8 +73,9 @@ The known-issues list of the verification notes
 ([doc/verification.rst](doc/verification.rst), "Known issues") gives each
 item with its reason and best figure. In short:
 
-- Hold at BC after layout misses by 2.0 ps on one endpoint (best of three
-  layout runs); every other layout check passes.
+- Layout: `make pnr` fails only its opens check, which no report of the flow
+  can answer. Hold at BC, which missed by 2.0 ps before, now passes in both
+  runs.
 - Equivalence: the whole-top netlist is proved against the RTL only unit by
   unit, and the routed netlist against the synthesized one.
 - Encoder throughput: one encode job at a time, 117 cycles for the DCI and
@@ -114,7 +115,7 @@ At L = 8 with tail mode off, unless stated.
 | Whole top at 3,125 ps, ASAP7 slow corner, default build | 702,312 cells, +82 ps | | no negative slack | `make synth` |
 | Top-level tests on the synthesized netlist of the default build | 14 of 14 runs pass, the 12 case and register runs cycle for cycle with the RTL | | a top-level test passes | `make gls` (outside CI) |
 | Control outputs known after a reset from unknown state, RTL and netlist | 14 of 14 | | all 14 | `make test` (`top_reset_from_x`), `make gls` (`gls_top_reset_from_x`) |
-| Layout of the whole top at 3,125 ps, default build, WC and BC | setup +303 ps (WC) and +755 ps (BC), hold +75 ps (WC) and -2.0 ps on one endpoint (BC), 0 router DRC violations, every net routed, 558 x 558 um at 48.6% | | no negative slack at either corner, no DRC violation | `make pnr` (outside CI) |
+| Layout of the whole top at 3,125 ps, default build, WC and BC | setup +567 ps (WC) and +887 ps (BC), hold +71 ps (WC) and +5.6 ps (BC), 0 router DRC violations, 842,218 nets all with wires, opens not checked, 558 x 558 um at 43.4% (two runs, the same layout) | | no negative slack at either corner, no DRC violation, no open | `make pnr` (outside CI) |
 | Netlists proved equal to the RTL, default build | 17 units alone; the whole top ran out of time or memory without an answer | | | `make eqcheck-units`, `make eqcheck` (outside CI) |
 | Whole-top netlist with its units kept, default build, proved against the RTL in pieces | the glue of `cfec_top` and `cfec_dec_core` and 16 of 17 units pass; `cfec_metric` had 486 points open after 30 minutes | | | `make eqcheck-top` (outside CI) |
 | Routed netlist against the netlist its layout started from | equal, 214,032 points in 15 s (layout with a 60 ps hold margin) | | | `make eqcheck` (outside CI) |
@@ -156,7 +157,7 @@ count of passed and failed checks. Its wall and CPU time are given in
 | `make formal` | proofs of `formal/`: sorter selection at L = 4, job rings, LLR and decision memory pointers |
 | `make coverage` | line, branch and cover-point coverage of `rtl/` in Verilator, each bench and parameter set built once |
 | `make synth`, `make synth-units` | whole-top and unit synthesis at 3,125 ps (outside CI) |
-| `make pnr` | layout of the synthesized whole top under OpenROAD-flow-scripts, one PASS or FAIL line per check (outside CI, about 16 minutes and 10.4 GB) |
+| `make pnr` | layout of the synthesized whole top under OpenROAD-flow-scripts, one PASS or FAIL line per check (outside CI, about 28 minutes on 4 threads and 10 GB) |
 | `make eqcheck`, `make eqcheck-units` | equivalence of the synthesized and routed netlists of the default build with the RTL, whole and unit by unit (outside CI) |
 | `make synth-hierarchical`, `make eqcheck-top` | the whole top of the default build synthesized with its units kept, and that netlist proved against the RTL unit by unit and between the units, with the units as black boxes (outside CI) |
 | `make eqcheck-top-routed` | the routed netlist of a layout of that netlist (`make pnr PNR_BUILDS=default_L8_hierarchical`) against the netlist it started from (outside CI, not yet run) |
