@@ -940,59 +940,73 @@ target started alone runs its own graph on every core.
   proof has a time-out, and the simulator runs a code builder on a second
   thread beside each test (``tools/README.rst``), so one job a core still
   left the proofs sharing their cores. The ring proof then reached its
-  900 s time-out in a CI run, and now takes 719 s there, as on a core of its
-  own.
+  900 s time-out in a CI run, and now takes 459 to 719 s there, as on a
+  core of its own.
 * ``.ci/run`` records the wall time and the CPU time (user and system) of
   every target and prints them before the target's verdicts, with the total
   at the end. The test runner keeps the times of each simulation in
-  ``build/logs/NAME.time``, and the coverage target those of each build and
-  run in ``build/coverage/times.txt``.
+  ``build/logs/NAME.time``, and the coverage target the CPU time of each
+  build step and run in ``build/coverage/cpu.txt``, with the sums of builds
+  and runs in its output.
 
 CPU time by target
 ~~~~~~~~~~~~~~~~~~
 
-The first column is the schedule of release 1.0, in which every target ran
-its own work on every core side by side. It was measured with
-``/usr/bin/time`` around each target, test, mutant row, proof file and
-coverage build step, in a run with other work on the same 8 cores, and its
-coverage target was measured in a separate run of ``make coverage`` at three
-jobs. The second column is the ``.ci/run`` of this schedule from a fresh
-clone with an empty HOME on 8 cores, with other work on the machine (load
-average about 12), from the times that ``.ci/run`` prints.
+Every figure below is from a ``.ci/run`` of a fresh clone with an empty HOME,
+as printed by ``.ci/run`` (wall time, and CPU time as user plus system). The
+2-core run was confined with ``taskset -c 0,1 .ci/run``, under which
+``nproc`` gives 2, while other work ran on the other six cores of the
+machine. The 6-core run started from a shell confined to cores 2 to 7, on an
+otherwise quiet machine. The first column is the run of the same schedule
+before the cost cuts below, on 8 cores with other work on the machine. No
+run failed a check.
 
-==================== ======================= =======================
-Target               Release 1.0 schedule    One jobserver
-==================== ======================= =======================
-``make cases``       463 s                   746 s
-``make lint``        74 s                    132 s
-``make model``       62 s                    105 s
-``make elab``        10 s                    14 s
-``make formal``      ring proof 615 to 700   974 s
-                     s, the rest 128 s
-``make test``        about 3,100 s           2,707 s
-``make mutants``     614 s                   304 s
-``make coverage``    11,650 s (builds 9,880  10,631 s
-                     s, runs 1,770 s)
-whole ``.ci/run``    about 16,600 s          15,613 s (260 minutes)
-==================== ======================= =======================
+==================== ============== ============== ==============
+Target               Before, 8      2 cores        6 cores
+                     cores
+==================== ============== ============== ==============
+``make cases``       687 s          111 s          120 s
+``make lint``        121 s          83 s           81 s
+``make model``       94 s           31 s           34 s
+``make elab``        9 s            8 s            10 s
+``make formal``      819 s          637 s          629 s
+``make test``        2,817 s        2,434 s        2,438 s
+``make mutants``     274 s          253 s          211 s
+``make coverage``    11,205 s       4,321 s        3,948 s
+whole run, CPU       16,026 s       7,878 s        7,471 s
+                     (267 min)      (131 min)      (125 min)
+whole run, wall      3,233 s        3,966 s        1,264 s
+                                    (66 min)       (21 min)
+checks passed        438            438            438
+==================== ============== ============== ==============
 
-The run of the second column passed 438 checks and failed none, and took
-3,221 s of wall time. Its coverage target took 2,737 s and set the end of
-the run, and the test target 2,266 s.
+In the 2-core run the ring proof took 465 s of its 900 s time-out. The
+coverage target spent 1,658 s on the four top-level builds (390 to 466 s
+each), 1,400 s on the 17 unit builds, 1,209 s on the 139 top-level runs and
+43 s on the unit runs. The top-level tests took 2,318 s of the test target
+and the unit tests 112 s. The coverage report was the same as that of the
+first column.
 
-The CPU time of one target differs by up to a third between runs on the
-shared machine, so the small targets are within that noise. The cases cost
-more because each of the 20 generator calls sets up the model again, where
-release 1.0 made all cases of the top level in one call with a pool of
-processes. The mutants cost less because a killed mutant's run ends at its
-first failed check and the equivalence proofs are shorter (see Mutants).
+The cost came down in three places, and no test, case, mutant row, proof,
+coverage run, lint or elab build was dropped or shrunk:
 
-The coverage builds are most of the CPU time. Each of the four top-level
-builds (L = 8 with and without the encoder and tail mode) took about 150 s
-to verilate and 1,700 s to compile, and the unit builds 60 to 330 s each.
-The test list is next: about two thirds of its CPU time is the simulator's
-code builder rather than the simulation (``tools/README.rst``), and the
-mixed-traffic tests take 30 to 65 s each.
+* Coverage builds: a top-level build generated half as much code once the
+  bench reached the harness from one place (see Coverage), and the program
+  code of the other benches compiles at -O0. A top-level build went from
+  about 1,850 s to about 400 s.
+* Cases: the model's list decoder indexes its path axis directly and checks
+  survivor ranks in one pass, schedules and CRC matrices are built once, and
+  the searches for frames of the tail-entry cases draw and decode frames in
+  batches, with the random state restored to the first frame not taken.
+  Every case file is the same as before.
+* Mutants: a killed mutant's run ends at its first failed check, and the
+  equivalence proofs are shorter (see Mutants).
+
+At 131 core-minutes the 2-core run is still above the target of 120 (see
+Known issues). The largest parts left are the top-level tests in the
+simulator, about two thirds of which is its code builder
+(``tools/README.rst``), the coverage builds, and the 139 top-level coverage
+runs, which take about twice as long in Verilator as in the simulator.
 
 Frame-error rate of the RTL
 ---------------------------
@@ -1470,17 +1484,20 @@ weaknesses found by review or probe.
    * - Item
      - Reason
    * - CPU time of a CI run
-     - One ``.ci/run`` takes about 260 minutes of CPU time (15,613 s on 8
-       cores, see CI run), against the 120 minutes that would let it pass
-       on a 2-core machine within 80 minutes of wall time. A 2-core run was
-       therefore not made. The coverage builds take 10,600 s of it and the
-       test list 2,700 s, two thirds of which is the simulator's code builder.
+     - The target is 120 minutes of CPU time for one ``.ci/run``. The best
+       figures, after two rounds of cuts, are 7,471 s (125 minutes) in the
+       6-core run of CI run and 7,878 s (131 minutes) in the 2-core run,
+       which passed in 66 minutes of wall time, within the 80 minutes asked
+       of a 2-core machine. The test target takes about 2,430 s of it, two
+       thirds of which is the simulator's code builder, and the coverage
+       target 3,900 to 4,300 s.
    * - Margin of the ring proof
      - The prove task of ``formal/rings`` takes 631 s alone on one core and
        715 s with the other core of a pair loaded, against its 900 s time-out
        (see Proofs). No split into tasks that stand on their own, and no
        other engine, was faster. In CI it runs at a higher priority than the
-       other targets and took 719 s.
+       other targets, and took 459 to 465 s in the runs of CI run and 719 s
+       in an earlier 8-core run.
    * - Encoder throughput
      - One encode job runs at a time, and the next payload read waits for
        the previous write. At the top a DCI job takes 117 cycles and a UCI job

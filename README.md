@@ -76,8 +76,11 @@ item with its reason and best figure. In short:
 - Layout: `make pnr` fails only its opens check, which no report of the flow
   can answer. Hold at BC, which missed by 2.0 ps before, now passes in both
   runs.
-- Equivalence: the whole-top netlist is proved against the RTL only unit by
-  unit, and the routed netlist against the synthesized one.
+- Equivalence: the netlist of `make synth` is proved against the RTL only
+  unit by unit. A second whole-top netlist with its units kept passes in 18
+  of 19 pieces (`cfec_metric` had 486 points open after 30 minutes), and its
+  layout and routed step have not been run. The routed netlist of the latest
+  layout has not been proved against the synthesized one.
 - Encoder throughput: one encode job at a time, 117 cycles for the DCI and
   150 for the UCI code at the top, against 13.5 and 32 cycles of transform.
 - Segmented jobs: the second code block is decoded even when the first has
@@ -89,9 +92,10 @@ item with its reason and best figure. In short:
 - Blind descriptor word 3 and the odd trailing codeword bit are not specified.
 - Margin of the tail entries: DL 60/864 loses 0.098 dB on one seed in the
   model, against the 0.1 dB limit.
-- CI: one `.ci/run` takes about 260 minutes of CPU time, mostly coverage
-  builds and the test list, so it does not yet fit a 2-core machine within
-  80 minutes, and the ring proof takes 631 to 715 s of its 900 s time-out.
+- CI: one `.ci/run` takes 125 to 131 minutes of CPU time against a target of
+  120, mostly the test list and the coverage builds and runs. On 2 cores it
+  passed in 66 minutes. The ring proof takes 459 to 719 s of its 900 s
+  time-out.
 - Checks left out or limited: KLayout DRC of the GDS, the scope of the ring
   and memory ownership proofs, fork caps of 2 and 3 at the top level, the
   tail entry of block 0 in segmented jobs, encoder output against py3gpp at
