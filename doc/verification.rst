@@ -940,7 +940,7 @@ target started alone runs its own graph on every core.
   proof has a time-out, and the simulator runs a code builder on a second
   thread beside each test (``tools/README.rst``), so one job a core still
   left the proofs sharing their cores. The ring proof then reached its
-  900 s time-out in a CI run, and now takes 459 to 719 s there, as on a
+  900 s time-out in a CI run, and now takes 458 to 719 s there, as on a
   core of its own.
 * ``.ci/run`` records the wall time and the CPU time (user and system) of
   every target and prints them before the target's verdicts, with the total
@@ -956,36 +956,36 @@ Every figure below is from a ``.ci/run`` of a fresh clone with an empty HOME,
 as printed by ``.ci/run`` (wall time, and CPU time as user plus system). The
 2-core run was confined with ``taskset -c 0,1 .ci/run``, under which
 ``nproc`` gives 2, while other work ran on the other six cores of the
-machine. The 6-core run started from a shell confined to cores 2 to 7, on an
-otherwise quiet machine. The first column is the run of the same schedule
-before the cost cuts below, on 8 cores with other work on the machine. No
-run failed a check.
+machine. The 6-core run started from a shell confined to cores 2 to 7, and
+the two 8-core runs followed, each on an otherwise quiet machine. The first
+column is the run of the same schedule before the cost cuts below, on 8
+cores with other work on the machine. No run failed a check.
 
-==================== ============== ============== ==============
-Target               Before, 8      2 cores        6 cores
-                     cores
-==================== ============== ============== ==============
-``make cases``       687 s          111 s          120 s
-``make lint``        121 s          83 s           81 s
-``make model``       94 s           31 s           34 s
-``make elab``        9 s            8 s            10 s
-``make formal``      819 s          637 s          629 s
-``make test``        2,817 s        2,434 s        2,438 s
-``make mutants``     274 s          253 s          211 s
-``make coverage``    11,205 s       4,321 s        3,948 s
-whole run, CPU       16,026 s       7,878 s        7,471 s
-                     (267 min)      (131 min)      (125 min)
-whole run, wall      3,233 s        3,966 s        1,264 s
-                                    (66 min)       (21 min)
-checks passed        438            438            438
-==================== ============== ============== ==============
+==================== ============== ============== ============== ============== ==============
+Target               Before, 8      2 cores        6 cores        8 cores        8 cores,
+                     cores                                                       again
+==================== ============== ============== ============== ============== ==============
+``make cases``       687 s          111 s          120 s          149 s          115 s
+``make lint``        121 s          83 s           81 s           97 s           83 s
+``make model``       94 s           31 s           34 s           40 s           32 s
+``make elab``        9 s            8 s            10 s           12 s           10 s
+``make formal``      819 s          637 s          629 s          715 s          634 s
+``make test``        2,817 s        2,434 s        2,438 s        2,336 s        2,165 s
+``make mutants``     274 s          253 s          211 s          240 s          214 s
+``make coverage``    11,205 s       4,321 s        3,948 s        3,926 s        3,775 s
+whole run, CPU       16,026 s       7,878 s        7,471 s        7,515 s        7,028 s
+                     (267 min)      (131 min)      (125 min)      (125 min)      (117 min)
+whole run, wall      3,233 s        3,966 s        1,264 s        958 s          901 s
+                                    (66 min)       (21 min)       (16 min)       (15 min)
+checks passed        438            438            438            438            438
+==================== ============== ============== ============== ============== ==============
 
-In the 2-core run the ring proof took 465 s of its 900 s time-out. The
-coverage target spent 1,658 s on the four top-level builds (390 to 466 s
-each), 1,400 s on the 17 unit builds, 1,209 s on the 139 top-level runs and
-43 s on the unit runs. The top-level tests took 2,318 s of the test target
-and the unit tests 112 s. The coverage report was the same as that of the
-first column.
+The ring proof took 458 to 504 s of its 900 s time-out in these runs, and
+the coverage report of every run was the same as that of the first column.
+In the 2-core run the coverage target spent 1,658 s on the four top-level
+builds (390 to 466 s each), 1,400 s on the 17 unit builds, 1,209 s on the
+139 top-level runs and 43 s on the unit runs. The top-level tests took
+2,318 s of the test target and the unit tests 112 s.
 
 The cost came down in three places, and no test, case, mutant row, proof,
 coverage run, lint or elab build was dropped or shrunk:
@@ -1002,11 +1002,11 @@ coverage run, lint or elab build was dropped or shrunk:
 * Mutants: a killed mutant's run ends at its first failed check, and the
   equivalence proofs are shorter (see Mutants).
 
-At 131 core-minutes the 2-core run is still above the target of 120 (see
-Known issues). The largest parts left are the top-level tests in the
-simulator, about two thirds of which is its code builder
-(``tools/README.rst``), the coverage builds, and the 139 top-level coverage
-runs, which take about twice as long in Verilator as in the simulator.
+The CPU time of a whole run was 117 to 131 core-minutes, so only one of the
+four runs met the target of 120 (see Known issues). The largest parts left
+are the top-level tests in the simulator, about two thirds of which is its
+code builder (``tools/README.rst``), the coverage builds, and the 139
+top-level coverage runs in Verilator.
 
 Frame-error rate of the RTL
 ---------------------------
@@ -1484,11 +1484,11 @@ weaknesses found by review or probe.
    * - Item
      - Reason
    * - CPU time of a CI run
-     - The target is 120 minutes of CPU time for one ``.ci/run``. The best
-       figures, after two rounds of cuts, are 7,471 s (125 minutes) in the
-       6-core run of CI run and 7,878 s (131 minutes) in the 2-core run,
-       which passed in 66 minutes of wall time, within the 80 minutes asked
-       of a 2-core machine. The test target takes about 2,430 s of it, two
+     - The target is 120 minutes of CPU time for one ``.ci/run``. After two
+       rounds of cuts the four runs of CI run took 7,028 s to 7,878 s (117
+       to 131 minutes), so the target was met in one run only. The 2-core
+       run took the most, and passed in 66 minutes of wall time, within the
+       80 minutes asked of a 2-core machine. The test target takes about 2,430 s of it, two
        thirds of which is the simulator's code builder, and the coverage
        target 3,900 to 4,300 s.
    * - Margin of the ring proof
@@ -1496,7 +1496,7 @@ weaknesses found by review or probe.
        715 s with the other core of a pair loaded, against its 900 s time-out
        (see Proofs). No split into tasks that stand on their own, and no
        other engine, was faster. In CI it runs at a higher priority than the
-       other targets, and took 459 to 465 s in the runs of CI run and 719 s
+       other targets, and took 458 to 504 s in the runs of CI run and 719 s
        in an earlier 8-core run.
    * - Encoder throughput
      - One encode job runs at a time, and the next payload read waits for

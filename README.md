@@ -92,10 +92,10 @@ item with its reason and best figure. In short:
 - Blind descriptor word 3 and the odd trailing codeword bit are not specified.
 - Margin of the tail entries: DL 60/864 loses 0.098 dB on one seed in the
   model, against the 0.1 dB limit.
-- CI: one `.ci/run` takes 125 to 131 minutes of CPU time against a target of
-  120, mostly the test list and the coverage builds and runs. On 2 cores it
-  passed in 66 minutes. The ring proof takes 459 to 719 s of its 900 s
-  time-out.
+- CI: one `.ci/run` took 117 to 131 minutes of CPU time in four runs against
+  a target of 120, mostly the test list and the coverage builds and runs. On
+  2 cores it passed in 66 minutes. The ring proof takes 458 to 719 s of its
+  900 s time-out.
 - Checks left out or limited: KLayout DRC of the GDS, the scope of the ring
   and memory ownership proofs, fork caps of 2 and 3 at the top level, the
   tail entry of block 0 in segmented jobs, encoder output against py3gpp at
