@@ -980,7 +980,12 @@ whole run, wall      3,233 s        3,966 s        1,264 s        958 s         
 checks passed        438            438            438            438            438
 ==================== ============== ============== ============== ============== ==============
 
-The ring proof took 458 to 504 s of its 900 s time-out in these runs, and
+A fifth run on 8 cores, of the commit that added these figures, passed 438
+checks in 1,071 s of wall time with 8,410 s of CPU time (140 minutes),
+spread over the targets in the same proportions, with no other work on the
+machine. The CPU time of one tree thus varies by a fifth from run to run.
+
+The ring proof took 458 to 557 s of its 900 s time-out in these runs, and
 the coverage report of every run was the same as that of the first column.
 In the 2-core run the coverage target spent 1,658 s on the four top-level
 builds (390 to 466 s each), 1,400 s on the 17 unit builds, 1,209 s on the
@@ -1002,8 +1007,8 @@ coverage run, lint or elab build was dropped or shrunk:
 * Mutants: a killed mutant's run ends at its first failed check, and the
   equivalence proofs are shorter (see Mutants).
 
-The CPU time of a whole run was 117 to 131 core-minutes, so only one of the
-four runs met the target of 120 (see Known issues). The largest parts left
+The CPU time of a whole run was 117 to 140 core-minutes, so only one of the
+five runs met the target of 120 (see Known issues). The largest parts left
 are the top-level tests in the simulator, about two thirds of which is its
 code builder (``tools/README.rst``), the coverage builds, and the 139
 top-level coverage runs in Verilator.
@@ -1485,8 +1490,8 @@ weaknesses found by review or probe.
      - Reason
    * - CPU time of a CI run
      - The target is 120 minutes of CPU time for one ``.ci/run``. After two
-       rounds of cuts the four runs of CI run took 7,028 s to 7,878 s (117
-       to 131 minutes), so the target was met in one run only. The 2-core
+       rounds of cuts the five runs of CI run took 7,028 s to 8,410 s (117
+       to 140 minutes), so the target was met in one run only. The 2-core
        run took the most, and passed in 66 minutes of wall time, within the
        80 minutes asked of a 2-core machine. The test target takes about 2,430 s of it, two
        thirds of which is the simulator's code builder, and the coverage
@@ -1496,7 +1501,7 @@ weaknesses found by review or probe.
        715 s with the other core of a pair loaded, against its 900 s time-out
        (see Proofs). No split into tasks that stand on their own, and no
        other engine, was faster. In CI it runs at a higher priority than the
-       other targets, and took 458 to 504 s in the runs of CI run and 719 s
+       other targets, and took 458 to 557 s in the runs of CI run and 719 s
        in an earlier 8-core run.
    * - Encoder throughput
      - One encode job runs at a time, and the next payload read waits for

@@ -92,7 +92,7 @@ item with its reason and best figure. In short:
 - Blind descriptor word 3 and the odd trailing codeword bit are not specified.
 - Margin of the tail entries: DL 60/864 loses 0.098 dB on one seed in the
   model, against the 0.1 dB limit.
-- CI: one `.ci/run` took 117 to 131 minutes of CPU time in four runs against
+- CI: one `.ci/run` took 117 to 140 minutes of CPU time in five runs against
   a target of 120, mostly the test list and the coverage builds and runs. On
   2 cores it passed in 66 minutes. The ring proof takes 458 to 719 s of its
   900 s time-out.
