@@ -32,7 +32,8 @@ gls_list = mkdir -p $(dir $(1)) && \
 # in place of openroad, then prints the verdicts of syn/pnr_report.py. The flow starts again from
 # the netlist whenever the netlist or a layout input changes, and otherwise goes on from the last
 # stage it finished. The -o options stop the flow's own synthesis steps from running again.
-PNR_INPUTS = syn/cfec.sdc syn/config.mk syn/reset_timing.tcl syn/corner_report.tcl syn/macro_snap.tcl
+PNR_INPUTS = syn/cfec.sdc syn/config.mk syn/reset_timing.tcl syn/corner_report.tcl syn/macro_snap.tcl \
+  tools/final_report.tcl
 pnr = nick=$$(basename $(1)); work=$(CURDIR)/$(3); \
   results=$$work/results/asap7/$$nick/base; \
   inputs=$$(cat $(SYNTH_DIR)/$(1)/netlist.v $(PNR_INPUTS) | md5sum | cut -d' ' -f1); \
