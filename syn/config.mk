@@ -44,7 +44,7 @@ export SETUP_SLACK_MARGIN ?= 0
 export PRE_CTS_TCL         = $(CFEC_ROOT)/syn/reset_timing.tcl
 
 # REPORTS
-export POST_FINAL_REPORT_TCL = $(CFEC_ROOT)/syn/corner_report.tcl
+export POST_FINAL_REPORT_TCL = $(CFEC_ROOT)/tools/final_report.tcl
 
 # RUN
 export NUM_CORES ?= $(shell nproc)

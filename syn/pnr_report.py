@@ -25,8 +25,9 @@ def routing(corners):
     return nets > 0 and unrouted == 0, f"{nets} nets of two or more pins, {unrouted} without wires"
 
 
-def opens():
-    raise LookupError("no report of the flow checks the wires against the pins for opens")
+def opens(wiring):
+    faults = int(find(r"^wiring faults (\d+)$", wiring, "6_wiring.rpt has no fault count")[0])
+    return faults == 0, f"{faults} opens, dead ends, rings or joints"
 
 
 def drc(log, listing):
@@ -96,7 +97,7 @@ def main():
 
     corners = lambda: read(reports / "6_corners.rpt")
     check("routed", lambda: routing(corners()))
-    check("opens", opens)
+    check("opens", lambda: opens(read(reports / "6_wiring.rpt")))
     check("drc", lambda: drc(read(logs / "5_2_route.log"), read(reports / "5_route_drc.rpt")))
     for corner in ("WC", "BC"):
         for kind in ("setup", "hold"):
