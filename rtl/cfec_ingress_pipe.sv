@@ -99,9 +99,13 @@ module cfec_ingress_pipe
   logic [LANES-1:0][PRODUCT_W-1:0] product;
   logic [LANES-1:0][    IDX_W-1:0] selected;
   logic [IDX_W-1:0]                length_mask;
+  logic [ROUND_W-1:0]              rounding;
 
+  // The rounding constant is decoded a stage ahead, so that the shift decode stays off the
+  // rounding adders of stage C.
   always_comb begin
     length_mask = IDX_W'((1 << a_log2n_r) - 1);
+    rounding = (a_shift_r == '0) ? '0 : ROUND_W'(1 << (a_shift_r - 1'b1));
     for (int lane = 0; lane < LANES; lane++) begin
       product[lane] = PRODUCT_W'($signed(a_llr_r[lane]) * $signed({1'b0, a_factor_r}));
       selected[lane] = a_puncture_r ? (IDX_W'(a_index_r[lane]) + a_offset_r) :
@@ -114,6 +118,7 @@ module cfec_ingress_pipe
   logic [  LANES-1:0][PRODUCT_W-1:0] b_product_r;
   logic [  LANES-1:0][    IDX_W-1:0] b_selected_r;
   logic [SHIFT_W-1:0]                b_shift_r;
+  logic [ROUND_W-1:0]                b_rounding_r;
   logic [ LOG2_W-1:0]                b_log2n_r;
   tag_t                              b_tag_r;
 
@@ -131,6 +136,7 @@ module cfec_ingress_pipe
       b_product_r <= product;
       b_selected_r <= selected;
       b_shift_r <= a_shift_r;
+      b_rounding_r <= rounding;
       b_log2n_r <= a_log2n_r;
       b_tag_r <= a_tag_r;
     end
@@ -139,7 +145,6 @@ module cfec_ingress_pipe
   // ---------------------------------------------------------------------------
   // STAGE C: ROUNDING AND SUB-BLOCK DEINTERLEAVING
   // ---------------------------------------------------------------------------
-  logic    [         ROUND_W-1:0]              rounding;
   logic    [           LANES-1:0][ROUND_W-1:0] rounded;
   ch_llr_t [           LANES-1:0]              scaled;
   logic    [SUBBLOCK_SHIFT_W-1:0]              subblock_shift;
@@ -147,12 +152,11 @@ module cfec_ingress_pipe
   logic    [           LANES-1:0][  IDX_W-1:0] position;
 
   always_comb begin
-    rounding = (b_shift_r == '0) ? '0 : ROUND_W'(1 << (b_shift_r - 1'b1));
     subblock_shift = SUBBLOCK_SHIFT_W'(b_log2n_r - LOG2_W'(SUBBLOCK_W));
     subblock_mask = IDX_W'((1 << subblock_shift) - 1);
     for (int lane = 0; lane < LANES; lane++) begin
       rounded[lane] = ($signed({b_product_r[lane][PRODUCT_W-1], b_product_r[lane]}) +
-                       $signed(rounding)) >>> b_shift_r;
+                       $signed(b_rounding_r)) >>> b_shift_r;
       if ($signed(rounded[lane]) > $signed(ROUND_W'(CH_LLR_MAX))) begin
         scaled[lane] = ch_llr_t'(CH_LLR_MAX);
       end else if ($signed(rounded[lane]) < -$signed(ROUND_W'(CH_LLR_MAX))) begin
