@@ -719,9 +719,9 @@ at a unit input are pessimistic there.
 ============================== ======== ========= ========== ===========================
 Run                            Cells    Registers Slack      Measured by
 ============================== ======== ========= ========== ===========================
-whole top, default, L = 8      702,312  103,893   +82 ps     ``make synth``
-whole top, decoder-only, L = 8 615,541  91,735    +159 ps    ``make synth``
-whole top, no tail mode, L = 8 665,678  99,514    +114 ps    ``make synth``
+whole top, default, L = 8      701,717  103,908   +189 ps    ``make synth``
+whole top, decoder-only, L = 8 615,437  91,750    -2.6 ps    ``make synth``
+whole top, no tail mode, L = 8 667,036  99,529    +67 ps     ``make synth``
 whole top, units kept, L = 8   727,375  104,664   +87 ps     ``make synth-hierarchical``
 ``cfec_dec_core``, L = 8       387,344  43,397    +77 ps     ``make synth-units``
 ``cfec_metric``, L = 8         174,439  14,448    -75 ps     ``make synth-units``
@@ -748,10 +748,20 @@ as modules of the netlist for the equivalence proof in pieces, and the layout
 estimate of that run meets the clock by 5 ps. The whole-top rows and the
 ``cfec_jobq`` and ``cfec_dma`` rows come from the current RTL, and the other unit rows from the RTL before the ring fixes of
 the job queues and the WLAST gate of the DMA, which change no other unit's
-logic. The worst path runs from the sorter into the
-decision memory in the default build, through the metric unit in the
-decoder-only build and through the ingress pipeline into the channel buffer
-in the build without tail mode.
+logic. The whole-top rows were synthesized with the constraints of the
+layout (the port clock and the hold uncertainty described below), on 2
+threads. Synthesis spends every picosecond that its own layout estimate
+leaves on area, while the verdict also takes the slack of its timing with an
+ideal clock, and the two differ by a few picoseconds, so a build can miss by
+a hair where the estimate calls the clock met. With these constraints the
+default build at first missed by 29.6 ps on a path from the shift register of
+the ingress scaling through the rounding decode and the rounding adders, so
+the rounding constant is now decoded a stage earlier
+(``cfec_ingress_pipe``), which changes no cycle. The worst path then runs
+through the metric unit in the default build and through the ingress
+pipeline in the build without tail mode. The decoder-only build misses by
+2.6 ps on a path from the context register of the sequencer into the leaf
+outputs of the code constructor, and is listed as a known issue.
 The three negative unit rows start at a unit input (``i_sort_valid`` of
 ``cfec_metric``, ``i_leaf_slot`` of ``cfec_codecon`` and ``i_exec_stage`` of
 ``cfec_llr_mem``, which ends at an output), and a unit run puts 30% of the
@@ -817,7 +827,10 @@ Three hooks add to the stock flow:
 * ``syn/corner_report.tcl``, after the final extraction, writes the count of
   nets with two or more pins and of those without wires, and the worst slack,
   total negative slack and worst path of each corner, and the worst reset
-  path, to ``6_corners.rpt``.
+  path, to ``6_corners.rpt``. The router's own wiring check then compares the
+  wires of every net with its pins by metal and writes the count of opens,
+  dead ends, rings and joints to ``6_wiring.rpt`` (``tools/final_report.tcl``
+  runs both).
 
 The final constraints hold no timing exception. Every port but the clock has
 its own minimum (5% of the period) and maximum (30%) delay, counted from a
@@ -842,10 +855,10 @@ Results
 ~~~~~~~
 
 Timing is on the parasitics extracted from the routed layout at 3,125 ps. The
-release netlist (``make synth``, 702,312 cells) was laid out twice with the
-constraints and settings above (``make pnr``, 4 threads). Both runs pass every
-check of ``syn/pnr_report.py`` but the opens check, which no report of the
-flow can answer (see the known issues of the verification notes). The second
+release netlist (``make synth``, 702,312 cells, synthesized before the port
+clock) was laid out twice with the constraints and settings above (``make
+pnr``, 4 threads). Both runs pass every check of ``syn/pnr_report.py`` but the
+opens check, which the flow could not yet answer then. The second
 run started again from the netlist with the same inputs and gave the same
 layout: the flow's checksum of every stage's database matches the first run's,
 and so does every figure below.

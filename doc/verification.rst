@@ -1086,9 +1086,11 @@ Gate-level simulation
 
 ``make gls`` runs top-level tests on the synthesized netlist of the default
 build at L = 8, outside CI. The netlist is ``build/synth/default_L8/netlist.v``
-of ``make synth`` (``cfec_top``, 702,312 cells with 103,893 flops, and 26
-macros), or the one that ``GLS_NETLIST`` names, such as a routed netlist. It is
-read as synthesis wrote it, with the ASAP7 RVT cell models of the kit and the
+of ``make synth``, or the one that ``GLS_NETLIST`` names, such as a routed
+netlist. The runs below were made on the netlist of ``make synth`` before the
+port clock of the constraints (702,312 cells with 103,893 flops, and 26
+macros), and have not been repeated on the current one. A
+netlist is read as synthesis wrote it, with the ASAP7 RVT cell models of the kit and the
 behavioural macro models of ``dv/macros`` in place of ``rtl/``. The testbench
 is the one of ``make test``. It still reads ``cfec_pkg`` for its types, and
 the define ``CFEC_GATE_LEVEL`` drops the parameters of its ``cfec_top``
@@ -1318,7 +1320,7 @@ Whole top in pieces
 the ports of its RTL, and synthesis neither moves logic nor folds constants
 across them, but each unit is built where it stands under the timing of the
 whole top. The run gave 727,375 cells, 104,664 registers and +87 ps. This is
-a netlist of its own, and not the netlist of ``make synth`` (702,312 cells),
+a netlist of its own, and not the netlist of ``make synth``,
 which ``make pnr`` lays out and ``make gls`` runs.
 
 ``make eqcheck-top`` proves this netlist in 19 pieces, each against the RTL
@@ -1519,15 +1521,16 @@ weaknesses found by review or probe.
        at most that, less the decision time of the first block. The design
        notes give the reason it is kept.
    * - Whole-top synthesis margin
-     - All three builds meet 3,125 ps at L = 8 (``make synth``): the default
-       build by 82 ps, the decoder-only build by 159 ps and the build without
-       tail mode by 114 ps. The default build met by 183 ps before the ring
-       fixes of the job queues, and an earlier run before the
-       code-construction walk was changed missed by 35 ps and 122 ps in the
-       two smaller builds, so runs of one design can differ by 100 ps and
-       more. The worst paths run from the sorter into the decision memory
-       (default), through the metric unit (decoder-only) and through the
-       ingress pipeline into the channel buffer (no tail mode). The reset is left untimed in synthesis
+     - With the constraints of the layout (port clock and hold uncertainty),
+       ``make synth`` on 2 threads meets 3,125 ps in the default build by
+       189 ps and in the build without tail mode by 67 ps, and misses in the
+       decoder-only build by 2.6 ps, from the context register of the
+       sequencer into the leaf outputs of the code constructor, where the
+       layout estimate of synthesis calls the clock met by 7 ps. The default
+       build first missed by 29.6 ps in the ingress scaling, which a stage
+       earlier decode of the rounding constant fixed. Before the port clock the
+       three builds met by 82, 159 and 114 ps, so runs of one design can
+       differ by 100 ps and more. The reset is left untimed in synthesis
        (``syn/cfec.sdc``) until its buffer tree is built at placement, and the
        layout times it from clock tree synthesis on.
    * - Equivalence of the whole top
@@ -1546,17 +1549,16 @@ weaknesses found by review or probe.
        synthesized one. The proofs against the RTL let registers merge and
        let an x of the RTL take any value.
    * - Opens after layout
-     - ``make pnr`` fails one check, ``opens``, in both runs of the
-       release netlist. No report of the flow checks the wires against the
-       pins. The router's DRC finds shorts and spacing faults, and the net
-       count of ``6_corners.rpt`` finds nets without wires, but a net whose
-       wires miss a pin would pass both. The router has a check of the
-       wiring by metal, which the layout recipe does not yet call. Every
-       other check passes. Hold at BC, which missed by 2.0 ps in the three
-       earlier runs, now holds +5.6 ps (both runs gave the same layout),
-       since the port delays count from a virtual clock with 200 ps of
-       latency and hold has 20 ps of uncertainty of its own (50 ps at the
-       macro clock pins). The design notes give both runs.
+     - The two layouts of the release netlist were made before the opens
+       check could run, so their opens are not known. ``make pnr`` now runs
+       the router's wiring check at the end of the flow (``6_wiring.rpt``).
+       It counted no fault on a layout of ``cfec_regs`` alone, and one open
+       once the wire of a net was removed from that layout, but the whole top
+       has not yet been laid out with it. Hold at BC, which missed by 2.0 ps
+       in the three earlier runs, holds +5.6 ps since the port delays count
+       from a virtual clock with 200 ps of latency and hold has 20 ps of
+       uncertainty of its own (50 ps at the macro clock pins). The design
+       notes give both runs.
    * - Limits of the cover points
      - Which block of a segmented decode failed, and the N and mode of an
        encode job, come from the model's lines of the case file rather than
@@ -1568,7 +1570,7 @@ weaknesses found by review or probe.
        held by a full ring, the one-block points, the stream-frame points).
    * - Layout checks left out
      - The router's own DRC is the only rule check. KLayout's DRC of the GDS
-       is not run, opens are not checked (see above), and the macro hook
+       is not run, opens are checked only by the router's wiring check, and the macro hook
        rests on the pin patterns seen in these runs rather than on a rule.
    * - Independent check of puncturing, shortening, channel interleaving and
        PC bits

@@ -73,9 +73,9 @@ The known-issues list of the verification notes
 ([doc/verification.rst](doc/verification.rst), "Known issues") gives each
 item with its reason and best figure. In short:
 
-- Layout: `make pnr` fails only its opens check, which no report of the flow
-  can answer. Hold at BC, which missed by 2.0 ps before, now passes in both
-  runs.
+- Layout: the whole top has not yet been laid out with the opens check that
+  `make pnr` now runs (the router's wiring check), so its opens are not
+  known. Hold at BC, which missed by 2.0 ps before, now passes in both runs.
 - Equivalence: the netlist of `make synth` is proved against the RTL only
   unit by unit. A second whole-top netlist with its units kept passes in 18
   of 19 pieces (`cfec_metric` had 486 points open after 30 minutes), and its
@@ -85,8 +85,10 @@ item with its reason and best figure. In short:
   150 for the UCI code at the top, against 13.5 and 32 cycles of transform.
 - Segmented jobs: the second code block is decoded even when the first has
   failed, which costs one block's decode cycles.
-- Whole-top synthesis margin: every build meets 3,125 ps, by 82 ps at the
-  least, and runs of one design differ by 100 ps and more.
+- Whole-top synthesis margin: with the constraints of the layout, the
+  decoder-only build misses 3,125 ps by 2.6 ps in `make synth`, while the
+  other two meet it by 67 ps and more. Runs of one design differ by 100 ps
+  and more.
 - Independent check of puncturing, shortening, channel interleaving and PC
   bits: partly open, sionna has no PC bits and no segmentation.
 - Blind descriptor word 3 and the odd trailing codeword bit are not specified.
@@ -116,10 +118,10 @@ At L = 8 with tail mode off, unless stated.
 | RTL frame-error loss of tail mode at FER 1e-2, configured entries | 0.06 dB | 0.06 dB | 0.1 dB | `make fer-rtl` (outside CI) |
 | Tail-mode saving, mean over the configured code set | 13.5% (RTL and model) | | 10% | `make test` (`top_tail_saving`), `make budget` |
 | Blind search, cycles per DCI candidate | 452 (445 decode) | | | `make test` (`top_blind_throughput`) |
-| Whole top at 3,125 ps, ASAP7 slow corner, default build | 702,312 cells, +82 ps | | no negative slack | `make synth` |
-| Top-level tests on the synthesized netlist of the default build | 14 of 14 runs pass, the 12 case and register runs cycle for cycle with the RTL | | a top-level test passes | `make gls` (outside CI) |
+| Whole top at 3,125 ps, ASAP7 slow corner, default / decoder-only / no tail mode | 701,717 cells, +189 ps / 615,437 cells, -2.6 ps / 667,036 cells, +67 ps | | no negative slack | `make synth` |
+| Top-level tests on the synthesized netlist of the default build (netlist before the port clock, 702,312 cells) | 14 of 14 runs pass, the 12 case and register runs cycle for cycle with the RTL | | a top-level test passes | `make gls` (outside CI) |
 | Control outputs known after a reset from unknown state, RTL and netlist | 14 of 14 | | all 14 | `make test` (`top_reset_from_x`), `make gls` (`gls_top_reset_from_x`) |
-| Layout of the whole top at 3,125 ps, default build, WC and BC | setup +567 ps (WC) and +887 ps (BC), hold +71 ps (WC) and +5.6 ps (BC), 0 router DRC violations, 842,218 nets all with wires, opens not checked, 558 x 558 um at 43.4% (two runs, the same layout) | | no negative slack at either corner, no DRC violation, no open | `make pnr` (outside CI) |
+| Layout of the whole top at 3,125 ps, default build (netlist before the port clock), WC and BC | setup +567 ps (WC) and +887 ps (BC), hold +71 ps (WC) and +5.6 ps (BC), 0 router DRC violations, 842,218 nets all with wires, opens not checked, 558 x 558 um at 43.4% (two runs, the same layout) | | no negative slack at either corner, no DRC violation, no open | `make pnr` (outside CI) |
 | Netlists proved equal to the RTL, default build | 17 units alone; the whole top ran out of time or memory without an answer | | | `make eqcheck-units`, `make eqcheck` (outside CI) |
 | Whole-top netlist with its units kept, default build, proved against the RTL in pieces | the glue of `cfec_top` and `cfec_dec_core` and 16 of 17 units pass; `cfec_metric` had 486 points open after 30 minutes | | | `make eqcheck-top` (outside CI) |
 | Routed netlist against the netlist its layout started from | equal, 214,032 points in 15 s (layout with a 60 ps hold margin) | | | `make eqcheck` (outside CI) |
