@@ -8,14 +8,16 @@ mkdir -p "$out"
 
 # JOBS
 # A file without tasks runs as one job. Each task holds one core, because the job graph runs
-# sby on one task at a time.
+# sby on one task at a time. Each task has a prefix of its own, because sby keeps a status
+# database under the prefix, and two tasks that created one database at once failed with
+# "no such table".
 for file in formal/*/*.sby; do
   name=$(basename "$file" .sby)
   tasks=$(sby --dumptasks "$file") || { echo "FAIL formal_$name (tasks not listed)"; exit 1; }
-  mkdir -p "$out/$name"
   for task in ${tasks:-all}; do
     label=$name${tasks:+_$task}
-    echo "sby -f -j 1 --prefix $out/$name/run $file ${tasks:+$task} >$out/$label.log 2>&1; echo \$? >$out/$label.rc"
+    mkdir -p "$out/$label"
+    echo "sby -f -j 1 --prefix $out/$label/run $file ${tasks:+$task} >$out/$label.log 2>&1; echo \$? >$out/$label.rc"
     echo "$label" >>"$out/labels.txt"
   done
 done >"$out/jobs.txt"
