@@ -58,6 +58,7 @@ $(TAIL_TRAIL):
 
 fer: $(TAIL_TRAIL)
 	$(PYTHON) dv/model/fer.py --float --frames 4000 --seed 1
+	$(PYTHON) dv/model/fer.py --retries 0 1 2 4 8 --frames 10000 --seed 1 --noise-frames dci:100000 uci:30000 --workers 3
 	$(PYTHON) dv/model/tailsearch.py --check --built --frames 60000 --seed 3 --workers 4 $(TAIL_CHECK)
 	$(PYTHON) dv/model/tailsearch.py --crossing --trail $(TAIL_TRAIL) --tail-timing d-lite \
 	  --frames 20000 --seeds 1 2 --workers 4 --out build/tailcap/crossing

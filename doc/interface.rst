@@ -180,6 +180,7 @@ Word  Bits    Field          Meaning
 0     27      SCALE_OVR      1: use FACTOR and SHIFT of word 2
 0     31:28   TAIL_IDX       tail-table entry
 1     10:0    A              payload bits
+1     15:12   RETRIES        retries after a failed decision, 0 to 8
 1     29:16   E              rate-matched length
 2     7:0     RNTI_MASK      bit *i* enables RNTI entry *i* (downlink)
 2     15:8    FACTOR         LLR scale factor, used if SCALE_OVR
@@ -222,7 +223,8 @@ descriptor's completion status is ``OK`` when every entry holds ``OK`` or
 ``CRC_FAIL``, and ``CAND_ERR`` otherwise. CAND_PASS in the completion record
 counts the entries with ``OK``.
 
-Word 1 bits [31:7] are reserved. A count of 0 or above 64 is a parameter
+Word 1 bits [31:7] are reserved, RETRIES among them, because blind
+candidates are never retried. A count of 0 or above 64 is a parameter
 error, and so is an address bit above bit 39 or a misaligned table or result
 address. TAIL_EN applies the tail entry to every candidate, and makes the
 descriptor ``UNSUPPORTED`` in a build without tail mode. A
@@ -284,6 +286,7 @@ Word  Bits    Field          Meaning
 2     15:0    RNTI           matched RNTI value
 2     31:16   CYCLES         decode cycles, saturating at 65,535
 3     6:0     CAND_PASS      blind search: result entries with status OK
+3     11:8    ATTEMPT        decode: the attempt whose decision is reported
 ===== ======= ============== ==========================================
 
 Fields that do not apply to a job read 0. A record whose status is not OK has
@@ -316,7 +319,7 @@ Code   Name              Meaning
 When several errors apply to one descriptor, the status is the first of
 DESC_READ_ERR, PARAM_ERR and UNSUPPORTED. A descriptor is out of range
 (``PARAM_ERR``) when A is outside 12 to 140
-(downlink) or 12 to 1,706 (uplink), E is 0 or above 8,192, E (per code
+(downlink) or 12 to 1,706 (uplink), RETRIES is above 8, E is 0 or above 8,192, E (per code
 block) is below K plus the parity-check bits, a reserved field or an
 address bit above bit 39 is set, or an address is not 16-byte aligned.
 LLR_ADDR is checked only for jobs that read their LLRs from memory.
@@ -361,6 +364,8 @@ Offset    Name               Type  Reset        Fields
 0x064     STAT_CRC_FAIL      RO    0            jobs completed with CRC_FAIL
 0x068     STAT_STREAM_DROP   RO    0            stream frames drained for a stale tag
 0x06C     STAT_ERRORS        RO    0            jobs completed with any other non-OK status
+0x070     STAT_RETRIES       RO    0            retry decodes run to their end
+0x074     STAT_RETRY_OK      RO    0            jobs completed with OK on a retry
 0x100     DEC_BASE_LO        RW    0            [31:4] ring base address bits [31:4]
 0x104     DEC_BASE_HI        RW    0            [7:0] ring base address bits [39:32]
 0x108     DEC_SIZE           RW    0            [3:0] log2 of the entries, 0 to 12
@@ -382,7 +387,7 @@ Offset    Name               Type  Reset        Fields
 
 Offsets 0x314 to 0x31C + 32 *i* are unmapped, so the tail table spans 0x300 to 0x4FF. ``SIZE`` values above 12 read back as 12.
 ``CAP`` holds [0] DECODER, [1] BLIND, [2] ENCODER, [3] TAIL,
-[4] SEGMENTATION, [5] FAST_NODES, [11:8] L, [15:12] log2 of the largest
+[4] SEGMENTATION, [5] FAST_NODES, [6] RETRY, [11:8] L, [15:12] log2 of the largest
 mother code (10), [19:16] log2 of the largest ring (12).
 
 Rings
@@ -449,7 +454,7 @@ Where requests meet
    * - A COAL_COUNT or COAL_TIMER write with completions pending
      - The new value applies to the next comparison, so a count already at or above the new COAL_COUNT sets CPL in the next cycle.
    * - An RNTI entry rewrite while jobs are queued
-     - A job uses the RNTI table as it stands when its decision starts.
+     - A job uses the RNTI table as it stands when its decision starts. A job with retries uses, for each attempt, the table as it stands when that attempt's decision starts.
    * - A tail-table rewrite while jobs are queued
      - A job uses the entry as it stood when CONS moved past its descriptor, as stated under Tail mode.
    * - An LLR_SCALE rewrite while jobs are queued
@@ -705,6 +710,94 @@ lower slot. Its payload is written to OUT_ADDR and the completion carries its
 slot and metric. If no path passes, the job completes with CRC_FAIL, no
 payload is written, and PATH and METRIC read 0.
 
+Retries
+~~~~~~~
+
+A decode job with RETRIES set to *R* above 0 may decode a code block again
+after its decision fails, up to *R* times, each time with one pruning
+decision changed. Attempt 0 is the ordinary decode, and attempt *r* is retry
+*r*. Every attempt decodes the same channel LLRs from the first leaf with the
+rules above, so attempt *r* repeats attempt 0 exactly up to its flipped step.
+
+Fork steps are numbered from 0 in decoding order in every attempt, each fork
+step of an information bit, repetition, Rate-1 or SPC leaf counting once, in
+list and tail mode alike. One-candidate steps and tail leaves decided without
+a sort are not numbered. At a fork step the candidates of the live paths are
+ranked in the order (metric, c), where the metric is the saturated sum of the
+parent metric and the increment. Let *V* be the number of these candidates.
+When *V* exceeds L the step discards at least one candidate, and its gap is
+the metric of the candidate ranked L minus that of the candidate ranked
+L - 1 (ranks counted from 0).
+
+Attempt 0 builds the block's flip list, a list of at most 8 entries (step,
+gap) sorted by gap, ties to the earlier step. Every fork step that discards
+a candidate is offered to the list in step order. It is inserted behind the
+entries whose gap is at most its own when the list holds fewer than 8
+entries or its gap is below the largest gap in the list, and the last entry
+then falls off a full list. Retries do not change the list.
+
+Retry *r* flips the step of list entry *r* - 1 (counted from 0) by shifted
+pruning. At that step the survivors are the candidates ranked L to
+``V - 1``, in rank order: the candidate ranked L takes slot 0, and slots from
+``V - L`` on are dead. Every other step follows the rules above, and
+normalization follows every step as before.
+
+After every attempt the decision runs over every live path as described
+below. The block ends on the first attempt that passes, or with CRC_FAIL when
+*R* retries have run or the flip list has no entry for the next retry. For
+a segmented job each code block has its own list and up to *R* retries of its
+own. The first block in block order that fails with a retry left is retried,
+and the decision then runs again over both blocks. A block that fails with no
+retry left ends the job with CRC_FAIL. The completion record of a decode job
+carries in ATTEMPT the attempt whose decision is reported: the attempt that
+passed for OK and WRITE_ERR, and the last attempt decoded for CRC_FAIL (for
+a segmented job, the larger value of its two blocks). Every other status
+reads 0. CYCLES is the sum of the decode
+cycles of every attempt of the job. STAT_RETRIES counts every retry decode
+that runs to its end, and STAT_RETRY_OK every job that completes with OK and
+an ATTEMPT above 0. With RETRIES at 0 a job decodes, completes and is counted
+exactly as in a build without retries, and ATTEMPT reads 0.
+
+A flipped fork step takes 3 cycles more than the same step unflipped, so a
+retry takes the decode cycles of attempt 0 plus 3. While a code block waits
+for its decision, the next block may already be decoding. When a retry is
+due, that block is stopped within 64 cycles, the retry decodes at once, and
+the stopped block then decodes again from its first leaf, counting only the
+cycles of that last start. A stopped block keeps its channel-buffer half,
+code context and decision-memory slot, and its results are those of a block
+that was never stopped. Decisions stay in job order: once a job is sent back
+for a retry, no later job, an empty job included, starts its decision until
+that job's decision is final. Only a first attempt is ever stopped.
+
+Latency with retries. The latency limits of the specification apply with
+RETRIES at 0. A job that is retried *n* times completes at most *n* times
+a retry cost later than the same job with RETRIES at 0, and every job queued
+behind it is delayed by at most the same amount. A job with RETRIES above 0
+also holds its channel-buffer halves until its decision is final, so a job
+queued behind it may start its load up to that decision's time later even
+when no retry runs. The retry costs and that hold are:
+
+========================= ========== =================== =====================
+Code                      Retry cost Failing, RETRIES 8  Hold of a queued load
+========================= ========== =================== =====================
+DCI (A = 40, E = 432)     620        6,160               120
+UCI (A = 200, E = 1,024)  1,420      14,860              200
+========================= ========== =================== =====================
+
+The failing column is the latency limit of the code plus eight retry costs,
+for a job that fails every attempt. For other codes a retry costs at most
+``D + 3 + T + 80`` cycles, where *D* is the decode cycles of the retried
+block per attempt and *T* the decision cycles of the job, both blocks of a
+segmented job included.
+
+Retries trade frame errors for false alarms, because every attempt is one
+more chance for a wrong path to pass its checks. In the fixed-point model
+(``make fer``) RETRIES at 8 moves the FER 1e-2 point by 0.10 dB for the DCI
+and by 0.03 dB for the UCI. On noise-only input at the same noise level, the
+DCI against eight enabled RNTIs passed 0 of 100,000 frames with RETRIES at 0
+and 8 (8e-5) with RETRIES at 8, and the UCI passed its CRC11 at a rate of
+3.9e-3 with RETRIES at 0 and 3.4e-2 with RETRIES at 8.
+
 Tail mode
 ~~~~~~~~~
 
@@ -810,9 +903,10 @@ stream port, or the R beat that carries the job's last LLR byte for a job
 read from memory) to the last W beat of its completion record, for a job that finds the decoder idle when
 its last LLR arrives, with the memory model at its fixed nominal latency.
 Decode cycles, as reported in CYCLES, run from the first F or G step of a
-code block to the update of its last leaf, summed over the job's code blocks.
+code block to the update of its last leaf, summed over the job's code blocks
+and over every attempt that ran to its end.
 Both blocks of a segmented job are decoded, and counted, even when the first
-fails its checks. Decode cycles do not depend on the LLRs, because every
+fails its checks. The decode cycles of one attempt do not depend on the LLRs, because every
 leaf takes a fixed number of steps. The tail-mode saving of a code is one minus the ratio of its decode
 cycles with and without tail mode, and the saving of the configured code set
-is the mean of the per-code savings.
+is the mean of the per-code savings, with RETRIES at 0.

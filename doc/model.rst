@@ -26,10 +26,12 @@ Module                      Contents
 ``cfec_model/ratematch.py`` LLR scaling, channel and sub-block deinterleaving, puncture
                             and shorten fill, saturating repetition combining
 ``cfec_model/schedule.py``  node classification and the depth-first leaf schedule
-``cfec_model/decoder.py``   fixed-point list decoder, batched over frames and paths
+``cfec_model/decoder.py``   fixed-point list decoder, batched over frames and paths, with
+                            shifted pruning and the flip list
 ``cfec_model/decision.py``  CRC, RNTI and PC checks per path, path selection
 ``cfec_model/job.py``       job-level result: status, path, metric, RNTI fields, payload,
-                            blind-search entries, encode completions
+                            ATTEMPT, CYCLES, retries, blind-search entries, encode
+                            completions
 ``cfec_model/stream.py``    stream-tag rules: which frame each stream job loads
 ``cfec_model/float_scl.py`` floating-point CA-SCL reference at any L
 =========================== =============================================================
@@ -77,6 +79,66 @@ Where the specification leaves an order free, the model adds repeated LLRs in
 arrival order, so on the uplink the order is that of the channel-interleaved
 stream.
 
+Retries
+~~~~~~~
+
+The decoder numbers its fork steps from 0 in every decode. A fork step is one
+call of the survivor selection, so an information bit and a repetition leaf
+count once, a Rate-1 leaf once per fork step, and an SPC leaf once per step
+after its parity step. Tail leaves, Rate-0 and parity-check leaves and the SPC
+parity step count nothing. At each fork step the decoder ranks the valid
+candidates by (metric, c) and keeps the gap between ranks L and L - 1 of a
+step with more than L candidates, or -1.
+
+``FixedDecoder.decode(channel, flip_step=None)`` takes one flip step for all
+frames or one per frame (``NO_FLIP`` for none). At that step the survivors are
+the candidates ranked L to 2L - 1, and the slots past the valid ones are dead.
+Besides ``u``, ``metric`` and ``live`` it returns:
+
+=============== ===============================================================
+Key             Contents
+=============== ===============================================================
+``fork_count``  fork steps of the decode
+``gaps``        gap of every fork step per frame, -1 where nothing was discarded
+``flip_steps``  (B, 8) steps of the flip list built by this decode, -1 padded
+``flip_gaps``   their gaps
+``flip_count``  entries in the list
+=============== ===============================================================
+
+The list is taken as the 8 smallest (gap, step) pairs of the steps that
+discard a candidate. ``offer_flip`` applies the insertion rule of the
+specification one step at a time, and ``test_retry.py`` checks that both give
+the same list.
+
+The job level runs the retries. ``Job.retries`` is word 1 bits [15:12].
+``decode_block`` decodes one attempt of one code block, ``decode_retries``
+runs the loop of the specification over the blocks of each job from the
+outcomes of attempt 0, and ``decode_job`` gives the record fields. A retry
+depends only on the LLRs of its block and the flip list of attempt 0, so
+``decode_retries`` decodes every attempt due for a block in one batch, beside
+those of the other jobs, and keeps the attempts up to the first that passes.
+``decode_jobs`` decodes attempt 0 of the jobs of one code side by side, as for
+jobs without retries. The result fields are:
+
+================== ============================================================
+Result field       Contents
+================== ============================================================
+``attempt``        ATTEMPT
+``cycles``         CYCLES, over every block and attempt, saturated at 65,535
+``retries_run``    retry decodes of the job (the STAT_RETRIES increments)
+``retry_ok``       the job counts in STAT_RETRY_OK
+``blocks``         final outcome per code block, with ``attempt``, ``flip_step``,
+                   ``flip_list`` (of that attempt) and ``block_flip_list``
+                   (of attempt 0)
+``attempts``       every block outcome in the order the attempts ran
+================== ============================================================
+
+The decode cycles of an attempt come from the sequencer replay of the leaf
+schedule, plus 3 for a retry (``attempt_cycles``). A RETRIES field above 8 on a
+decode descriptor, or any RETRIES on a blind-search or encode descriptor, is
+a PARAM_ERR. The specification names the field only for the decode
+descriptor, so we take the encode descriptor's bits [15:12] as reserved.
+
 Descriptors
 ~~~~~~~~~~~
 
@@ -121,12 +183,14 @@ All commands run from the repository root.
 Command                                         Result
 =============================================== ==========================================
 ``python3 -m pytest -q dv/model/tests``         unit tests, py3gpp cross-checks, noiseless
-                                                loops, invariants (under two minutes)
+                                                loops, invariants (about three minutes)
 ``python3 dv/model/gen_cases.py [DIR] --L 8``   one case file per named case into DIR,
                                                 ``build/cases`` by default
 ``python3 dv/model/budget.py``                  leaf schedules and predicted cycles
 ``python3 dv/model/fer.py [--float]``           tail-mode loss on the code set, or float
                                                 against fixed point on the target codes
+``python3 dv/model/fer.py --retries 0 8``       FER per RETRIES on the target codes and
+                                                false alarms on noise-only input
 ``python3 dv/model/tailsearch.py [--check]``    greedy T and S search on the code set, or
                                                 a paired check of given tail entries
 ``python3 dv/model/tailsearch.py --confirm 7``  step back the states of a search until one
@@ -318,6 +382,52 @@ UCI    -6.05 dB                   -6.05 dB                   0.00 dB
 With 4,000 frames the crossing carries about 40 errors, so each figure is
 uncertain by several hundredths of a decibel. At FER 2e-2 the DCI gap is
 close to 0.1 dB.
+
+Retries
+~~~~~~~
+
+Frame-error rate and false alarms with retries (``make fer``, fixed point at
+L = 8 in fast-node mode with tail off, the frames and LLR quantization of the
+table above, 10,000 frames per point, seed 1). Every RETRIES value decodes
+the same frames, because a job with RETRIES *R* runs the first *R* attempts of
+a job with RETRIES 8. The gain is the Es/N0 at FER 1e-2 with RETRIES 0 minus
+that with RETRIES *R*.
+
+====== ================ ======= ======= ======= =======
+Code   RETRIES 0        1       2       4       8
+====== ================ ======= ======= ======= =======
+DCI    -7.28 dB         0.01 dB 0.02 dB 0.04 dB 0.10 dB
+UCI    -6.03 dB         0.00 dB 0.01 dB 0.01 dB 0.03 dB
+====== ================ ======= ======= ======= =======
+
+The gains are small against the uncertainty of one crossing, which is several
+hundredths of a decibel with 10,000 frames. Because the RETRIES values share
+their frames, the gains are better known than the crossings, and at every
+grid point the FER falls with RETRIES (DCI at -7.25 dB from 0.0087 to 0.0056,
+UCI at -6.00 dB from 0.0088 to 0.0075).
+
+For the false alarms every frame carries noise only, with the noise of the
+RETRIES 0 crossing (seed 1999). A DCI false alarm is a pass on any entry of
+an RNTI table of eight entries (5A3C, FFFF, FFFE, 0001, 1234, 4601, 8B2D and
+C0DE, all enabled). A UCI false alarm is a CRC11 pass.
+
+======================= =========== ========= ========= ========= =========
+Input                   RETRIES 0   1         2         4         8
+======================= =========== ========= ========= ========= =========
+DCI, 100,000 frames     0           2         3         7         8
+UCI, 30,000 frames      116         226       335       572       1,018
+UCI rate                3.9e-3      7.5e-3    1.1e-2    1.9e-2    3.4e-2
+======================= =========== ========= ========= ========= =========
+
+The DCI counts are too few for a rate. We therefore also count the paths,
+over the attempts that ran, whose first 8 CRC bits pass (3,235 with RETRIES 0
+and 28,328 with RETRIES 8). A path whose RNTI field is uniform then hits the
+table with probability 8/65,536, which predicts 4.0e-6 false alarms per
+frame with RETRIES 0 and 3.5e-5 with RETRIES 8. The 8 false alarms counted
+with RETRIES 8 are more than the 3.5 this predicts, a count that a Poisson
+variable of mean 3.5 reaches with a probability of 2.5%. We have not found a
+cause, and we take the counted rate of 8e-5 as the figure until a longer run
+settles it.
 
 Tail-mode entries
 ~~~~~~~~~~~~~~~~~

@@ -21,6 +21,8 @@
 #define CFEC_STAT_CRC_FAIL      0x064u
 #define CFEC_STAT_STREAM_DROP   0x068u
 #define CFEC_STAT_ERRORS        0x06Cu
+#define CFEC_STAT_RETRIES       0x070u
+#define CFEC_STAT_RETRY_OK      0x074u
 #define CFEC_RNTI(i)            (0x200u + 4u * (i))
 #define CFEC_TAIL_STRIDE        32u
 #define CFEC_TAIL_T(i)          (0x300u + CFEC_TAIL_STRIDE * (i))
@@ -86,6 +88,7 @@
 #define CFEC_CAP_TAIL           (1u << 3)
 #define CFEC_CAP_SEGMENTATION   (1u << 4)
 #define CFEC_CAP_FAST_NODES     (1u << 5)
+#define CFEC_CAP_RETRY          (1u << 6)
 #define CFEC_CAP_L_SHIFT        8
 #define CFEC_CAP_L_MASK         0x00000F00u
 #define CFEC_CAP_LOG2_N_SHIFT   12
@@ -208,6 +211,9 @@
 /* Word 1 */
 #define CFEC_DESC_A_SHIFT           0
 #define CFEC_DESC_A_MASK            0x000007FFu
+#define CFEC_DESC_RETRIES_SHIFT     12
+#define CFEC_DESC_RETRIES_MASK      0x0000F000u
+#define CFEC_DESC_RETRIES_MAX       8u
 #define CFEC_DESC_E_SHIFT           16
 #define CFEC_DESC_E_MASK            0x3FFF0000u
 #define CFEC_DESC_CANDIDATES_SHIFT  0
@@ -259,6 +265,8 @@
 #define CFEC_CPL_CYCLES_MASK        0xFFFF0000u
 #define CFEC_CPL_CAND_PASS_SHIFT    0
 #define CFEC_CPL_CAND_PASS_MASK     0x0000007Fu
+#define CFEC_CPL_ATTEMPT_SHIFT      8
+#define CFEC_CPL_ATTEMPT_MASK       0x00000F00u
 
 /* Result entry word 0 uses the completion word 1 layout, word 1 holds the RNTI */
 #define CFEC_RESULT_STATUS_MASK     CFEC_CPL_STATUS_MASK

@@ -15,8 +15,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from cfec_model.code import (INFO, LINK_DL, LINK_UL, MODE_PUNCTURE, MODE_SHORTEN, PARITY,
                              code_params, construct, polar_transform)
-from cfec_model.crc import crc_bits_batch, rnti_bits
-from cfec_model.decision import check_paths, select_path
+from cfec_model.crc import crc_bits, crc_bits_batch, rnti_bits
+from cfec_model.decision import check_paths, info_sequence, select_path
 from cfec_model.decoder import FixedDecoder
 from cfec_model.float_scl import FloatListDecoder
 from cfec_model.ratematch import (arrival_positions, interleave_channel, recover, scale_llrs,
@@ -28,6 +28,10 @@ TARGETS = {"dci": (LINK_DL, 40, 432), "uci": (LINK_UL, 200, 1024)}
 SHORTENED_FLOAT = 60.0
 LLR_STEP = 4.0
 WORKERS = 2
+
+# RNTI table of the noise-only runs: the frames' RNTI, SI, P, RA and four C-RNTIs
+NOISE_RNTIS = (RNTI, 0xFFFF, 0xFFFE, 0x0001, 0x1234, 0x4601, 0x8B2D, 0xC0DE)
+RETRY_GRIDS = {"dci": np.arange(-8.5, -6.4, 0.25), "uci": np.arange(-7.25, -5.4, 0.25)}
 
 
 def code_name(code):
@@ -248,6 +252,160 @@ def tail_run(pool, options, table, rule):
     print("largest loss: %.2f dB" % max(loss for *_, loss in losses))
 
 
+def retry_attempts(construction, decoder, channel, table, retries):
+    """First passing attempt of every frame (-1 for none up to retries), its payload, per
+    attempt the paths whose first 8 CRC bits pass (downlink) or whose CRC passes, the last
+    attempt decoded, and the RNTI fields of the downlink paths counted there."""
+    params = construction.params
+    count = channel.shape[0]
+    first_pass = np.full(count, -1, dtype=np.int64)
+    payload = np.zeros((count, params.a), dtype=np.int64)
+    checks = np.zeros((count, retries + 1), dtype=np.int64)
+    last = np.zeros(count, dtype=np.int64)
+    fields = []
+    frames_left = np.arange(count)
+    steps = None
+    for attempt in range(retries + 1):
+        if attempt:
+            frames_left = frames_left[(first_pass[frames_left] < 0)
+                                      & (flip_count[frames_left] >= attempt)]
+            if not frames_left.size:
+                break
+            result = decoder.decode(channel[frames_left], steps[frames_left, attempt - 1])
+        else:
+            result = decoder.decode(channel)
+            steps, flip_count = result["flip_steps"], result["flip_count"]
+        passed, _, rnti_value, decoded = check_paths(construction, result["u"], table)
+        choice = select_path(passed, result["live"], result["metric"])
+        hit = choice >= 0
+        last[frames_left] = attempt
+        first_pass[frames_left[hit]] = attempt
+        payload[frames_left[hit]] = decoded[np.flatnonzero(hit), choice[hit]]
+        counted = crc_check(construction, result["u"]) & result["live"]
+        checks[frames_left, attempt] = np.sum(counted, axis=1)
+        fields.append(rnti_value[counted])
+    return first_pass, payload, checks, last, np.concatenate(fields)
+
+
+def crc_check(construction, u):
+    """Paths whose first 8 CRC bits pass on the downlink, or whose CRC passes on the uplink."""
+    params = construction.params
+    c = info_sequence(construction, u.astype(np.int64))
+    payload, parity = c[..., :params.a], c[..., params.a:]
+    computed = crc_bits_batch(payload.reshape(-1, params.a), params.crc_bits)
+    computed = computed.reshape(parity.shape)
+    if params.link != LINK_DL:
+        return np.all(computed == parity, axis=-1)
+    prefix = crc_bits(np.concatenate([np.ones(24, dtype=np.int8),
+                                      np.zeros(params.a, dtype=np.int8)]), 24)
+    return np.all((computed ^ prefix)[..., :8] == parity[..., :8], axis=-1)
+
+
+def run_retry_chunk(job):
+    (code, es_n0_db, count, seed, step, retries, noise, rntis) = job
+    params = code_params(*code)
+    construction = construct(params)
+    payloads, llr = frames(params, construction, count, es_n0_db, seed)
+    if noise:
+        # the same noise with no codeword under it
+        sigma = np.sqrt(1.0 / (2.0 * 10 ** (es_n0_db / 10.0)))
+        llr = llr - 2.0 * (1.0 - 2.0 * batch_encode(params, construction, payloads)) / sigma ** 2
+    raw = np.clip(np.round(llr * step), -128, 127)
+    channel = recover(scale_llrs(raw), params.n, params.mode, params.link)
+    decoder = FixedDecoder(construction, 8, fast=True, check=False)
+    table = [(value, True) for value in rntis] if params.link == LINK_DL else None
+    first_pass, payload, checks, _, fields = retry_attempts(construction, decoder, channel,
+                                                            table, retries)
+    correct = np.all(payload == payloads, axis=1)
+    return first_pass, correct, checks, fields
+
+
+def retry_measure(pool, code, es_n0_db, frames_total, seed, retries, noise=False, rntis=(RNTI,),
+                  step=LLR_STEP, chunk=250):
+    jobs = []
+    for index, start in enumerate(range(0, frames_total, chunk)):
+        jobs.append((tuple(code), es_n0_db, min(chunk, frames_total - start),
+                     seed * 100003 + index, step, retries, noise, tuple(rntis)))
+    parts = list(pool.map(run_retry_chunk, jobs))
+    return tuple(np.concatenate([part[index] for part in parts]) for index in range(4))
+
+
+def retry_run(pool, options):
+    """FER per RETRIES on one grid per target code, and the false-alarm rate on noise."""
+    most = max(options.retries)
+    for name in options.targets:
+        link, a, e = TARGETS[name]
+        print("%s: A=%d E=%d, fixed point L=8, %d frames per point, seed %d, LLR step %.2f"
+              % (name.upper(), a, e, options.frames, options.seed, options.step))
+        print("%8s " % "Es/N0" + " ".join("%9s" % ("R=%d" % r) for r in options.retries))
+        curves = {r: [] for r in options.retries}
+        undetected = dict.fromkeys(options.retries, 0)
+        grid = [] if name in options.noise_at else RETRY_GRIDS[name]
+        for point, es_n0 in enumerate(grid):
+            started = time.time()
+            first_pass, correct, _, _ = retry_measure(pool, TARGETS[name], es_n0, options.frames,
+                                                   options.seed * 1000 + point, most,
+                                                   step=options.step)
+            row = {}
+            for retries in options.retries:
+                taken = (first_pass >= 0) & (first_pass <= retries)
+                row[retries] = 1.0 - np.mean(taken & correct)
+                undetected[retries] += int(np.sum(taken & ~correct))
+                curves[retries].append((es_n0, row[retries]))
+            print("%8.2f " % es_n0 + " ".join("%9.5f" % row[r] for r in options.retries)
+                  + "   (%.0f s)" % (time.time() - started))
+            sys.stdout.flush()
+            if max(row.values()) < 3e-3:
+                break
+        if len(grid):
+            at = {retries: crossing(curve) for retries, curve in curves.items()}
+            for retries in options.retries:
+                print("RETRIES %d: Es/N0 at FER 1e-2 %.2f dB, gain %.2f dB"
+                      % (retries, at[retries], at[options.retries[0]] - at[retries]))
+            print("frames passed with a wrong payload, all points: "
+                  + ", ".join("RETRIES %d %d" % item for item in undetected.items()))
+            if not np.isfinite(at[options.retries[0]]):
+                raise SystemExit("%s: no FER 1e-2 crossing with RETRIES %d on the grid"
+                                 % (name.upper(), options.retries[0]))
+            es_n0 = round(20 * at[options.retries[0]]) / 20
+        else:
+            es_n0 = options.noise_at[name]
+
+        # noise only, at the RETRIES 0 crossing
+        rntis = NOISE_RNTIS if link == LINK_DL else ()
+        noise_frames = dict(entry.split(":") for entry in options.noise_frames)
+        noise_frames = int(noise_frames[name])
+        started = time.time()
+        first_pass, _, checks, fields = retry_measure(pool, TARGETS[name], es_n0, noise_frames,
+                                              options.seed * 1000 + 999, most, noise=True,
+                                              rntis=rntis, step=options.step)
+        print("noise only: %d frames, seed %d, noise of Es/N0 %.2f dB%s   (%.0f s)"
+              % (noise_frames, options.seed * 1000 + 999, es_n0,
+                 ", RNTI table " + " ".join("%04X" % value for value in rntis) if rntis else "",
+                 time.time() - started))
+        for retries in options.retries:
+            alarms = int(np.sum((first_pass >= 0) & (first_pass <= retries)))
+            line = "RETRIES %d: false alarms %d, rate %.2e" % (
+                retries, alarms, alarms / noise_frames)
+            if link == LINK_DL:
+                # 8-bit CRC passes times the chance that a path's RNTI field is in the table
+                tried = int(checks[:, :retries + 1].sum())
+                line += ", 8-bit CRC passes %d, expected rate for %d RNTIs %.2e" % (
+                    tried, len(rntis), tried * len(rntis) / 65536.0 / noise_frames)
+            print(line)
+        if link == LINK_DL:
+            # RNTI fields of every 8-bit CRC pass up to the largest RETRIES, table entries first
+            values, counts = np.unique(fields, return_counts=True)
+            held = dict(zip(values.tolist(), counts.tolist()))
+            print("RNTI fields of the 8-bit CRC passes: %d, in the table %s, most frequent %s"
+                  % (len(fields), " ".join("%04X:%d" % (value, held.get(value, 0))
+                                           for value in rntis),
+                     " ".join("%04X:%d" % (values[index], counts[index])
+                              for index in np.argsort(-counts, kind="stable")[:4])))
+        print()
+        sys.stdout.flush()
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--frames", type=int, default=4000)
@@ -260,13 +418,25 @@ def main():
     parser.add_argument("--rule", choices=TAIL_RULES, default=TAIL_RULE)
     parser.add_argument("--tail", action="append", default=[],
                         help="link:A:E:T:S1,S2 tail entry; without it, the code set's table")
+    parser.add_argument("--retries", type=int, nargs="*",
+                        help="FER and noise-only false alarms for these RETRIES on the targets")
+    parser.add_argument("--noise-frames", nargs="*", default=["dci:60000", "uci:20000"],
+                        help="name:count noise-only frames per target code")
+    parser.add_argument("--noise-at", action="append", default=[],
+                        help="name:Es/N0 measures only the noise-only input of that code, "
+                        "with the noise of this Es/N0")
     parser.add_argument("--chunk", type=int, default=1000)
     parser.add_argument("--workers", type=int, default=WORKERS)
     options = parser.parse_args()
+    options.noise_at = {entry.split(":")[0]: float(entry.split(":")[1])
+                        for entry in options.noise_at}
 
     with ProcessPoolExecutor(options.workers) as pool:
         if options.float:
             float_run(pool, options)
+            return
+        if options.retries:
+            retry_run(pool, options)
             return
         if options.tail:
             table = {}

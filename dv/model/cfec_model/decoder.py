@@ -10,6 +10,8 @@ PC_REGISTER = 5
 METRIC_NONE = np.iinfo(np.int32).max
 KEY_NONE = np.iinfo(np.int64).max
 ROTATE_ONCE = np.roll(np.arange(PC_REGISTER), -1)
+FLIP_LIST = 8               # entries of a code block's flip list
+NO_FLIP = -1
 
 
 class InvariantError(AssertionError):
@@ -31,22 +33,35 @@ def gather(array, index):
     return array[np.arange(index.shape[0])[:, None], index]
 
 
-def select_survivors(metric, valid, paths, check=True):
+def select_survivors(metric, valid, paths, check=True, shifted=None):
     """The L smallest valid candidates in (metric, index) order.
 
-    metric and valid are (B, 2L); returns candidate index (B, L) and a live mask.
+    metric and valid are (B, 2L); returns candidate index (B, L) and a live mask. Where
+    shifted (B,) is set, the survivors are the candidates ranked L to 2L - 1 instead.
     """
+    order, live, _ = rank_survivors(metric, valid, paths, check, shifted)
+    return order, live
+
+
+def rank_survivors(metric, valid, paths, check=True, shifted=None):
+    """select_survivors, with the full rank order (B, 2L) as a third result."""
     batch, count = metric.shape
     index = np.arange(count)
     key = np.where(valid, metric.astype(np.int64) * count + index, KEY_NONE)
-    order = np.argsort(key, axis=1, kind="stable")[:, :paths]
+    ranked = np.argsort(key, axis=1, kind="stable")
+    order = ranked[:, :paths]
+    if shifted is not None:
+        order = np.where(shifted[:, None], ranked[:, paths:2 * paths], order)
     live = gather(valid, order)
     if check:
         # ranks counted from pairwise wins, the way the sorter does it
         ahead = (metric[:, None, :] < metric[:, :, None]) | (
             (metric[:, None, :] == metric[:, :, None]) & (index[None, None, :] < index[None, :, None]))
         rank = np.sum(ahead & valid[:, None, :], axis=2)
-        hit = (rank[:, None, :] == np.arange(paths)[None, :, None]) & valid[:, None, :]
+        slots = np.arange(paths)[None, :]
+        if shifted is not None:
+            slots = slots + np.where(shifted, paths, 0)[:, None]
+        hit = (rank[:, None, :] == slots[:, :, None]) & valid[:, None, :]
         has = hit.any(axis=2)
         count_wrong = (has != live).any(axis=0)
         pick_wrong = (has & (np.argmax(hit, axis=2) != order)).any(axis=0)
@@ -55,7 +70,34 @@ def select_survivors(metric, valid, paths, check=True):
             if count_wrong[wrong[0]]:
                 raise InvariantError("survivor count differs from rank selection")
             raise InvariantError("survivor differs from rank selection")
-    return order, live
+    return order, live, ranked
+
+
+def offer_flip(entries, step, gap, size=FLIP_LIST):
+    """Offer one fork step to a flip list of (step, gap) entries, in place."""
+    if len(entries) < size or gap < entries[-1][1]:
+        position = sum(1 for _, held in entries if held <= gap)
+        entries.insert(position, (step, gap))
+        del entries[size:]
+    return entries
+
+
+def flip_lists(gaps, size=FLIP_LIST):
+    """Flip list of every frame from the gaps (B, F) of its fork steps, -1 where none.
+
+    Taking the smallest (gap, step) pairs gives the list that offer_flip builds step by step.
+    """
+    batch, steps = gaps.shape
+    key = np.where(gaps >= 0, gaps.astype(np.int64) * (steps + 1) + np.arange(steps), KEY_NONE)
+    order = np.argsort(key, axis=1, kind="stable")[:, :size]
+    chosen = np.take_along_axis(gaps, order, axis=1)
+    held = chosen >= 0
+    step = np.where(held, order, NO_FLIP)
+    gap = np.where(held, chosen, NO_FLIP)
+    if step.shape[1] < size:
+        pad = np.full((batch, size - step.shape[1]), NO_FLIP, dtype=np.int64)
+        step, gap = np.concatenate([step, pad], axis=1), np.concatenate([gap, pad], axis=1)
+    return step, gap, held.sum(axis=1)
 
 
 class FixedDecoder:
@@ -89,7 +131,8 @@ class FixedDecoder:
         self.left = [None] * (self.log2n + 1)
         self.left_ptr = [None] * (self.log2n + 1)
         self.identity = np.broadcast_to(np.arange(paths), (batch, paths)).copy()
-        self.rows = np.arange(batch)[:, None]
+        self.frames = np.arange(batch)
+        self.rows = self.frames[:, None]
         self.columns = np.arange(paths)[None, :]
         self.metric = np.zeros((batch, paths), dtype=np.int32)
         self.live = np.zeros((batch, paths), dtype=bool)
@@ -97,6 +140,10 @@ class FixedDecoder:
         self.register = np.zeros((batch, paths, PC_REGISTER), dtype=np.uint8)
         self.history = []
         self.forks = []
+        self.fork_index = 0
+        self.flip_step = np.full(batch, NO_FLIP, dtype=np.int64)
+        self.flip_at = set()             # fork steps flipped in some frame
+        self.gaps = []
         if self.trace is not None:
             self.trace.clear()
 
@@ -136,17 +183,27 @@ class FixedDecoder:
         candidate[:, 0::2] = self._add_metric(base, penalty0)
         candidate[:, 1::2] = self._add_metric(base, penalty1)
         valid = np.repeat(self.live, 2, axis=1)
-        order, live = select_survivors(candidate, valid, paths, self.check)
+        shifted = self.flip_step == self.fork_index if self.fork_index in self.flip_at else None
+        order, live, ranked = rank_survivors(candidate, valid, paths, self.check, shifted)
+
+        # gap of a step that discards a candidate, whose rank L candidate is valid
+        cut = ranked[:, paths]
+        gap = candidate[self.frames, cut] - candidate[self.frames, ranked[:, paths - 1]]
+        self.gaps.append(np.where(valid[self.frames, cut], gap, NO_FLIP))
+
         parent = np.where(live, order // 2, 0)
         bit = np.where(live, order % 2, 0).astype(np.uint8)
         if self.trace is not None:
             self.forks.append({"candidate": candidate, "valid": valid, "order": order,
-                               "live": live})
+                               "live": live, "step": self.fork_index,
+                               "shifted": self.flip_step == self.fork_index,
+                               "gap": self.gaps[-1]})
         self.metric = np.where(live, gather(candidate, order), 0)
         self.live = live
         for name in state:
             state[name] = gather(state[name], parent)
         self.stats["fork_steps"] += 1
+        self.fork_index += 1
         self._normalize()
         return parent, bit
 
@@ -322,12 +379,20 @@ class FixedDecoder:
         self.left_ptr[log2size] = None
         return np.concatenate([left ^ right, right], axis=2)
 
-    def decode(self, channel):
-        """channel: (B, N) 6-bit LLRs in codeword order."""
+    def decode(self, channel, flip_step=None):
+        """channel: (B, N) 6-bit LLRs in codeword order.
+
+        flip_step is None, one fork step for every frame, or (B,) with NO_FLIP for a frame
+        decoded without a flip. The flip step is pruned by shifted pruning.
+        """
         channel = np.asarray(channel)
         if channel.ndim == 1:
             channel = channel[None, :]
         self._start(channel)
+        if flip_step is not None:
+            self.flip_step = np.broadcast_to(np.asarray(flip_step, dtype=np.int64),
+                                             (self.batch,))
+            self.flip_at = set(int(step) for step in self.flip_step) - {NO_FLIP}
         root = self._node(self.log2n, 0)
 
         # decided u bits per final slot
@@ -341,7 +406,12 @@ class FixedDecoder:
             mismatch = np.any(encoded != root, axis=2) & self.live
             if mismatch.any():
                 raise InvariantError("re-encoded u differs from the partial sums")
-        return {"u": u, "metric": self.metric.copy(), "live": self.live.copy(), "beta": root}
+        gaps = (np.stack(self.gaps, axis=1) if self.gaps
+                else np.zeros((self.batch, 0), dtype=np.int64))
+        flip_steps, flip_gaps, flip_count = flip_lists(gaps)
+        return {"u": u, "metric": self.metric.copy(), "live": self.live.copy(), "beta": root,
+                "fork_count": self.fork_index, "gaps": gaps, "flip_steps": flip_steps,
+                "flip_gaps": flip_gaps, "flip_count": flip_count}
 
 
 def path_leaves(trace, slot, frame=0):

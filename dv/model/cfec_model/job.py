@@ -4,9 +4,10 @@ import numpy as np
 
 from .code import LINK_DL, code_params, construct
 from .decision import STATUS_CRC_FAIL, STATUS_OK, check_paths, select_path
-from .decoder import FixedDecoder
+from .decoder import NO_FLIP, FixedDecoder
 from .encoder import encode
 from .ratematch import recover, scale_llrs
+from .timing import attempt_cycles, decode_timing
 
 ST_OK = 0x00
 ST_CRC_FAIL = 0x01
@@ -26,6 +27,8 @@ RING_BLIND = 1
 RING_ENCODE = 2
 
 CANDIDATES_MAX = 64
+RETRIES_MAX = 8
+CYCLES_MAX = 65535
 
 # Descriptor and table-entry faults that make a field out of range
 DESCRIPTOR_FIELD_FAULTS = ("in_misalign", "in_high", "out_misalign", "out_high", "reserved")
@@ -75,6 +78,7 @@ class Job:
     payload: np.ndarray = None    # encode: payload bits
     source: int = 0               # decode: tag of the encode job whose codeword it carries
     sent_rnti: int = None         # decode: RNTI of the codeword the LLRs were made from
+    retries: int = 0              # word 1 [15:12]; decode: RETRIES, other rings: reserved
 
     def fault(self, kind):
         """Arguments of the first fault of this kind, or None."""
@@ -99,11 +103,91 @@ class Result:
     blocks: list = field(default_factory=list)
     entries: list = field(default_factory=list)
     cand_pass: int = 0
+    attempt: int = 0              # ATTEMPT
+    cycles: int = 0               # CYCLES, saturated
+    retries_run: int = 0          # retry decodes of the job, each one STAT_RETRIES count
+    attempts: list = field(default_factory=list)    # block outcomes of every attempt, as run
+
+    @property
+    def retry_ok(self):
+        """The job counts in STAT_RETRY_OK."""
+        return self.status == ST_OK and self.attempt > 0
+
+
+_cycle_cache = {}
+
+
+def schedule_cycles(schedule, log2n, paths):
+    """Decode cycles of attempt 0 of one code block."""
+    key = (tuple(schedule), log2n, paths)
+    if key not in _cycle_cache:
+        _cycle_cache[key] = decode_timing(schedule, log2n, paths)[0]
+    return _cycle_cache[key]
+
+
+def block_decoder(construction, paths, fast=False, tail=None, check=True):
+    tail_t, tail_s = (tail.t, tail.s) if tail is not None else (0, ())
+    forks = tail.forks if tail is not None else 0
+    return FixedDecoder(construction, paths, fast=fast, tail_t=tail_t, tail_s=tail_s,
+                        check=check, fork_cap=forks)
+
+
+def decode_attempts(decoder, buffers, rnti_table, block=0, attempts=0, flip_steps=None,
+                    trace=False):
+    """One attempt of one code block for several frames side by side, from their recovered
+    LLRs (B, N).
+
+    attempts and flip_steps hold one value for all frames or one per frame, with NO_FLIP for
+    attempt 0. Each outcome holds the flip list built by its attempt as (step, gap) pairs.
+    """
+    construction = decoder.construction
+    batch = len(buffers)
+    attempts = np.broadcast_to(np.asarray(attempts, dtype=np.int64), (batch,))
+    steps = np.broadcast_to(np.asarray(NO_FLIP if flip_steps is None else flip_steps,
+                                       dtype=np.int64), (batch,))
+    if np.any((attempts == 0) != (steps == NO_FLIP)):
+        raise ValueError("attempts %r with flip steps %r" % (list(attempts), list(steps)))
+    decoder.trace = [] if trace else None
+    decoder.stats = {"fork_steps": 0, "leaves": 0}
+    result = decoder.decode(buffers, None if flip_steps is None else steps)
+    passed, rnti_index, rnti_value, payload = check_paths(construction, result["u"], rnti_table,
+                                                          block)
+    choice = select_path(passed, result["live"], result["metric"])
+    stats = dict(decoder.stats)
+    base = schedule_cycles(decoder.schedule, decoder.log2n, decoder.paths)
+    outcomes = []
+    for frame in range(batch):
+        count = int(result["flip_count"][frame])
+        flip_list = [(int(step), int(gap)) for step, gap in
+                     zip(result["flip_steps"][frame, :count], result["flip_gaps"][frame, :count])]
+        attempt = int(attempts[frame])
+        outcomes.append({"passed": passed[frame], "live": result["live"][frame],
+                         "metric": result["metric"][frame], "choice": int(choice[frame]),
+                         "rnti_index": rnti_index[frame], "rnti_value": rnti_value[frame],
+                         "payload": payload[frame], "u": result["u"][frame],
+                         "stats": dict(stats), "channel": buffers[frame],
+                         "construction": construction, "schedule": decoder.schedule,
+                         "trace": decoder.trace if frame == 0 else None, "block": block,
+                         "attempt": attempt, "flip_step": int(steps[frame]),
+                         "flip_list": flip_list, "fork_count": result["fork_count"],
+                         "cycles": attempt_cycles(base, attempt)})
+    return outcomes
+
+
+def decode_block(decoder, buffer, rnti_table, block=0, attempt=0, flip_step=None, trace=False):
+    """One attempt of one code block from its recovered LLRs (N,).
+
+    Attempt 0 takes no flip step, and retry r takes entry r - 1 of attempt 0's flip list.
+    """
+    if (attempt == 0) != (flip_step is None):
+        raise ValueError("attempt %d with flip step %r" % (attempt, flip_step))
+    return decode_attempts(decoder, buffer[None, :], rnti_table, block, attempt, flip_step,
+                           trace)[0]
 
 
 def decode_blocks(params, channel_llrs, paths, rnti_table, fast=False, tail=None, check=True,
                   trace=False):
-    """Decode each code block of a job from its 6-bit LLRs in arrival order."""
+    """Attempt 0 of each code block of a job from its 6-bit LLRs in arrival order."""
     return decode_frames(params, [channel_llrs], paths, rnti_table, fast=fast, tail=tail,
                          check=check, trace=trace)[0]
 
@@ -116,32 +200,87 @@ def decode_frames(params, channels, paths, rnti_table, fast=False, tail=None, ch
     frames of a batch apart. A trace covers the whole batch and is handed out
     with the outcomes of the first frame only.
     """
-    construction = construct(params)
-    tail_t, tail_s = (tail.t, tail.s) if tail is not None else (0, ())
-    forks = tail.forks if tail is not None else 0
-    decoder = FixedDecoder(construction, paths, fast=fast, tail_t=tail_t, tail_s=tail_s,
-                           check=check, fork_cap=forks)
+    decoder = block_decoder(construct(params), paths, fast, tail, check)
     frames = [[] for _ in channels]
     for block in range(params.blocks):
         buffers = np.stack([
             recover(channel[block * params.e_block:(block + 1) * params.e_block], params.n,
                     params.mode, params.link) for channel in channels])
-        decoder.trace = [] if trace else None
-        result = decoder.decode(buffers)
-        passed, rnti_index, rnti_value, payload = check_paths(
-            construction, result["u"], rnti_table, block)
-        choice = select_path(passed, result["live"], result["metric"])
-        stats = dict(decoder.stats)
-        for frame, outcomes in enumerate(frames):
-            outcomes.append({"passed": passed[frame], "live": result["live"][frame],
-                             "metric": result["metric"][frame], "choice": int(choice[frame]),
-                             "rnti_index": rnti_index[frame], "rnti_value": rnti_value[frame],
-                             "payload": payload[frame], "u": result["u"][frame],
-                             "stats": dict(stats), "channel": buffers[frame],
-                             "construction": construction, "schedule": decoder.schedule,
-                             "trace": decoder.trace if frame == 0 else None})
-        decoder.stats = {"fork_steps": 0, "leaves": 0}
+        for outcomes, outcome in zip(frames, decode_attempts(decoder, buffers, rnti_table, block,
+                                                             trace=trace)):
+            outcomes.append(outcome)
     return frames
+
+
+def retry_due(outcome, first, retries):
+    """A failed block can take one more attempt."""
+    attempt = outcome["attempt"]
+    return attempt < retries and attempt < len(first["flip_list"])
+
+
+def decode_retries(firsts, retries, rnti_table, paths, fast=False, tail=None, check=True,
+                   trace=False):
+    """Final outcome of each code block and every attempt run, in the order they ran, of
+    several jobs of one code, from the outcomes of attempt 0 of their blocks.
+
+    After the decision over all blocks of a job, its first failing block is retried when it
+    has a retry left, and otherwise the blocks are final. A retry depends only on the LLRs and
+    the flip list of attempt 0, so every attempt due for a block is decoded in one batch, and
+    the attempts after the first one that passes are dropped.
+    """
+    jobs = []
+    for first in firsts:
+        for outcome in first:
+            outcome["block_flip_list"] = outcome["flip_list"]
+        jobs.append((first, list(first), list(first)))
+    decoder = None
+    while True:
+        # attempts due for the first failing block of each job, by block number
+        due = {}
+        for number, (first, outcomes, _) in enumerate(jobs):
+            failing = [index for index, outcome in enumerate(outcomes) if outcome["choice"] < 0]
+            if not failing or not retry_due(outcomes[failing[0]], first[failing[0]],
+                                            retries[number]):
+                continue
+            index = failing[0]
+            flips = first[index]["flip_list"]
+            for attempt in range(outcomes[index]["attempt"] + 1,
+                                 min(retries[number], len(flips)) + 1):
+                due.setdefault(first[index]["block"], []).append(
+                    (number, index, attempt, flips[attempt - 1][0]))
+        if not due:
+            return [(outcomes, attempts) for _, outcomes, attempts in jobs]
+        if decoder is None:
+            decoder = block_decoder(firsts[0][0]["construction"], paths, fast, tail, check)
+
+        tried = {}
+        for block, items in due.items():
+            # a trace covers one decode
+            for batch in ([item] for item in items) if trace else [items]:
+                starts = [jobs[number][0][index] for number, index, _, _ in batch]
+                buffers = np.stack([start["channel"] for start in starts])
+                outcomes = decode_attempts(decoder, buffers, rnti_table, block,
+                                           [item[2] for item in batch],
+                                           [item[3] for item in batch], trace)
+                for (number, index, _, _), start, outcome in zip(batch, starts, outcomes):
+                    outcome["block_flip_list"] = start["flip_list"]
+                    tried.setdefault(number, []).append((index, outcome))
+
+        # attempts up to the first that passes
+        for number, outcomes in tried.items():
+            _, final, attempts = jobs[number]
+            for index, outcome in outcomes:
+                final[index] = outcome
+                attempts.append(outcome)
+                if outcome["choice"] >= 0:
+                    break
+
+
+def decode_with_retries(params, channel_llrs, paths, rnti_table, retries, fast=False, tail=None,
+                        check=True, trace=False):
+    """decode_retries of one job from its 6-bit LLRs in arrival order."""
+    first = decode_blocks(params, channel_llrs, paths, rnti_table, fast, tail, check, trace)
+    return decode_retries([first], [retries], rnti_table, paths, fast, tail, check, trace)[0]
 
 
 def blind_count(job):
@@ -157,11 +296,13 @@ def job_precheck(job, supported_tail=True, supported_segmentation=True, supporte
         if job.has_fault(kind) and not (stream and kind.startswith("in_")):
             return ST_PARAM_ERR
     if job.ring == RING_BLIND:
-        if not 1 <= blind_count(job) <= CANDIDATES_MAX:
+        if job.retries or not 1 <= blind_count(job) <= CANDIDATES_MAX:
             return ST_PARAM_ERR
         if job.tail_en and not supported_tail:
             return ST_UNSUPPORTED
         return None
+    if job.retries and (job.ring != RING_DECODE or job.retries > RETRIES_MAX):
+        return ST_PARAM_ERR
     params = code_params(job.link, job.a, job.e)
     if not params.valid:
         return ST_PARAM_ERR
@@ -202,9 +343,9 @@ def decode_job(job, registers, paths, fast=False, supported_tail=True,
     if status is not None:
         return Result(status=status)
     params, channel, tail, table = decode_inputs(job, registers)
-    outcomes = decode_blocks(params, channel, paths, table, fast=fast, tail=tail, check=check,
-                             trace=trace)
-    return job_result(job, params, outcomes)
+    outcomes, attempts = decode_with_retries(params, channel, paths, table, job.retries,
+                                             fast=fast, tail=tail, check=check, trace=trace)
+    return job_result(job, params, outcomes, attempts)
 
 
 def decode_jobs(jobs, registers, paths, fast=False, check=True):
@@ -224,15 +365,22 @@ def decode_jobs(jobs, registers, paths, fast=False, check=True):
     for params, tail, table, members in groups.values():
         frames = decode_frames(params, [channel for _, channel in members], paths, table,
                                fast=fast, tail=tail, check=check)
-        for (number, _), outcomes in zip(members, frames):
-            results[number] = job_result(jobs[number], params, outcomes)
+        finals = decode_retries(frames, [jobs[number].retries for number, _ in members], table,
+                                paths, fast=fast, tail=tail, check=check)
+        for (number, _), (outcomes, attempts) in zip(members, finals):
+            results[number] = job_result(jobs[number], params, outcomes, attempts)
     return results
 
 
-def job_result(job, params, outcomes):
-    """Completion of a decode job from the outcomes of its code blocks."""
+def job_result(job, params, outcomes, attempts):
+    """Completion of a decode job from the final outcomes of its code blocks and the attempts
+    that ran."""
+    cycles = min(sum(outcome["cycles"] for outcome in attempts), CYCLES_MAX)
+    attempt = max(outcome["attempt"] for outcome in outcomes)
+    retries_run = sum(outcome["attempt"] > 0 for outcome in attempts)
     if any(outcome["choice"] < 0 for outcome in outcomes):
-        return Result(status=ST_CRC_FAIL, blocks=outcomes)
+        return Result(status=ST_CRC_FAIL, blocks=outcomes, attempt=attempt, cycles=cycles,
+                      retries_run=retries_run, attempts=attempts)
 
     # the record reports the last code block's path and metric
     last = outcomes[-1]
@@ -240,7 +388,8 @@ def job_result(job, params, outcomes):
     pieces = [outcome["payload"][outcome["choice"]] for outcome in outcomes]
     payload = np.concatenate(pieces)[params.filler:].astype(np.uint8)
     result = Result(status=ST_OK, path=choice, metric=int(last["metric"][choice]),
-                    payload=payload, blocks=outcomes)
+                    payload=payload, blocks=outcomes, attempt=attempt, cycles=cycles,
+                    retries_run=retries_run, attempts=attempts)
     if job.link == LINK_DL:
         result.rnti_hit = 1
         result.rnti_idx = int(last["rnti_index"][choice])
@@ -293,14 +442,16 @@ def blind_search(job, registers, paths, fast=False, check=True):
         entries[index] = result
 
     passed = sum(entry.status == ST_OK for entry in entries)
+    cycles = min(sum(entry.cycles for entry in entries), CYCLES_MAX)
     status = ST_OK
     if any(entry.status not in (ST_OK, ST_CRC_FAIL) for entry in entries):
         status = ST_CAND_ERR
     if job.has_fault("result_write"):
         status = ST_WRITE_ERR
-    return Result(status=status, entries=entries, cand_pass=passed)
+    return Result(status=status, entries=entries, cand_pass=passed, cycles=cycles)
 
 
 __all__ = ["Job", "Registers", "Result", "TailEntry", "blind_search", "decode_job", "encode_job",
-           "decode_blocks", "decode_frames", "decode_jobs", "job_precheck", "candidate_precheck",
+           "decode_attempts", "decode_block", "decode_blocks", "decode_frames", "decode_jobs",
+           "decode_retries", "decode_with_retries", "job_precheck", "candidate_precheck",
            "STATUS_OK", "STATUS_CRC_FAIL"]

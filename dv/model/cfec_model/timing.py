@@ -9,6 +9,7 @@ ORDER_LAT = 5               # least-reliable search
 SORT_STEP = 3               # fork step, launch to survivors
 TAIL_LAT = 3                # tail leaf, issue to update
 TAIL_READ = 64              # LLRs per cycle when a larger tail node reads its stage vector
+FLIP_EXTRA = 3              # flipped fork step, second sorter pass
 
 # cycle categories
 F_STEP = "F"
@@ -236,6 +237,11 @@ def decode_timing(schedule, log2n, paths=8, timing=RTL):
             raise RuntimeError("sequencer replay does not end")
 
     return cycles, counts
+
+
+def attempt_cycles(cycles, attempt):
+    """Decode cycles of an attempt from those of attempt 0."""
+    return cycles + FLIP_EXTRA if attempt else cycles
 
 
 @dataclass(frozen=True)
