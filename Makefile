@@ -100,6 +100,8 @@ $(FER_HARNESS): $(shell cat $(RTL_LIST)) $(MACRO_MODELS) dv/fer/harness.cpp
 fer-rtl: $(FER_HARNESS)
 	$(PYTHON) dv/fer/fer_rtl.py --harness $(FER_HARNESS) --work $(FER_DIR)/work --frames 4000 --seed 1 \
 	  --first dci:-7.75 --first uci:-6.5 --table '$(FER_TAIL_TABLE)' --progress $(FER_DIR)/progress.txt
+	$(PYTHON) dv/fer/fer_rtl.py --harness $(FER_HARNESS) --work $(FER_DIR)/work --frames 4000 --seed 1 --retries 8 \
+	  --first dci:-8.0 --first uci:-6.75 --table '$(FER_TAIL_TABLE)' --progress $(FER_DIR)/progress_retries.txt
 
 # The cases are made once and kept until a generator changes
 CASE_STAMP   := $(CASE_DIR)/made

@@ -19,6 +19,9 @@ rtl/cfec_jobq_result.sv
 rtl/cfec_jobq_cpl.sv
 rtl/cfec_jobq_table.sv
 rtl/cfec_jobq.sv
+rtl/cfec_dec_ctl_dispatch.sv
+rtl/cfec_dec_ctl_release.sv
+rtl/cfec_dec_ctl_retry.sv
 rtl/cfec_dec_ctl.sv
 rtl/cfec_chbuf.sv
 rtl/cfec_ingress_stream.sv
@@ -30,7 +33,9 @@ rtl/cfec_codecon_walk.sv
 rtl/cfec_codecon_enc.sv
 rtl/cfec_codecon.sv
 rtl/cfec_sorter.sv
+rtl/cfec_flip_list.sv
 rtl/cfec_leaf_order.sv
+rtl/cfec_metric_sum.sv
 rtl/cfec_metric.sv
 rtl/cfec_tail.sv
 rtl/cfec_array.sv

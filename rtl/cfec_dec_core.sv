@@ -15,6 +15,11 @@ module cfec_dec_core
     output logic              o_done_valid,
     output logic       [15:0] o_done_cycles,
 
+    // STOP
+    input  logic i_stop,         // held until o_stop_ack and lowered in the cycle after it
+    output logic o_stop_ack,
+    output logic o_stop_aborted, // with o_stop_ack: a running decode was abandoned
+
     // CODE CONTEXT
     output logic  [      CTX_W-1:0] o_leaf_slot,
     output logic  [LEAF_ADDR_W-1:0] o_leaf_addr,
@@ -33,6 +38,8 @@ module cfec_dec_core
     output metric_t                 o_end_metric [L],
     output logic                    o_end_live   [L],
     output logic    [         15:0] o_end_cycles,
+    output logic    [  RETRY_W-1:0] o_end_attempt,
+    output flip_list_t              o_end_flip,
 
     // DECISION-MEMORY READ
     input  logic [DM_SLOT_W-1:0] i_dm_rd_slot,
@@ -95,6 +102,9 @@ module cfec_dec_core
       .i_start             (i_start),
       .o_done_valid        (o_done_valid),
       .o_done_cycles       (o_done_cycles),
+      .i_stop              (i_stop),
+      .o_stop_ack          (o_stop_ack),
+      .o_stop_aborted      (o_stop_aborted),
       .o_leaf_slot         (o_leaf_slot),
       .o_leaf_addr         (o_leaf_addr),
       .i_leaf              (i_leaf),
@@ -233,8 +243,11 @@ module cfec_dec_core
   logic    [     L-1:0] pc_bit;
   metric_t              metric         [  L];
   logic                 sort_valid;
+  logic                 sort_again;
   metric_t              sort_metric    [2*L];
   logic                 sort_cand_valid[2*L];
+  logic                 flip;
+  logic    [   2*L-1:0] kept;
   logic                 surv_valid_out;
   logic                 surv_valid     [  L];
   logic    [CAND_W-1:0] surv_cand      [  L];
@@ -329,10 +342,13 @@ module cfec_dec_core
       .o_sort_valid     (sort_valid),
       .o_sort_metric    (sort_metric),
       .o_sort_cand_valid(sort_cand_valid),
+      .o_sort_again     (sort_again),
       .i_sort_valid     (surv_valid_out),
       .i_surv_valid     (surv_valid),
       .i_surv_cand      (surv_cand),
       .i_surv_metric    (surv_metric),
+      .i_flip           (flip),
+      .i_kept           (kept),
       .o_upd_valid      (list_upd_valid),
       .o_upd_parent     (list_upd_parent),
       .o_upd_beta       (list_upd_beta),
@@ -431,6 +447,31 @@ module cfec_dec_core
       .o_surv_valid (surv_valid),
       .o_surv_cand  (surv_cand),
       .o_surv_metric(surv_metric)
+  );
+
+  // ---------------------------------------------------------------------------
+  // FLIP LIST AND SHIFTED PRUNING
+  // ---------------------------------------------------------------------------
+  cfec_flip_list #(
+      .L(L)
+  ) u_flip_list (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_init           (init),
+      .i_attempt        (i_start.attempt),
+      .i_flip_step      (i_start.flip_step),
+      .i_sort_valid     (sort_valid),
+      .i_sort_again     (sort_again),
+      .i_sort_metric    (sort_metric),
+      .i_sort_cand_valid(sort_cand_valid),
+      .i_surv_ready     (surv_valid_out),
+      .i_surv_valid     (surv_valid),
+      .i_surv_cand      (surv_cand),
+      .i_surv_metric    (surv_metric),
+      .o_flip           (flip),
+      .o_kept           (kept),
+      .o_attempt        (o_end_attempt),
+      .o_list           (o_end_flip)
   );
 
   // ---------------------------------------------------------------------------

@@ -29,6 +29,16 @@ module cfec_dec_ctl
     // The cycle count reaches the decision unit with the end capture.
     input  logic       [         15:0] i_dec_done_cycles,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic                       o_dec_stop,
+    input  logic                       i_dec_stop_ack,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // checked against the started blocks only
+    input  logic                       i_dec_stop_aborted,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                       i_end_valid,
+    input  logic       [DM_SLOT_W-1:0] i_end_dm_slot,
+    input  logic       [  RETRY_W-1:0] i_end_attempt,
+    input  flip_list_t                 i_end_flip,
     // decision
     output logic                       o_dcs_start_valid,
     input  logic                       i_dcs_start_ready,
@@ -37,6 +47,8 @@ module cfec_dec_ctl
     input  logic       [    CTX_W-1:0] i_ctx_release,
     input  logic                       i_dm_release_valid,
     input  logic       [DM_SLOT_W-1:0] i_dm_release,
+    input  logic                       i_retry_valid,
+    input  logic                       i_retry_block,
     output logic                       o_busy
 );
 
@@ -47,147 +59,87 @@ module cfec_dec_ctl
   localparam int unsigned SLOT_IDX_W = $clog2(SLOTS);
   localparam int unsigned SLOT_CNT_W = $clog2(SLOTS + 1);
   localparam int unsigned STARTED_DEPTH = 2;
+  localparam int unsigned STARTED_CNT_W = $clog2(STARTED_DEPTH + 1);
+  localparam int unsigned STOP_LIMIT = 64;  // stop request to ack, held by the core
 
   // ---------------------------------------------------------------------------
   // DISPATCH REGISTER
   // ---------------------------------------------------------------------------
-  logic  ds_valid_r;
-  job_t  ds_job_r;
+  logic  ds_valid;
+  logic  ds_code_valid;
+  job_t  ds_job;
+  code_t ds_code;
   logic  ds_fire;
-  code_t ds_code_r;
   logic  ds_empty;
   logic  ds_drain;
   logic  ds_split;  // segmented job, dispatched once per code block
-  logic  ds_second_r;
+  logic  ds_second;
 
-  assign o_job_ready = !ds_valid_r || (ds_fire && (!ds_split || ds_second_r));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ds_valid_r <= 1'b0;
-    end else if (o_job_ready) begin
-      ds_valid_r <= i_job_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_job_valid && o_job_ready) begin
-      ds_job_r <= i_job;
-    end
-  end
-
-  // The code parameters take two cycles of their own, the block sizes and then the mother-code
-  // length, because the whole rule does not fit in one cycle.
-  code_part_t ds_part_r;
-  logic       ds_part_valid_r;
-  logic       ds_code_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ds_part_valid_r <= 1'b0;
-      ds_code_valid_r <= 1'b0;
-    end else if (o_job_ready) begin
-      ds_part_valid_r <= 1'b0;
-      ds_code_valid_r <= 1'b0;
-    end else begin
-      ds_part_valid_r <= ds_valid_r;
-      ds_code_valid_r <= ds_part_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ds_valid_r && !ds_part_valid_r) begin
-      ds_part_r <= code_params_part(ds_job_r.link, ds_job_r.a, ds_job_r.e);
-    end
-    if (ds_part_valid_r && !ds_code_valid_r) begin
-      ds_code_r <= code_params_finish(ds_part_r);
-    end
-  end
-
-  // Stream jobs that fail early still take their frame off the stream.
-  always_comb begin
-    ds_empty = (ds_job_r.status != ST_OK);
-    ds_drain = ds_empty && ds_job_r.src_stream &&
-        ((ds_job_r.status == ST_PARAM_ERR) || (ds_job_r.status == ST_UNSUPPORTED));
-    ds_split = !ds_empty && ds_code_r.segmented;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ds_second_r <= 1'b0;
-    end else if (ds_fire) begin
-      ds_second_r <= ds_split && !ds_second_r;
-    end
-  end
+  cfec_dec_ctl_dispatch u_dispatch (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_job_valid (i_job_valid),
+      .o_job_ready (o_job_ready),
+      .i_job       (i_job),
+      .i_fire      (ds_fire),
+      .o_valid     (ds_valid),
+      .o_code_valid(ds_code_valid),
+      .o_job       (ds_job),
+      .o_code      (ds_code),
+      .o_empty     (ds_empty),
+      .o_drain     (ds_drain),
+      .o_split     (ds_split),
+      .o_second    (ds_second)
+  );
 
   // ---------------------------------------------------------------------------
   // RESOURCES
   // ---------------------------------------------------------------------------
-  logic [  DEC_CTX-1:0] ctx_busy_r;
-  logic [  DEC_CTX-1:0] ctx_busy_nxt;
-  logic [CH_HALVES-1:0] half_busy_r;
-  logic [CH_HALVES-1:0] half_busy_nxt;
-  logic [  DM_JOBS-1:0] dm_busy_r;
-  logic [  DM_JOBS-1:0] dm_busy_nxt;
-  logic [CH_HALVES-1:0] half_pend_r;
-  logic [CH_HALVES-1:0] half_pend_nxt;
-  logic [    CTX_W-1:0] ctx_alloc;
-  logic [   HALF_W-1:0] half_alloc;
+  logic [DEC_CTX-1:0] ctx_busy;
+  logic [CH_HALVES-1:0] half_busy;
+  logic [CH_HALVES-1:0] half_pend;
+  logic [DM_JOBS-1:0] dm_busy;
+  logic [CTX_W-1:0] ctx_alloc;
+  logic [HALF_W-1:0] half_alloc;
   logic [DM_SLOT_W-1:0] dm_alloc;
-  logic                 resources_free;
-  logic                 dm_free;
-
-  always_comb begin
-    ctx_alloc = '0;
-    for (int slot = DEC_CTX - 1; slot >= 0; slot--) begin
-      if (!ctx_busy_r[slot]) ctx_alloc = CTX_W'(slot);
-    end
-    half_alloc = '0;
-    for (int slot = CH_HALVES - 1; slot >= 0; slot--) begin
-      if (!half_busy_r[slot]) half_alloc = HALF_W'(slot);
-    end
-    dm_alloc = '0;
-    for (int slot = DM_JOBS - 1; slot >= 0; slot--) begin
-      if (!dm_busy_r[slot]) dm_alloc = DM_SLOT_W'(slot);
-    end
-    resources_free = !(&ctx_busy_r) && !(&half_busy_r);
-    dm_free = !(&dm_busy_r);
-  end
+  logic resources_free;
+  logic dm_free;
+  logic release_busy;
 
   // ---------------------------------------------------------------------------
   // JOB TABLE
   // ---------------------------------------------------------------------------
-  job_t                        ent_job_r                                           [SLOTS];
-  code_t                       ent_code_r                                          [SLOTS];
-  logic       [     CTX_W-1:0] ent_ctx_r                                           [SLOTS];
-  logic       [    HALF_W-1:0] ent_half_r                                          [SLOTS];
-  logic       [ DM_SLOT_W-1:0] ent_dm_r                                            [SLOTS];
-  status_e                     ent_status_r                                        [SLOTS];
-  logic       [     SLOTS-1:0] ent_full_r;  // holds a context and a half
-  logic       [     SLOTS-1:0] ent_load_wait_r;
-  logic       [     SLOTS-1:0] ent_built_r;
-  logic       [     SLOTS-1:0] ent_ready_r;  // may start its decision
-  logic       [     SLOTS-1:0] ent_pair_r;  // first code block, the second is the next entry
-  logic       [SLOT_IDX_W-1:0] head_r;
-  logic       [SLOT_IDX_W-1:0] tail_r;
-  logic       [SLOT_IDX_W-1:0] start_r;
-  logic       [SLOT_CNT_W-1:0] count_r;
-  logic       [SLOT_CNT_W-1:0] waiting_r;  // entries not yet past the decode stage
+  job_t ent_job_r[SLOTS];
+  code_t ent_code_r[SLOTS];
+  logic [CTX_W-1:0] ent_ctx_r[SLOTS];
+  logic [HALF_W-1:0] ent_half_r[SLOTS];
+  logic [DM_SLOT_W-1:0] ent_dm_r[SLOTS];
+  status_e ent_status_r[SLOTS];
+  logic [SLOTS-1:0] ent_full_r;  // holds a context and a half
+  logic [SLOTS-1:0] ent_load_wait_r;
+  logic [SLOTS-1:0] ent_built_r;
+  logic [SLOTS-1:0] ent_ready_r;  // may start its decision
+  logic [SLOTS-1:0] ent_pair_r;  // first code block, the second is the next entry
+  logic [SLOT_IDX_W-1:0] head_r;
+  logic [SLOT_IDX_W-1:0] tail_r;
+  logic [SLOT_IDX_W-1:0] start_r;
+  logic [SLOT_CNT_W-1:0] count_r;
+  logic [SLOT_CNT_W-1:0] waiting_r;  // entries not yet past the decode stage
 
   // ---------------------------------------------------------------------------
   // LOAD AND BUILD ISSUE
   // ---------------------------------------------------------------------------
-  logic                        load_valid_r;
-  load_cmd_t                   load_r;
-  logic                        build_valid_r;
-  build_cmd_t                  build_r;
-  logic       [SLOT_IDX_W-1:0] build_slot_r;
-  logic                        load_free;
-  logic                        build_free;
-  logic                        loadq_full;
-  logic                        loadq_empty;
-  logic       [SLOT_IDX_W-1:0] loadq_head;
-  logic                        ds_load;
+  logic load_valid_r;
+  load_cmd_t load_r;
+  logic build_valid_r;
+  build_cmd_t build_r;
+  logic [SLOT_IDX_W-1:0] build_slot_r;
+  logic load_free;
+  logic build_free;
+  logic loadq_full;
+  logic loadq_empty;
+  logic [SLOT_IDX_W-1:0] loadq_head;
+  logic ds_load;
 
   assign load_free = !load_valid_r || i_load_ready;
   assign build_free = !build_valid_r || i_build_ready;
@@ -195,7 +147,7 @@ module cfec_dec_ctl
 
   always_comb begin
     ds_fire = 1'b0;
-    if (ds_valid_r && ds_code_valid_r && (count_r != SLOT_CNT_W'(SLOTS)) && !loadq_full) begin
+    if (ds_valid && ds_code_valid && (count_r != SLOT_CNT_W'(SLOTS)) && !loadq_full) begin
       if (!ds_empty) begin
         ds_fire = resources_free && load_free && build_free;
       end else if (ds_drain) begin
@@ -227,17 +179,17 @@ module cfec_dec_ctl
 
   always_ff @(posedge i_clk) begin
     if (ds_fire && ds_load) begin
-      load_r.job <= ds_job_r;
-      load_r.code <= ds_code_r;
+      load_r.job <= ds_job;
+      load_r.code <= ds_code;
       load_r.half <= ds_empty ? '0 : half_alloc;
       load_r.drain_only <= ds_empty;
-      load_r.block <= ds_second_r;
+      load_r.block <= ds_second;
     end
     if (ds_fire && !ds_empty) begin
       build_r.slot <= ctx_alloc;
-      build_r.code <= ds_code_r;
-      build_r.tail_en <= ds_job_r.tail_en;
-      build_r.tail <= ds_job_r.tail;
+      build_r.code <= ds_code;
+      build_r.tail_en <= ds_job.tail_en;
+      build_r.tail <= ds_job.tail;
       build_slot_r <= tail_r;
     end
   end
@@ -266,16 +218,47 @@ module cfec_dec_ctl
   // ---------------------------------------------------------------------------
   // DECODE STAGE
   // ---------------------------------------------------------------------------
-  logic                        dec_start_valid_r;
-  dec_start_t                  dec_start_r;
-  logic                        pass;
-  logic                        start_issue;
-  logic                        startq_full;
-  logic                        startq_empty;
-  logic       [SLOT_IDX_W-1:0] startq_head;
-  logic                        load_error;
+  typedef struct packed {
+    logic                  retry;  // a retry of the job held for its decision
+    logic [SLOT_IDX_W-1:0] entry;
+  } started_t;
+
+  logic                           dec_start_valid_r;
+  dec_start_t                     dec_start_r;
+  logic                           pass;
+  logic                           start_issue;
+  logic                           start_open;
+  logic                           startq_full;
+  logic                           startq_empty;
+  logic                           startq_pop;
+  started_t                       startq_push;
+  started_t                       startq_head;
+  logic       [STARTED_CNT_W-1:0] startq_count;
+  logic                           load_error;
+  logic                           block_done;  // first decode of a table entry ended
+  logic                           retry_done;
+  logic                           decoding;
+
+  // stopped block, back at the head of the decode queue
+  logic                           restart_valid_r;
+  logic       [   SLOT_IDX_W-1:0] restart_r;
+  logic                           restart_issue;
+
+  // retry of the held job
+  logic                           retry_issue;
+  logic                           retry_take;
+  logic                           retry_stopping;
+  logic                           stopped_move;
+  dec_start_t                     retry_start;
 
   assign load_error = i_load_done_valid && ent_full_r[loadq_head] && (i_load_done.status != ST_OK);
+  assign block_done = i_dec_done_valid && !startq_head.retry;
+  assign retry_done = i_dec_done_valid && startq_head.retry;
+
+  // A retry request or a stop in progress holds back every other start.
+  assign start_open = (!dec_start_valid_r || i_dec_start_ready) && !startq_full && !i_retry_valid &&
+      !retry_stopping;
+  assign restart_issue = restart_valid_r && start_open;
 
   always_comb begin
     pass = 1'b0;
@@ -283,8 +266,7 @@ module cfec_dec_ctl
     if ((waiting_r != '0) && !ent_load_wait_r[start_r]) begin
       if (!ent_full_r[start_r]) begin
         pass = 1'b1;
-      end else if (ent_built_r[start_r] && dm_free && (!dec_start_valid_r || i_dec_start_ready) &&
-                   !startq_full) begin
+      end else if (ent_built_r[start_r] && dm_free && start_open && !restart_valid_r) begin
         pass = 1'b1;
         start_issue = 1'b1;
       end
@@ -294,54 +276,111 @@ module cfec_dec_ctl
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dec_start_valid_r <= 1'b0;
-    end else if (start_issue) begin
+    end else if (start_issue || restart_issue || retry_issue) begin
       dec_start_valid_r <= 1'b1;
     end else if (i_dec_start_ready) begin
       dec_start_valid_r <= 1'b0;
     end
   end
 
+  // A start still pending at the ack of a stop is replaced by the retry.
   always_ff @(posedge i_clk) begin
-    if (start_issue) begin
+    if (retry_issue) begin
+      dec_start_r <= retry_start;
+    end else if (restart_issue) begin
+      dec_start_r.ctx <= ent_ctx_r[restart_r];
+      dec_start_r.half <= ent_half_r[restart_r];
+      dec_start_r.dm_slot <= ent_dm_r[restart_r];
+      dec_start_r.log2n <= ent_code_r[restart_r].log2n;
+      dec_start_r.attempt <= '0;
+      dec_start_r.flip_step <= '0;
+    end else if (start_issue) begin
       dec_start_r.ctx <= ent_ctx_r[start_r];
       dec_start_r.half <= ent_half_r[start_r];
       dec_start_r.dm_slot <= dm_alloc;
       dec_start_r.log2n <= ent_code_r[start_r].log2n;
+      dec_start_r.attempt <= '0;
+      dec_start_r.flip_step <= '0;
     end
   end
 
   assign o_dec_start_valid = dec_start_valid_r;
   assign o_dec_start = dec_start_r;
 
-  // Decodes finish in start order
+  // Decodes finish in start order. At the ack of a stop the block that was stopped, or whose
+  // start was still pending, leaves the queue for the restart register.
+  always_comb begin
+    startq_push.retry = retry_issue;
+    startq_push.entry = restart_issue ? restart_r : start_r;
+    if (retry_issue) startq_push.entry = '0;
+    stopped_move = retry_take && !startq_empty && !i_dec_done_valid;
+    startq_pop = i_dec_done_valid || stopped_move;
+    decoding = !startq_empty && !(i_dec_done_valid && (startq_count == STARTED_CNT_W'(1)));
+  end
+
   cfec_fifo #(
-      .WIDTH(SLOT_IDX_W),
+      .WIDTH($bits(started_t)),
       .DEPTH(STARTED_DEPTH)
   ) u_start_fifo (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_push     (start_issue),
-      .i_push_data(start_r),
+      .i_push     (start_issue || restart_issue || retry_issue),
+      .i_push_data(startq_push),
       .o_full     (startq_full),
-      .i_pop      (i_dec_done_valid),
+      .i_pop      (startq_pop),
       .o_pop_data (startq_head),
       .o_empty    (startq_empty),
-      .o_count    ()
+      .o_count    (startq_count)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restart_valid_r <= 1'b0;
+    end else if (stopped_move) begin
+      restart_valid_r <= 1'b1;
+    end else if (restart_issue) begin
+      restart_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stopped_move) restart_r <= startq_head.entry;
+  end
 
   // ---------------------------------------------------------------------------
   // DECISION STAGE
   // ---------------------------------------------------------------------------
-  logic       dcs_valid_r;
-  dcs_start_t dcs_r;
-  logic       dcs_issue;
-  logic       ent_head_full;
+  logic                        dcs_valid_r;
+  dcs_start_t                  dcs_r;
+  logic                        dcs_issue;
+  logic                        ent_head_full;
 
   // Both code blocks of a segmented job go to the decision together.
-  logic    [SLOT_IDX_W-1:0] head_second;
-  logic                     head_pair;
-  logic                     ent_second_full;
-  status_e                  head_status;
+  logic       [SLOT_IDX_W-1:0] head_second;
+  logic                        head_pair;
+  logic                        ent_second_full;
+  status_e                     head_status;
+
+  // A job that the decision may send back stays in the decision register until it is final.
+  logic                        hold_r;
+  logic                        retry_final;
+  logic                        redo_issue;
+  logic       [           1:0] head_due;
+  logic       [           1:0] hold_due;
+  logic       [   RETRY_W-1:0] slot_attempt      [DM_JOBS];
+  logic       [   DM_JOBS-1:0] slot_listed;
+  logic       [    HALF_W-1:0] dcs_half_r;
+  logic       [    HALF_W-1:0] dcs_half_second_r;
+  logic                        dcs_keep_r;
+  logic                        dcs_keep_second_r;
+  logic                        dcs_full_r;
+  logic                        dcs_full_second_r;
+
+  // a retry is due while the list and RETRIES both have one left
+  function automatic logic retry_left(input logic [DM_SLOT_W-1:0] slot,
+                                      input logic [RETRY_W-1:0] retries);
+    return slot_listed[slot] && (slot_attempt[slot] < retries);
+  endfunction
 
   assign head_second = head_r + 1'b1;
   assign head_pair = ent_pair_r[head_r];
@@ -350,16 +389,35 @@ module cfec_dec_ctl
       ent_status_r[head_second] : ent_status_r[head_r];
   assign dcs_issue = (count_r != '0) && ent_ready_r[head_r] &&
       (!head_pair || ((count_r >= SLOT_CNT_W'(2)) && ent_ready_r[head_second])) &&
-      (!dcs_valid_r || i_dcs_start_ready);
+      (!dcs_valid_r || i_dcs_start_ready) && !hold_r;
   assign ent_head_full = ent_full_r[head_r];
+  assign redo_issue = retry_done;
+
+  always_comb begin
+    head_due[0] = ent_head_full && (head_status == ST_OK) &&
+        retry_left(ent_dm_r[head_r], ent_job_r[head_r].retries);
+    head_due[1] = ent_second_full && (head_status == ST_OK) &&
+        retry_left(ent_dm_r[head_second], ent_job_r[head_r].retries);
+    hold_due[0] = dcs_full_r && retry_left(dcs_r.dm_slot, dcs_r.job.retries);
+    hold_due[1] = dcs_full_second_r && retry_left(dcs_r.dm_second, dcs_r.job.retries);
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dcs_valid_r <= 1'b0;
-    end else if (dcs_issue) begin
-      dcs_valid_r <= 1'b1;
-    end else if (i_dcs_start_ready) begin
-      dcs_valid_r <= 1'b0;
+      hold_r <= 1'b0;
+    end else begin
+      if (dcs_issue || redo_issue) begin
+        dcs_valid_r <= 1'b1;
+      end else if (i_dcs_start_ready) begin
+        dcs_valid_r <= 1'b0;
+      end
+
+      if (dcs_issue) begin
+        hold_r <= (head_due != 2'b00);
+      end else if (retry_final) begin
+        hold_r <= 1'b0;
+      end
     end
   end
 
@@ -375,6 +433,9 @@ module cfec_dec_ctl
       dcs_r.decoded <= {ent_second_full, ent_head_full};
       dcs_r.ctx_second <= ent_second_full ? ent_ctx_r[head_second] : '0;
       dcs_r.dm_second <= ent_second_full ? ent_dm_r[head_second] : '0;
+      dcs_r.retry_due <= head_due;
+    end else if (redo_issue) begin
+      dcs_r.retry_due <= hold_due;
     end
   end
 
@@ -384,117 +445,105 @@ module cfec_dec_ctl
   // ---------------------------------------------------------------------------
   // DECISION RELEASES
   // ---------------------------------------------------------------------------
-  typedef struct packed {
-    logic             full;
-    logic [CTX_W-1:0] slot;
-    logic             pair;
-    logic             full_second;
-    logic [CTX_W-1:0] slot_second;
-  } ctx_owed_t;
+  logic dcs_fire;
 
-  typedef struct packed {
-    logic                 full;
-    logic [DM_SLOT_W-1:0] slot;
-    logic                 pair;
-    logic                 full_second;
-    logic [DM_SLOT_W-1:0] slot_second;
-  } dm_owed_t;
-
-  logic      dcs_fire;
-  logic      dcs_full_r;
-  logic      dcs_full_second_r;
-  ctx_owed_t ctx_owed_push;
-  ctx_owed_t ctx_owed_head;
-  dm_owed_t  dm_owed_push;
-  dm_owed_t  dm_owed_head;
-  logic      ctx_owed_full;
-  logic      ctx_owed_empty;
-  logic      dm_owed_full;
-  logic      dm_owed_empty;
-
-  // The decision releases the slots named in every start, empty jobs included, and only the
-  // releases of jobs that hold slots are applied. A segmented job is released once per code
-  // block, first block first.
   assign dcs_fire = o_dcs_start_valid && i_dcs_start_ready;
 
+  // A block of a job with retries keeps its half until the decision releases the block.
   always_ff @(posedge i_clk) begin
     if (dcs_issue) begin
       dcs_full_r <= ent_head_full;
       dcs_full_second_r <= ent_second_full;
+      dcs_half_r <= ent_half_r[head_r];
+      dcs_half_second_r <= ent_half_r[head_second];
+      dcs_keep_r <= ent_head_full && (ent_job_r[head_r].retries != '0);
+      dcs_keep_second_r <= ent_second_full && (ent_job_r[head_r].retries != '0);
     end
   end
 
-  always_comb begin
-    ctx_owed_push.full = dcs_full_r;
-    ctx_owed_push.slot = dcs_r.ctx;
-    dm_owed_push.full  = dcs_full_r;
-    dm_owed_push.slot  = dcs_r.dm_slot;
-
-    ctx_owed_push.pair = dcs_r.split;
-    ctx_owed_push.full_second = dcs_full_second_r;
-    ctx_owed_push.slot_second = dcs_r.ctx_second;
-    dm_owed_push.pair = dcs_r.split;
-    dm_owed_push.full_second = dcs_full_second_r;
-    dm_owed_push.slot_second = dcs_r.dm_second;
-  end
-
-  // Release of each code block of the owed job at the FIFO head
-  logic                 ctx_owed_second_r;
-  logic                 dm_owed_second_r;
-  logic                 ctx_owed_pop;
-  logic                 dm_owed_pop;
-  logic                 ctx_owed_held;
-  logic                 dm_owed_held;
-  logic [    CTX_W-1:0] ctx_owed_slot;
-  logic [DM_SLOT_W-1:0] dm_owed_slot;
-
-  always_comb begin
-    ctx_owed_held = ctx_owed_second_r ? ctx_owed_head.full_second : ctx_owed_head.full;
-    ctx_owed_slot = ctx_owed_second_r ? ctx_owed_head.slot_second : ctx_owed_head.slot;
-    ctx_owed_pop = i_ctx_release_valid && (!ctx_owed_head.pair || ctx_owed_second_r);
-    dm_owed_held = dm_owed_second_r ? dm_owed_head.full_second : dm_owed_head.full;
-    dm_owed_slot = dm_owed_second_r ? dm_owed_head.slot_second : dm_owed_head.slot;
-    dm_owed_pop = i_dm_release_valid && (!dm_owed_head.pair || dm_owed_second_r);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ctx_owed_second_r <= 1'b0;
-      dm_owed_second_r  <= 1'b0;
-    end else begin
-      if (i_ctx_release_valid) ctx_owed_second_r <= ctx_owed_head.pair && !ctx_owed_second_r;
-      if (i_dm_release_valid) dm_owed_second_r <= dm_owed_head.pair && !dm_owed_second_r;
-    end
-  end
-
-  cfec_fifo #(
-      .WIDTH($bits(ctx_owed_t)),
-      .DEPTH(STARTED_DEPTH)
-  ) u_ctx_owed_fifo (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_push     (dcs_fire),
-      .i_push_data(ctx_owed_push),
-      .o_full     (ctx_owed_full),
-      .i_pop      (ctx_owed_pop),
-      .o_pop_data (ctx_owed_head),
-      .o_empty    (ctx_owed_empty),
-      .o_count    ()
+  cfec_dec_ctl_release u_release (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_take_block        (ds_fire && !ds_empty),
+      .i_take_dm           (start_issue),
+      .o_ctx_alloc         (ctx_alloc),
+      .o_half_alloc        (half_alloc),
+      .o_dm_alloc          (dm_alloc),
+      .o_resources_free    (resources_free),
+      .o_dm_free           (dm_free),
+      .i_load_fail         (load_error),
+      .i_load_fail_ctx     (ent_ctx_r[loadq_head]),
+      .i_load_fail_half    (ent_half_r[loadq_head]),
+      .i_decode_free       (block_done && (ent_job_r[startq_head.entry].retries == '0)),
+      .i_decode_free_half  (ent_half_r[startq_head.entry]),
+      .i_dcs_fire          (dcs_fire),
+      .i_owed_full         (dcs_full_r),
+      .i_owed_ctx          (dcs_r.ctx),
+      .i_owed_dm           (dcs_r.dm_slot),
+      .i_owed_half         (dcs_half_r),
+      .i_owed_keep         (dcs_keep_r),
+      .i_owed_pair         (dcs_r.split),
+      .i_owed_full_second  (dcs_full_second_r),
+      .i_owed_ctx_second   (dcs_r.ctx_second),
+      .i_owed_dm_second    (dcs_r.dm_second),
+      .i_owed_half_second  (dcs_half_second_r),
+      .i_owed_keep_second  (dcs_keep_second_r),
+      .i_owed_retry        (hold_r),
+      .i_retry_drop        (i_retry_valid),
+      .i_ctx_release_valid (i_ctx_release_valid),
+      .i_ctx_release       (i_ctx_release),
+      .i_dm_release_valid  (i_dm_release_valid),
+      .i_dm_release        (i_dm_release),
+      .o_retry_final       (retry_final),
+      .o_half_release_valid(o_half_release_valid),
+      .o_half_release      (o_half_release),
+      .o_ctx_busy          (ctx_busy),
+      .o_half_busy         (half_busy),
+      .o_half_pend         (half_pend),
+      .o_dm_busy           (dm_busy),
+      .o_busy              (release_busy)
   );
 
-  cfec_fifo #(
-      .WIDTH($bits(dm_owed_t)),
-      .DEPTH(STARTED_DEPTH)
-  ) u_dm_owed_fifo (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_push     (dcs_fire),
-      .i_push_data(dm_owed_push),
-      .o_full     (dm_owed_full),
-      .i_pop      (dm_owed_pop),
-      .o_pop_data (dm_owed_head),
-      .o_empty    (dm_owed_empty),
-      .o_count    ()
+  // ---------------------------------------------------------------------------
+  // RETRIES
+  // ---------------------------------------------------------------------------
+  logic [    CTX_W-1:0] hold_ctx [2];
+  logic [   HALF_W-1:0] hold_half[2];
+  logic [DM_SLOT_W-1:0] hold_dm  [2];
+
+  always_comb begin
+    hold_ctx[0]  = dcs_r.ctx;
+    hold_ctx[1]  = dcs_r.ctx_second;
+    hold_half[0] = dcs_half_r;
+    hold_half[1] = dcs_half_second_r;
+    hold_dm[0]   = dcs_r.dm_slot;
+    hold_dm[1]   = dcs_r.dm_second;
+  end
+
+  cfec_dec_ctl_retry u_retry (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_end_valid  (i_end_valid),
+      .i_end_dm_slot(i_end_dm_slot),
+      .i_end_attempt(i_end_attempt),
+      .i_end_flip   (i_end_flip),
+      .i_first_start(start_issue),
+      .i_first_dm   (dm_alloc),
+      .o_attempt    (slot_attempt),
+      .o_listed     (slot_listed),
+      .i_hold_ctx   (hold_ctx),
+      .i_hold_half  (hold_half),
+      .i_hold_dm    (hold_dm),
+      .i_hold_log2n (dcs_r.code.log2n),
+      .i_retry_valid(i_retry_valid),
+      .i_retry_block(i_retry_block),
+      .i_decoding   (decoding),
+      .o_stop       (o_dec_stop),
+      .i_stop_ack   (i_dec_stop_ack),
+      .o_stopping   (retry_stopping),
+      .o_issue      (retry_issue),
+      .o_take       (retry_take),
+      .o_start      (retry_start)
   );
 
   // ---------------------------------------------------------------------------
@@ -529,8 +578,8 @@ module cfec_dec_ctl
         ent_ready_r[start_r] <= 1'b1;
       end
 
-      if (i_dec_done_valid) begin
-        ent_ready_r[startq_head] <= 1'b1;
+      if (block_done) begin
+        ent_ready_r[startq_head.entry] <= 1'b1;
       end
 
       if (pass) begin
@@ -547,7 +596,7 @@ module cfec_dec_ctl
         ent_load_wait_r[tail_r] <= ds_load;
         ent_built_r[tail_r] <= ds_empty;
         ent_ready_r[tail_r] <= 1'b0;
-        ent_pair_r[tail_r] <= ds_split && !ds_second_r;
+        ent_pair_r[tail_r] <= ds_split && !ds_second;
         tail_r <= tail_r + 1'b1;
       end
 
@@ -559,8 +608,8 @@ module cfec_dec_ctl
 
   always_ff @(posedge i_clk) begin
     if (ds_fire) begin
-      ent_job_r[tail_r]  <= ds_job_r;
-      ent_code_r[tail_r] <= ds_code_r;
+      ent_job_r[tail_r]  <= ds_job;
+      ent_code_r[tail_r] <= ds_code;
       ent_ctx_r[tail_r]  <= ctx_alloc;
       ent_half_r[tail_r] <= half_alloc;
     end
@@ -571,90 +620,12 @@ module cfec_dec_ctl
       ent_status_r[loadq_head] <= i_load_done.status;
     end
     if (ds_fire) begin
-      ent_status_r[tail_r] <= ds_job_r.status;
+      ent_status_r[tail_r] <= ds_job.status;
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // RESOURCE UPDATE
-  // ---------------------------------------------------------------------------
-  logic                 half_release_valid_r;
-  logic [   HALF_W-1:0] half_release_r;
-  logic [CH_HALVES-1:0] half_emit;
-  logic [   HALF_W-1:0] half_emit_index;
-
-  always_comb begin
-    ctx_busy_nxt = ctx_busy_r;
-    half_busy_nxt = half_busy_r;
-    dm_busy_nxt = dm_busy_r;
-    half_pend_nxt = half_pend_r;
-    half_emit = '0;
-    half_emit_index = '0;
-
-    if (ds_fire && !ds_empty) begin
-      ctx_busy_nxt[ctx_alloc]   = 1'b1;
-      half_busy_nxt[half_alloc] = 1'b1;
-    end
-
-    if (start_issue) begin
-      dm_busy_nxt[dm_alloc] = 1'b1;
-    end
-
-    // A failed load gives back its context and half at once, as no decode or decision will use
-    // them. The ingress frees the half of a failed load by itself, so no release is sent.
-    if (load_error) begin
-      ctx_busy_nxt[ent_ctx_r[loadq_head]]   = 1'b0;
-      half_busy_nxt[ent_half_r[loadq_head]] = 1'b0;
-    end
-
-    if (i_dec_done_valid) begin
-      half_pend_nxt[ent_half_r[startq_head]] = 1'b1;
-    end
-
-    if (i_ctx_release_valid && ctx_owed_held) begin
-      ctx_busy_nxt[i_ctx_release] = 1'b0;
-    end
-
-    if (i_dm_release_valid && dm_owed_held) begin
-      dm_busy_nxt[i_dm_release] = 1'b0;
-    end
-
-    // One half release per cycle, lowest first
-    for (int half = CH_HALVES - 1; half >= 0; half--) begin
-      if (half_pend_r[half]) begin
-        half_emit = CH_HALVES'(1) << half;
-        half_emit_index = HALF_W'(half);
-      end
-    end
-    half_pend_nxt = half_pend_nxt & ~half_emit;
-    half_busy_nxt = half_busy_nxt & ~half_emit;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ctx_busy_r <= '0;
-      half_busy_r <= '0;
-      dm_busy_r <= '0;
-      half_pend_r <= '0;
-      half_release_valid_r <= 1'b0;
-      half_release_r <= '0;
-    end else begin
-      ctx_busy_r <= ctx_busy_nxt;
-      half_busy_r <= half_busy_nxt;
-      dm_busy_r <= dm_busy_nxt;
-      half_pend_r <= half_pend_nxt;
-      half_release_valid_r <= (half_emit != '0);
-      half_release_r <= half_emit_index;
-    end
-  end
-
-  assign o_half_release_valid = half_release_valid_r;
-  assign o_half_release = half_release_r;
-
-  assign o_busy = ds_valid_r || (count_r != '0) || (ctx_busy_r != '0) || (half_busy_r != '0) ||
-      (dm_busy_r != '0) || load_valid_r || build_valid_r || dec_start_valid_r || dcs_valid_r ||
-      !ctx_owed_empty || !dm_owed_empty ||
-      half_release_valid_r;
+  assign o_busy = ds_valid || (count_r != '0) || release_busy || load_valid_r || build_valid_r ||
+      dec_start_valid_r || dcs_valid_r || restart_valid_r || hold_r || retry_stopping;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -676,9 +647,10 @@ module cfec_dec_ctl
       o_build
   ));
 
+  // A pending start changes only when a stop replaces it with the retry.
   a_dec_start_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
-      o_dec_start_valid && !i_dec_start_ready |=> o_dec_start_valid && $stable(
+      o_dec_start_valid && !i_dec_start_ready && !retry_take |=> o_dec_start_valid && $stable(
       o_dec_start
   ));
 
@@ -687,38 +659,6 @@ module cfec_dec_ctl
       o_dcs_start_valid && !i_dcs_start_ready |=> o_dcs_start_valid && $stable(
       o_dcs_start
   ));
-
-  a_job_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
-      i_job_valid && !o_job_ready |=> i_job_valid && $stable(
-      i_job
-  ));
-
-  a_ctx_alloc_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
-      ds_fire && !ds_empty |-> !ctx_busy_r[ctx_alloc] && !half_busy_r[half_alloc] &&
-      !half_pend_r[half_alloc]);
-
-  a_dm_alloc_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) start_issue |-> !dm_busy_r[dm_alloc]);
-
-  a_ctx_release_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
-      i_ctx_release_valid |-> !ctx_owed_empty && (i_ctx_release == ctx_owed_slot) &&
-      (!ctx_owed_held || ctx_busy_r[i_ctx_release]));
-
-  a_dm_release_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
-      i_dm_release_valid |-> !dm_owed_empty && (i_dm_release == dm_owed_slot) &&
-      (!dm_owed_held || dm_busy_r[i_dm_release]));
-
-  a_owed_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
-      dcs_fire |-> !ctx_owed_full && !dm_owed_full);
-
-  a_half_release_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
-      half_emit != '0 |-> (half_emit & ~half_busy_r) == '0);
 
   a_load_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_load_done_valid |-> !loadq_empty);
@@ -740,11 +680,87 @@ module cfec_dec_ctl
 
   a_pair_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
-      ds_fire && ds_second_r |-> ds_split && ent_pair_r[tail_r - 1'b1]);
+      ds_fire && ds_second |-> ds_split && ent_pair_r[tail_r - 1'b1]);
 
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       (count_r <= SLOT_CNT_W'(SLOTS)) && (waiting_r <= count_r));
+
+  // end capture of the decode at the head of the started queue, in its own slot
+  a_end_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+      i_end_valid |-> !startq_empty && (startq_head.retry == (i_end_attempt != '0)) &&
+      (startq_head.retry ? ((i_end_dm_slot == dcs_r.dm_slot) ||
+                            (dcs_r.split && (i_end_dm_slot == dcs_r.dm_second))) :
+       (i_end_dm_slot == ent_dm_r[startq_head.entry])));
+
+  // RETRIES AND STOP
+
+  a_retry_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+      i_retry_valid |-> hold_r && !dcs_valid_r && !retry_stopping &&
+      dcs_r.retry_due[i_retry_block] && (!i_retry_block || dcs_r.split));
+
+  a_redo_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+      redo_issue |-> hold_r && !dcs_valid_r && !dcs_issue);
+
+  a_retry_slots_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+      retry_issue |-> ctx_busy[retry_start.ctx] && half_busy[retry_start.half] &&
+      !half_pend[retry_start.half] && dm_busy[retry_start.dm_slot] &&
+      (retry_start.attempt != '0));
+
+  // The held job keeps a half, so at most one other block can be decoding at a stop.
+  a_stop_one_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+      retry_take |-> !restart_valid_r &&
+      ((startq_count - STARTED_CNT_W'(i_dec_done_valid)) ==
+       STARTED_CNT_W'(i_dec_stop_aborted) + STARTED_CNT_W'(dec_start_valid_r)) &&
+      !(i_dec_stop_aborted && dec_start_valid_r));
+
+  a_stopped_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+      restart_valid_r |-> ent_full_r[restart_r] && !ent_ready_r[restart_r] &&
+      ctx_busy[ent_ctx_r[restart_r]] && half_busy[ent_half_r[restart_r]] &&
+      !half_pend[ent_half_r[restart_r]] && dm_busy[ent_dm_r[restart_r]]);
+
+  a_started_not_retry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+      stopped_move |-> !startq_head.retry);
+
+  a_no_start_while_stopping :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+      o_dec_stop |-> !start_issue && !restart_issue && !(o_dec_start_valid && i_dec_start_ready));
+
+  a_held_keeps_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+      i_retry_valid || redo_issue |-> half_busy[dcs_half_r] && !half_pend[dcs_half_r] &&
+      (!dcs_r.split || (half_busy[dcs_half_second_r] && !half_pend[dcs_half_second_r])));
+
+  // Stop-to-retry-start bound: a cycle to raise the stop, the core's limit, a cycle to present
+  // the retry start and its handshake.
+  int unsigned retry_wait_r;
+  logic        retry_waiting_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retry_waiting_r <= 1'b0;
+      retry_wait_r <= 0;
+    end else if (i_retry_valid) begin
+      retry_waiting_r <= 1'b1;
+      retry_wait_r <= 0;
+    end else if (retry_waiting_r) begin
+      retry_wait_r <= retry_wait_r + 1;
+      if (o_dec_start_valid && i_dec_start_ready && (o_dec_start.attempt != '0)) begin
+        retry_waiting_r <= 1'b0;
+      end
+    end
+  end
+
+  a_retry_start_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+      retry_waiting_r |-> retry_wait_r <= STOP_LIMIT + 2);
 `endif
 
 endmodule

@@ -17,6 +17,7 @@ module cfec_decision
     input  metric_t                      i_end_metric       [           L],
     input  logic                         i_end_live         [           L],
     input  logic        [          15:0] i_end_cycles,
+    input  logic        [   RETRY_W-1:0] i_end_attempt,
     // decision memory
     output logic        [ DM_SLOT_W-1:0] o_dm_rd_slot,
     output logic        [    SLOT_W-1:0] o_dm_rd_path,
@@ -41,7 +42,11 @@ module cfec_decision
     output dec_result_t                  o_res,
     output logic                         o_pay_valid,
     input  logic                         i_pay_ready,
-    output logic        [AXI_DATA_W-1:0] o_pay_data
+    output logic        [AXI_DATA_W-1:0] o_pay_data,
+    // retry
+    output logic                         o_retry_valid,
+    output logic                         o_retry_block,
+    output logic                         o_stat_retry
 );
 
   typedef logic [$clog2(L)-1:0] path_t;
@@ -121,6 +126,7 @@ module cfec_decision
       .i_end_metric   (i_end_metric),
       .i_end_live     (i_end_live),
       .i_end_cycles   (i_end_cycles),
+      .i_end_attempt  (i_end_attempt),
       .i_rnti         (i_rnti),
       .i_rnti_en      (i_rnti_en),
       .o_state        (state),
@@ -157,7 +163,10 @@ module cfec_decision
       .o_res_valid    (o_res_valid),
       .i_res_ready    (i_res_ready),
       .o_res          (o_res),
-      .o_res_done     (res_done)
+      .o_res_done     (res_done),
+      .o_retry_valid  (o_retry_valid),
+      .o_retry_block  (o_retry_block),
+      .o_stat_retry   (o_stat_retry)
   );
 
   // ---------------------------------------------------------------------------
@@ -297,6 +306,10 @@ module cfec_decision
   pay_after_ok_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       o_pay_valid |-> (res_done && (o_res.status == ST_OK)));
+
+  retry_no_output_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+      o_retry_valid |-> !o_res_valid && !o_pay_valid && !o_ctx_release_valid && !o_dm_release_valid);
 
   initial begin
     assert (L >= 2)

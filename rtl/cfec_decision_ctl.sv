@@ -17,6 +17,7 @@ module cfec_decision_ctl
     input  metric_t                         i_end_metric   [           L],
     input  logic                            i_end_live     [           L],
     input  logic            [         15:0] i_end_cycles,
+    input  logic            [  RETRY_W-1:0] i_end_attempt,
     // RNTI table
     input  logic            [         15:0] i_rnti         [RNTI_ENTRIES],
     input  logic                            i_rnti_en      [RNTI_ENTRIES],
@@ -57,7 +58,11 @@ module cfec_decision_ctl
     output logic                            o_res_valid,
     input  logic                            i_res_ready,
     output dec_result_t                     o_res,
-    output logic                            o_res_done
+    output logic                            o_res_done,
+    // retry
+    output logic                            o_retry_valid,
+    output logic                            o_retry_block,
+    output logic                            o_stat_retry
 );
 
   // ---------------------------------------------------------------------------
@@ -87,10 +92,21 @@ module cfec_decision_ctl
   logic [DM_SLOT_W-1:0] dm_second_r;
   logic decoded_second_r;
 
+  // retry of a failed block
+  logic [1:0] retry_due_r;
+  logic defer_r;  // the first block is released with the second
+  logic [CTX_W-1:0] ctx_first_r;
+  logic [DM_SLOT_W-1:0] dm_first_r;
+  logic [RETRY_W-1:0] attempt_r;
+  logic retry_valid_r;
+  logic retry_block_r;
+  logic stat_retry_r;
+
   // decode-end capture per decision-memory slot
   metric_t cap_metric_r[DM_JOBS][L];
   logic cap_live_r[DM_JOBS][L];
   logic [15:0] cap_cycles_r[DM_JOBS];
+  logic [RETRY_W-1:0] cap_attempt_r[DM_JOBS];
   logic cap_valid_r[DM_JOBS];
 
   // result
@@ -111,6 +127,9 @@ module cfec_decision_ctl
   logic more_blocks;
   logic next_block;
   logic [16:0] cycles_sum;
+  logic [16:0] cycles_added;
+  logic [RETRY_W-1:0] attempt_first;
+  logic [RETRY_W-1:0] attempt_second;
 
   assign is_dl = (link_r == LINK_DL);
   assign more_blocks = split_r && !second_r;
@@ -121,7 +140,7 @@ module cfec_decision_ctl
   // ---------------------------------------------------------------------------
   assign start_fire = i_start_valid && o_start_ready;
   // Every decoded block of the job must have its capture, so that its release finds it.
-  assign o_start_ready = awake_r && (state_r == DS_IDLE) && !release_second_r &&
+  assign o_start_ready = awake_r && (state_r == DS_IDLE) && !release_second_r && !retry_valid_r &&
       (!i_start.decoded[0] || cap_valid_r[i_start.dm_slot]) &&
       (!i_start.decoded[1] || cap_valid_r[i_start.dm_second]);
 
@@ -135,11 +154,16 @@ module cfec_decision_ctl
       release_capture_r <= 1'b0;
       release_second_r  <= 1'b0;
       second_r          <= 1'b0;
+      retry_valid_r     <= 1'b0;
+      retry_block_r     <= 1'b0;
+      stat_retry_r      <= 1'b0;
       for (int j = 0; j < int'(DM_JOBS); j++) cap_valid_r[j] <= 1'b0;
     end else begin
       awake_r          <= 1'b1;
       release_r        <= 1'b0;
       release_second_r <= 1'b0;
+      retry_valid_r    <= 1'b0;
+      stat_retry_r     <= i_end_valid && (i_end_attempt != '0);
 
       if (o_res_valid && i_res_ready) begin
         res_valid_r <= 1'b0;
@@ -187,29 +211,36 @@ module cfec_decision_ctl
           state_r <= DS_SELECT;
         end
 
-        // A failed first block ends the job, and the second is not decided.
+        // A failed first block ends the job, and the second is not decided. A failed block with
+        // a retry due sends the job back to the pipeline with no result and no release.
         DS_SELECT: begin
           if (i_found) begin
             res_valid_r <= !more_blocks;
             state_r     <= DS_STAGE;
+          end else if (retry_due_r[second_r]) begin
+            retry_valid_r <= 1'b1;
+            retry_block_r <= second_r;
+            state_r       <= DS_IDLE;
           end else begin
             res_valid_r       <= 1'b1;
             release_r         <= 1'b1;
             release_capture_r <= 1'b1;
-            release_second_r  <= more_blocks;
+            release_second_r  <= split_r && (!second_r || defer_r);
             state_r           <= DS_SEND;
           end
         end
 
+        // While the second block may still be retried, the first keeps its slots.
         DS_STAGE: begin
           if (i_stage_done) begin
-            release_r         <= 1'b1;
+            release_r         <= !more_blocks || !defer_r;
             release_capture_r <= 1'b1;
             if (more_blocks) begin
               second_r <= 1'b1;
               state_r  <= DS_MAP;
             end else begin
-              state_r <= DS_SEND;
+              release_second_r <= defer_r;
+              state_r          <= DS_SEND;
             end
           end
         end
@@ -236,12 +267,24 @@ module cfec_decision_ctl
   assign cycles_sum = 17'(cap_cycles_r[i_start.dm_slot]) +
       (i_start.split ? 17'(cap_cycles_r[i_start.dm_second]) : 17'd0);
 
+  // A retry adds its cycles to those of the earlier attempts of its block.
+  assign cycles_added = 17'(cap_cycles_r[i_end_dm_slot]) + 17'(i_end_cycles);
+
+  // ATTEMPT of a segmented job is the larger of its two blocks
+  assign attempt_first = cap_attempt_r[i_start.dm_slot];
+  assign attempt_second = i_start.split ? cap_attempt_r[i_start.dm_second] : '0;
+
   always_ff @(posedge i_clk) begin
     // capture
     if (i_end_valid) begin
-      cap_metric_r[i_end_dm_slot] <= i_end_metric;
-      cap_live_r[i_end_dm_slot]   <= i_end_live;
-      cap_cycles_r[i_end_dm_slot] <= i_end_cycles;
+      cap_metric_r[i_end_dm_slot]  <= i_end_metric;
+      cap_live_r[i_end_dm_slot]    <= i_end_live;
+      cap_attempt_r[i_end_dm_slot] <= i_end_attempt;
+      if (i_end_attempt == '0) begin
+        cap_cycles_r[i_end_dm_slot] <= i_end_cycles;
+      end else begin
+        cap_cycles_r[i_end_dm_slot] <= cycles_added[16] ? 16'hFFFF : cycles_added[15:0];
+      end
     end
 
     // job start
@@ -263,6 +306,11 @@ module cfec_decision_ctl
       ctx_second_r <= i_start.ctx_second;
       dm_second_r <= i_start.dm_second;
       decoded_second_r <= i_start.decoded[1];
+      retry_due_r <= (i_start.status == ST_OK) ? i_start.retry_due : 2'b00;
+      defer_r <= i_start.split && (i_start.status == ST_OK) && i_start.retry_due[1];
+      ctx_first_r <= i_start.ctx;
+      dm_first_r <= i_start.dm_slot;
+      attempt_r <= (attempt_first > attempt_second) ? attempt_first : attempt_second;
       rnti_r <= i_rnti;
       rnti_en_r <= i_rnti_en;
       res_r <= '0;
@@ -286,8 +334,8 @@ module cfec_decision_ctl
       release_ctx_r <= ctx_second_r;
       release_dm_r  <= dm_second_r;
     end else if ((state_r == DS_SELECT) || (state_r == DS_STAGE)) begin
-      release_ctx_r <= ctx_r;
-      release_dm_r  <= dm_r;
+      release_ctx_r <= defer_r ? ctx_first_r : ctx_r;
+      release_dm_r  <= defer_r ? dm_first_r : dm_r;
     end
 
     // result of the selection, the path and metric of the last block
@@ -302,7 +350,8 @@ module cfec_decision_ctl
       end else if (!i_found) begin
         res_r.status <= ST_CRC_FAIL;
       end
-      res_r.cycles <= cycles_r;
+      res_r.cycles  <= cycles_r;
+      res_r.attempt <= attempt_r;
     end
   end
 
@@ -333,6 +382,9 @@ module cfec_decision_ctl
   assign o_res_valid = res_valid_r;
   assign o_res = res_r;
   assign o_res_done = res_done_r;
+  assign o_retry_valid = retry_valid_r;
+  assign o_retry_block = retry_block_r;
+  assign o_stat_retry = stat_retry_r;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -351,14 +403,31 @@ module cfec_decision_ctl
   // one release per code block of every job
   logic [1:0] releases_left_r;
 
+  // A job sent back for a retry owes no release until its next start.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      releases_left_r <= '0;
+    end else if (o_retry_valid) begin
       releases_left_r <= '0;
     end else begin
       releases_left_r <= releases_left_r - 2'(o_release) +
           (start_fire ? (i_start.split ? 2'd2 : 2'd1) : 2'd0);
     end
   end
+
+  retry_quiet_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+      o_retry_valid |-> !o_release && !release_second_r && !o_res_valid && !res_done_r &&
+      (releases_left_r == (split_r ? 2'd2 : 2'd1)) && (state_r == DS_IDLE));
+
+  retry_due_block_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+      o_retry_valid |-> retry_due_r[o_retry_block] && (!o_retry_block || split_r));
+
+  // every block of a deferred job is released at its end
+  defer_split_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+      defer_r && (state_r != DS_IDLE) |-> split_r);
 
   release_owed_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) o_release |-> (releases_left_r != '0));

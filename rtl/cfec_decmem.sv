@@ -305,6 +305,23 @@ module cfec_decmem
   init_after_write_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_init |-> !write_r);
 
+  // a start, also one after a stop in mid-decode, finds open rows, row pointers and PC
+  // registers of a fresh decode
+  logic fresh;
+
+  always_comb begin
+    fresh = (live_r == L'(1));
+    for (int path = 0; path < L; path++) begin
+      if ((open_r[path] != '0) || (pc_r[path] != '0)) fresh = 1'b0;
+      for (int row = 0; row < ROWS; row++) begin
+        if (rowptr_r[path][row] != path_t'(path)) fresh = 1'b0;
+      end
+    end
+  end
+
+  init_fresh_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_init |=> fresh);
+
   leaf_size_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       i_upd_valid |-> (i_upd_log2size <= LOG2_W'(MAX_FAST_LOG2)));

@@ -35,6 +35,7 @@ module cfec_jobq_cpl
     output logic                          o_stat_job,
     output logic                          o_stat_crc_fail,
     output logic                          o_stat_error,
+    output logic                          o_stat_retry_ok,
     output logic                          o_cpl_written,
     output logic                          o_job_err_event,
     output logic                          o_cpl_write_err_event,
@@ -207,6 +208,7 @@ module cfec_jobq_cpl
   logic                        stat_job_r;
   logic                        stat_crc_fail_r;
   logic                        stat_error_r;
+  logic                        stat_retry_ok_r;
   logic                        write_err_event_r;
   logic                        rec_stale_r;  // outstanding write went to a cleared ring
   logic                        rec_discard;
@@ -265,11 +267,13 @@ module cfec_jobq_cpl
       stat_job_r <= 1'b0;
       stat_crc_fail_r <= 1'b0;
       stat_error_r <= 1'b0;
+      stat_retry_ok_r <= 1'b0;
       write_err_event_r <= 1'b0;
     end else begin
       stat_job_r <= 1'b0;
       stat_crc_fail_r <= 1'b0;
       stat_error_r <= 1'b0;
+      stat_retry_ok_r <= 1'b0;
       write_err_event_r <= 1'b0;
 
       case (rec_state_r)
@@ -296,6 +300,7 @@ module cfec_jobq_cpl
             stat_job_r <= 1'b1;
             stat_crc_fail_r <= (rec_r.status == ST_CRC_FAIL);
             stat_error_r <= (rec_r.status != ST_OK) && (rec_r.status != ST_CRC_FAIL);
+            stat_retry_ok_r <= (rec_r.status == ST_OK) && (rec_r.attempt != '0);
           end
         end
         // A clear ends the halt as ERR_ACK does, and the retry then goes to slot 0 of the new ring
@@ -330,6 +335,7 @@ module cfec_jobq_cpl
   assign o_stat_job = stat_job_r;
   assign o_stat_crc_fail = stat_crc_fail_r;
   assign o_stat_error = stat_error_r;
+  assign o_stat_retry_ok = stat_retry_ok_r;
   assign o_cpl_written = stat_job_r;
   assign o_job_err_event = stat_error_r;
   assign o_cpl_write_err_event = write_err_event_r;
@@ -405,6 +411,10 @@ module cfec_jobq_cpl
 
   a_record_done_in_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) rec_done |-> rec_state_r == REC_WAIT);
+
+  a_attempt_on_decode_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+      i_record_valid && (i_record.rec.attempt != '0) |-> (i_record.rec.ring == RING_DEC));
 
   a_payres_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) pay_done |-> !payres_full);

@@ -301,7 +301,8 @@ module cfec_jobq_fetch
   logic                           chk_unsupported_r;
 
   // A blind descriptor holds the candidate count in word 1 [6:0], and the rest of that word is
-  // reserved. Its table is always read from memory, so both addresses are checked.
+  // reserved. Its table is always read from memory, so both addresses are checked. RETRIES belongs
+  // to decode descriptors, and its bits stay reserved in the other two rings.
   always_comb begin
     is_blind = (desc_ring_r == RING_BLIND);
     is_encode = (desc_ring_r == RING_ENC);
@@ -309,6 +310,9 @@ module cfec_jobq_fetch
     code = code_params(desc_r.w0.link, desc_r.w1.a, desc_r.w1.e);
     reserved_set = (desc_r.w1.rsvd0 != '0) || (desc_r.w1.rsvd1 != '0) ||
         (desc_r.w2.rsvd != '0) || (desc_r.w3 != '0);
+    if (is_blind || is_encode) begin
+      reserved_set = reserved_set || (desc_r.w1.retries != '0);
+    end
     if (is_blind) begin
       reserved_set = reserved_set || (desc_r.w1.e != '0) ||
           (desc_r.w1.a[A_W-1:CAND_COUNT_W] != '0);
@@ -330,7 +334,8 @@ module cfec_jobq_fetch
       param_bad = reserved_set || address_bad || (count == '0) ||
           (count > CAND_COUNT_W'(BLIND_CAND_MAX));
     end else begin
-      param_bad = reserved_set || address_bad || !code.valid;
+      param_bad = reserved_set || address_bad || !code.valid ||
+          (desc_r.w1.retries > RETRY_W'(RETRIES_MAX));
     end
 
     // The encoder runs both code blocks of a segmented job itself.
@@ -362,6 +367,9 @@ module cfec_jobq_fetch
         job_fields.stream_tag = desc_r.w0.stream_tag;
         job_fields.a = desc_r.w1.a;
         job_fields.e = desc_r.w1.e;
+      end
+      if (!is_blind && !is_encode) begin
+        job_fields.retries = desc_r.w1.retries;
       end
       if (is_encode) begin
         job_fields.rnti = {desc_r.w2.factor, desc_r.w2.rnti_mask};  // word 2 [15:0]
@@ -610,6 +618,15 @@ module cfec_jobq_fetch
 
   a_data_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_rd_data_valid |-> !tag_empty);
+
+  a_dec_retries_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+      o_dec_job_valid && (o_dec_job.status == ST_OK) |->
+      (o_dec_job.retries <= RETRY_W'(RETRIES_MAX)));
+
+  a_blind_no_retries :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+      o_blind_valid |-> (o_blind.job.retries == '0));
 
   a_last_on_second_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)

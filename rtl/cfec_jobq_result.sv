@@ -210,6 +210,7 @@ module cfec_jobq_result
       take_rec.ring = RING_DEC;
       take_rec.status = i_dec_res.status;
       take_rec.cycles = i_dec_res.cycles;
+      take_rec.attempt = i_dec_res.attempt;
       if (i_dec_res.status == ST_OK) begin
         take_rec.rnti_idx = i_dec_res.rnti_idx;
         take_rec.rnti_hit = i_dec_res.rnti_hit;
@@ -463,6 +464,10 @@ module cfec_jobq_result
 
   a_record_pop_when_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_record_pop |-> o_record_valid);
+
+  a_blind_first_attempt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+      p_take && take_blind |-> (i_dec_res.attempt == '0));
 
   a_dec_res_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)

@@ -99,13 +99,15 @@ module cfec_jobq_table
   logic                      head_whole;
   job_t                      cand_job;
 
-  // Downlink ranges only, because every candidate is a DCI.
+  // Downlink ranges only, because every candidate is a DCI. Entry word 2 has the layout of
+  // descriptor word 1, and its RETRIES bits are reserved here.
   always_comb begin
     entry = cand_t'(i_rd_data);
     entry_bad = (entry.w2.a < A_W'(A_MIN)) || (entry.w2.a > A_W'(A_MAX_DL)) ||
         (entry.w2.e == '0) || (entry.w2.e > E_W'(E_MAX)) ||
         ((E_W + 1)'(entry.w2.e) < (E_W + 1)'(entry.w2.a) + (E_W + 1)'(DL_CRC_BITS)) ||
-        (entry.w2.rsvd0 != '0) || (entry.w2.rsvd1 != '0) || (entry.w3 != '0) ||
+        (entry.w2.retries != '0) || (entry.w2.rsvd0 != '0) || (entry.w2.rsvd1 != '0) ||
+        (entry.w3 != '0) ||
         (entry.llr_addr[63:AXI_ADDR_W] != '0) || (entry.llr_addr[3:0] != '0);
   end
 
@@ -120,6 +122,7 @@ module cfec_jobq_table
     cand_job.cand_index = cand_r;
     cand_job.cand_last = head_whole || cand_last;
     cand_job.cand_entry = !head_whole;
+    cand_job.retries = '0;
     if (!head_whole) begin
       cand_job.a = entry.w2.a;
       cand_job.e = entry.w2.e;

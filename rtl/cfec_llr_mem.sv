@@ -67,6 +67,9 @@ module cfec_llr_mem
   count_t         count_nxt  [STAGES][     L];
 
   path_t          ptr_written[     L][STAGES];
+  path_t          ptr_upd    [     L][STAGES];
+  logic   [L-1:0] live_upd;
+  count_t         count_upd  [STAGES][     L];
 
   // A leaf update can meet the write of the leaf's own stage, which is applied first.
   always_comb begin
@@ -78,31 +81,28 @@ module cfec_llr_mem
         end
       end
     end
+  end
 
-    ptr_nxt  = ptr_written;
-    live_nxt = live_r;
-    if (i_init) begin
-      live_nxt = L'(1);
+  // pointer update
+  always_comb begin
+    ptr_upd  = ptr_written;
+    live_upd = live_r;
+    if (i_upd_valid) begin
+      live_upd = i_upd_live;
       for (int path = 0; path < L; path++) begin
         for (int stage = 0; stage < STAGES; stage++) begin
-          ptr_nxt[path][stage] = path_t'(path);
-        end
-      end
-    end else if (i_upd_valid) begin
-      live_nxt = i_upd_live;
-      for (int path = 0; path < L; path++) begin
-        for (int stage = 0; stage < STAGES; stage++) begin
-          ptr_nxt[path][stage] = ptr_written[i_upd_parent[path]][stage];
+          ptr_upd[path][stage] = ptr_written[i_upd_parent[path]][stage];
         end
       end
     end
 
+    // reference counts
     for (int stage = 0; stage < STAGES; stage++) begin
       for (int bank = 0; bank < L; bank++) begin
-        count_nxt[stage][bank] = '0;
+        count_upd[stage][bank] = '0;
         for (int path = 0; path < L; path++) begin
-          if (live_nxt[path] && (ptr_nxt[path][stage] == path_t'(bank))) begin
-            count_nxt[stage][bank] = count_nxt[stage][bank] + 1'b1;
+          if (live_upd[path] && (ptr_upd[path][stage] == path_t'(bank))) begin
+            count_upd[stage][bank] = count_upd[stage][bank] + 1'b1;
           end
         end
       end
@@ -126,6 +126,22 @@ module cfec_llr_mem
       live_r  <= live_nxt;
       ptr_r   <= ptr_nxt;
       count_r <= count_nxt;
+    end
+  end
+
+  // The counts of a start are constants, which keeps the start off the count adders.
+  always_comb begin
+    ptr_nxt   = ptr_upd;
+    live_nxt  = live_upd;
+    count_nxt = count_upd;
+    if (i_init) begin
+      live_nxt = L'(1);
+      for (int stage = 0; stage < STAGES; stage++) begin
+        for (int path = 0; path < L; path++) begin
+          ptr_nxt[path][stage]   = path_t'(path);
+          count_nxt[stage][path] = count_t'(path == 0);
+        end
+      end
     end
   end
 
@@ -323,6 +339,21 @@ module cfec_llr_mem
         (i_issue_valid && i_issue_src_macro && live_r[path]) |->
         (count_r[i_issue_stage][ptr_r[path][i_issue_stage]] != '0));
   end
+
+  // a start, also one after a stop in mid-decode, finds every path on its own bank
+  logic fresh;
+
+  always_comb begin
+    fresh = (live_r == L'(1));
+    for (int path = 0; path < L; path++) begin
+      for (int stage = 0; stage < STAGES; stage++) begin
+        if (ptr_r[path][stage] != path_t'(path)) fresh = 1'b0;
+      end
+    end
+  end
+
+  init_fresh_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_init |=> fresh);
 
   write_mask_live_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_wr_valid |-> (i_wr_mask == live_r));

@@ -27,10 +27,15 @@ module cfec_metric
     output logic                      o_sort_valid,
     output metric_t                   o_sort_metric    [2*L],
     output logic                      o_sort_cand_valid[2*L],
+    output logic                      o_sort_again,
     input  logic                      i_sort_valid,
     input  logic                      i_surv_valid     [  L],
     input  logic    [$clog2(2*L)-1:0] i_surv_cand      [  L],
     input  metric_t                   i_surv_metric    [  L],
+
+    // SHIFTED PRUNING
+    input logic           i_flip,  // the next fork step keeps the candidates ranked L and later
+    input logic [2*L-1:0] i_kept,  // candidates the first pass kept, invalid in the second
 
     // LEAF UPDATE
     output logic                       o_upd_valid,
@@ -51,15 +56,11 @@ module cfec_metric
   localparam int unsigned PATH_W = $clog2(L);
   localparam int unsigned LIST = L - 1;  // fork steps a path can still take
   localparam int unsigned NEXT = (LIST > 1) ? 1 : 0;  // list entry of the step after the head
-  localparam int unsigned PART_LANES = 16;
-  localparam int unsigned PARTS = LEAF_MAX / PART_LANES;
-  localparam int unsigned PART_W = LEAF_MAG_W + $clog2(PART_LANES);
   localparam int unsigned SUM_W = LEAF_MAG_W + LEAF_OFFSET_W;
 
   typedef logic [PATH_W-1:0] path_t;
   typedef logic [LEAF_MAG_W-1:0] magnitude_t;
   typedef logic [LEAF_OFFSET_W-1:0] offset_t;
-  typedef logic [PART_W-1:0] part_t;
   typedef logic [SUM_W-1:0] sum_t;
 
   typedef struct packed {
@@ -139,60 +140,19 @@ module cfec_metric
   // ---------------------------------------------------------------------------
   // LANE SUMS
   // ---------------------------------------------------------------------------
-  // Sixteen-lane partial sums are registered in the leaf cycle and finished in the next one.
-  part_t part_zero_nxt[L][PARTS];
-  part_t part_one_nxt [L][PARTS];
-  part_t part_zero_r  [L][PARTS];
-  part_t part_one_r   [L][PARTS];
-  sum_t  sum_zero     [L];
-  sum_t  sum_one      [L];
+  sum_t sum_zero[L];
+  sum_t sum_one [L];
 
-  always_comb begin
-    for (int path = 0; path < L; path++) begin
-      for (int part = 0; part < PARTS; part++) begin
-        part_t tree_zero[PART_LANES];
-        part_t tree_one [PART_LANES];
-        for (int lane = 0; lane < PART_LANES; lane++) begin
-          tree_zero[lane] = PART_W'(against_zero[path][part*PART_LANES+lane]);
-          tree_one[lane]  = PART_W'(against_one[path][part*PART_LANES+lane]);
-        end
-        for (int width = PART_LANES / 2; width >= 1; width = width / 2) begin
-          for (int i = 0; i < width; i++) begin
-            tree_zero[i] = tree_zero[2*i] + tree_zero[2*i+1];
-            tree_one[i]  = tree_one[2*i] + tree_one[2*i+1];
-          end
-        end
-        part_zero_nxt[path][part] = tree_zero[0];
-        part_one_nxt[path][part]  = tree_one[0];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (sum_leaf) begin
-      part_zero_r <= part_zero_nxt;
-      part_one_r  <= part_one_nxt;
-    end
-  end
-
-  always_comb begin
-    for (int path = 0; path < L; path++) begin
-      sum_t tree_zero[PARTS];
-      sum_t tree_one [PARTS];
-      for (int part = 0; part < PARTS; part++) begin
-        tree_zero[part] = SUM_W'(part_zero_r[path][part]);
-        tree_one[part]  = SUM_W'(part_one_r[path][part]);
-      end
-      for (int width = PARTS / 2; width >= 1; width = width / 2) begin
-        for (int i = 0; i < width; i++) begin
-          tree_zero[i] = tree_zero[2*i] + tree_zero[2*i+1];
-          tree_one[i]  = tree_one[2*i] + tree_one[2*i+1];
-        end
-      end
-      sum_zero[path] = tree_zero[0];
-      sum_one[path]  = tree_one[0];
-    end
-  end
+  cfec_metric_sum #(
+      .L(L)
+  ) u_sum (
+      .i_clk         (i_clk),
+      .i_load        (sum_leaf),
+      .i_against_zero(against_zero),
+      .i_against_one (against_one),
+      .o_sum_zero    (sum_zero),
+      .o_sum_one     (sum_one)
+  );
 
   // ---------------------------------------------------------------------------
   // LEAST-RELIABLE SEARCH
@@ -229,12 +189,14 @@ module cfec_metric
   logic                    order_wait_r;
   logic                    norm_pending_r;
   logic                    fork_wait_r;
+  logic                    flip_pass_r;  // first of the two sorter passes of a shifted step
   path_t                   forks_r;  // fork steps not yet sent to the sorter
   path_t                   full_forks;  // fork steps of the list rules
   path_t                   leaf_forks;
   logic                    sum_ready;
   logic                    order_ready;
   logic                    survivors;
+  logic                    repeat_pass;  // shifted step: the first pass back, the second goes out
   logic                    fork_launch;  // next step of a Rate-1 or SPC leaf
   logic                    sort_launch;
   logic                    leaf_done;
@@ -261,7 +223,8 @@ module cfec_metric
 
   assign sum_ready   = sum_wait_r;
   assign order_ready = order_wait_r && order_valid;
-  assign survivors   = fork_wait_r && i_sort_valid;
+  assign survivors   = fork_wait_r && i_sort_valid && !flip_pass_r;
+  assign repeat_pass = fork_wait_r && i_sort_valid && flip_pass_r;
   assign sort_launch = info_leaf || (sum_ready && (leaf_kind_r == LEAF_REP)) || fork_launch;
 
   always_comb begin
@@ -286,6 +249,7 @@ module cfec_metric
       order_wait_r   <= 1'b0;
       norm_pending_r <= 1'b0;
       fork_wait_r    <= 1'b0;
+      flip_pass_r    <= 1'b0;
       forks_r        <= '0;
     end else begin
       if (leaf_start) begin
@@ -305,7 +269,12 @@ module cfec_metric
       order_wait_r   <= order_leaf || (order_wait_r && !order_valid);
       norm_pending_r <= single_leaf || (sum_ready && (leaf_kind_r == LEAF_RATE0)) ||
                         (order_ready && (leaf_kind_r == LEAF_SPC));
-      fork_wait_r    <= sort_launch || (fork_wait_r && !i_sort_valid);
+      fork_wait_r    <= sort_launch || (fork_wait_r && !survivors);
+      if (sort_launch) begin
+        flip_pass_r <= i_flip;
+      end else if (repeat_pass) begin
+        flip_pass_r <= 1'b0;
+      end
     end
   end
 
@@ -575,14 +544,17 @@ module cfec_metric
   end
 
   logic    sort_valid_r;
+  logic    sort_again_r;
   metric_t sort_metric_r    [2*L];
   logic    sort_cand_valid_r[2*L];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sort_valid_r <= 1'b0;
+      sort_again_r <= 1'b0;
     end else begin
-      sort_valid_r <= sort_launch;
+      sort_valid_r <= sort_launch || repeat_pass;
+      sort_again_r <= repeat_pass;
     end
   end
 
@@ -595,10 +567,16 @@ module cfec_metric
         sort_cand_valid_r[2*path+1] <= cand_live[path];
       end
       swap_r <= cand_swap;
+    end else if (repeat_pass) begin
+      // The metrics stay, so the second pass ranks the same candidates less the kept ones.
+      for (int cand = 0; cand < 2 * L; cand++) begin
+        sort_cand_valid_r[cand] <= sort_cand_valid_r[cand] && !i_kept[cand];
+      end
     end
   end
 
   assign o_sort_valid      = sort_valid_r;
+  assign o_sort_again      = sort_again_r;
   assign o_sort_metric     = sort_metric_r;
   assign o_sort_cand_valid = sort_cand_valid_r;
 
@@ -642,7 +620,8 @@ module cfec_metric
     for (int path = 0; path < L; path++) begin
       live_at_zero[path] = live_r[path] && (metric_r[path] == '0);
     end
-    events = 3'(leaf_start) + 3'(survivors) + 3'(norm_pending_r) + 3'(order_ready) + 3'(sum_ready);
+    events = 3'(leaf_start) + 3'(survivors) + 3'(repeat_pass) + 3'(norm_pending_r) +
+             3'(order_ready) + 3'(sum_ready);
   end
 
   // best survivor first, so subtracting its metric never goes negative
@@ -691,6 +670,14 @@ module cfec_metric
 
   survivor_first_valid_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_sort_valid |-> i_surv_valid[0]);
+
+  // the second pass of a shifted step follows its first at once
+  repeat_not_launch_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) repeat_pass |-> !sort_launch);
+
+  repeat_once_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n || i_init)
+      repeat_pass |=> o_sort_valid && o_sort_again ##SORT_LAT survivors);
 
   one_event_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) events <= 3'd1);

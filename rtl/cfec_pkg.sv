@@ -85,6 +85,13 @@ package cfec_pkg;
   localparam int unsigned CTX_W = 2;
   localparam int unsigned DM_JOBS = 4;  // decision-memory code-block slots, two segmented jobs
   localparam int unsigned DM_ROW_W = 64;
+
+  // Retries after a failed decision
+  localparam int unsigned RETRIES_MAX = 8;  // largest RETRIES of a decode descriptor
+  localparam int unsigned RETRY_W = 4;  // RETRIES field and attempt number
+  localparam int unsigned FLIP_LIST = 8;  // entries of a code block's flip list
+  localparam int unsigned FLIP_CNT_W = $clog2(FLIP_LIST + 1);
+  localparam int unsigned FORK_STEP_W = LOG2_N_MAX + 1;  // fork steps of one decode, counted from 0
   localparam int unsigned DM_ROWS_PER_CB = N_MAX / DM_ROW_W;
   localparam int unsigned DM_RD_LAT = 2;  // decision-memory read latency
   localparam int unsigned CC_RD_LAT = 1;  // code-context read latency
@@ -168,8 +175,9 @@ package cfec_pkg;
   typedef struct packed {
     logic [1:0]     rsvd1;  // [31:30]
     logic [E_W-1:0] e;      // [29:16]
-    logic [4:0]     rsvd0;  // [15:11]
-    logic [A_W-1:0] a;      // [10:0]; number of candidates for blind search
+    logic [RETRY_W-1:0] retries;  // [15:12], decode jobs; reserved in blind search
+    logic               rsvd0;    // [11]
+    logic [A_W-1:0]     a;        // [10:0]; number of candidates for blind search
   } desc_w1_t;
 
   // Word 2: RNTI mask and scaling; encode descriptors carry the RNTI in [15:0]
@@ -200,7 +208,9 @@ package cfec_pkg;
   // COMPLETION RECORD, 16 bytes
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [24:0]           rsvd3;      // w3 [31:7]
+    logic [19:0]           rsvd3;      // w3 [31:12]
+    logic [RETRY_W-1:0]    attempt;    // w3 [11:8], attempt of the reported decision
+    logic                  rsvd3b;     // w3 [7]
     logic [6:0]            cand_pass;  // w3 [6:0], blind search
     logic [15:0]           cycles;     // w2 [31:16], decode cycles, saturating
     logic [15:0]           rnti;       // w2 [15:0], matched RNTI
@@ -240,6 +250,7 @@ package cfec_pkg;
     logic                    tail_en;
     tail_entry_t             tail;        // 0 without tail_en
     logic [7:0]              rnti_mask;
+    logic [RETRY_W-1:0]      retries;     // decode jobs, 0 to RETRIES_MAX
     logic [15:0]             rnti;        // encode jobs
     logic [SCALE_W-1:0]      factor;      // resolved: descriptor or default
     logic [SHIFT_W-1:0]      shift;
@@ -487,6 +498,8 @@ package cfec_pkg;
     logic                                 stat_crc_fail;
     logic                                 stat_stream_drop;
     logic                                 stat_error;
+    logic                                 stat_retry;        // a retry decode ended
+    logic                                 stat_retry_ok;     // a job completed OK on a retry
   } regs_hw_t;
 
   // ---------------------------------------------------------------------------
@@ -523,7 +536,15 @@ package cfec_pkg;
     logic [HALF_W-1:0]    half;
     logic [DM_SLOT_W-1:0] dm_slot;
     logic [LOG2_W-1:0]    log2n;
+    logic [RETRY_W-1:0]   attempt;    // 0 first attempt, r retry r
+    logic [FORK_STEP_W-1:0] flip_step;  // fork step decided by shifted pruning, retries only
   } dec_start_t;
+
+  // Flip list of a first attempt, sorted by gap with ties to the earlier step
+  typedef struct packed {
+    logic [FLIP_CNT_W-1:0]                  count;
+    logic [FLIP_LIST-1:0][FORK_STEP_W-1:0] step;
+  } flip_list_t;
 
   // Decision of one job; status other than ST_OK means an empty job
   typedef struct packed {
@@ -536,6 +557,7 @@ package cfec_pkg;
     logic [1:0]           decoded;     // code blocks that hold a decode capture
     logic [CTX_W-1:0]     ctx_second;  // second code block
     logic [DM_SLOT_W-1:0] dm_second;
+    logic [1:0]           retry_due;   // per code block: a failure sends the block back for a retry
   } dcs_start_t;
 
   // Result of one job, handed to write-back; the payload follows as beats
@@ -548,6 +570,7 @@ package cfec_pkg;
     logic [2:0]  path;
     metric_t     metric;
     logic [15:0] cycles;
+    logic [RETRY_W-1:0] attempt;
   } dec_result_t;
 
   // ---------------------------------------------------------------------------

@@ -85,6 +85,8 @@ module cfec_regs
     REG_STAT_CRC_FAIL,
     REG_STAT_STREAM_DROP,
     REG_STAT_ERRORS,
+    REG_STAT_RETRIES,
+    REG_STAT_RETRY_OK,
     REG_BASE_LO,
     REG_BASE_HI,
     REG_SIZE,
@@ -132,6 +134,8 @@ module cfec_regs
           8'h64:   target.kind = REG_STAT_CRC_FAIL;
           8'h68:   target.kind = REG_STAT_STREAM_DROP;
           8'h6C:   target.kind = REG_STAT_ERRORS;
+          8'h70:   target.kind = REG_STAT_RETRIES;
+          8'h74:   target.kind = REG_STAT_RETRY_OK;
           default: target.kind = REG_NONE;
         endcase
       end
@@ -457,6 +461,8 @@ module cfec_regs
   logic [31:0] stat_crc_fail_r;
   logic [31:0] stat_stream_drop_r;
   logic [31:0] stat_errors_r;
+  logic [31:0] stat_retries_r;
+  logic [31:0] stat_retry_ok_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -464,11 +470,15 @@ module cfec_regs
       stat_crc_fail_r <= '0;
       stat_stream_drop_r <= '0;
       stat_errors_r <= '0;
+      stat_retries_r <= '0;
+      stat_retry_ok_r <= '0;
     end else begin
       stat_jobs_r <= stat_jobs_r + 32'(i_hw.stat_job);
       stat_crc_fail_r <= stat_crc_fail_r + 32'(i_hw.stat_crc_fail);
       stat_stream_drop_r <= stat_stream_drop_r + 32'(i_hw.stat_stream_drop);
       stat_errors_r <= stat_errors_r + 32'(i_hw.stat_error);
+      stat_retries_r <= stat_retries_r + 32'(i_hw.stat_retry);
+      stat_retry_ok_r <= stat_retry_ok_r + 32'(i_hw.stat_retry_ok);
     end
   end
 
@@ -509,6 +519,8 @@ module cfec_regs
       REG_STAT_CRC_FAIL: read_value = stat_crc_fail_r;
       REG_STAT_STREAM_DROP: read_value = stat_stream_drop_r;
       REG_STAT_ERRORS: read_value = stat_errors_r;
+      REG_STAT_RETRIES: read_value = stat_retries_r;
+      REG_STAT_RETRY_OK: read_value = stat_retry_ok_r;
       REG_BASE_LO: read_value = {base_r[read_ring][27:0], 4'h0};
       REG_BASE_HI: read_value = {24'h0, base_r[read_ring][BASE_W-1:28]};
       REG_SIZE: read_value = {28'h0, log2_r[read_ring]};

@@ -14,6 +14,11 @@ module cfec_seq
     output logic              o_done_valid,
     output logic       [15:0] o_done_cycles,
 
+    // STOP
+    input  logic i_stop,         // held until o_stop_ack and lowered in the cycle after it
+    output logic o_stop_ack,
+    output logic o_stop_aborted,
+
     // CODE CONTEXT
     output logic  [      CTX_W-1:0] o_leaf_slot,
     output logic  [LEAF_ADDR_W-1:0] o_leaf_addr,
@@ -82,7 +87,8 @@ module cfec_seq
     ST_DRAIN   = 4'd6,
     ST_SETTLE  = 4'd7,
     ST_END     = 4'd8,
-    ST_DONE    = 4'd9
+    ST_DONE    = 4'd9,
+    ST_ABORT   = 4'd10
   } state_e;
 
   // ---------------------------------------------------------------------------
@@ -126,6 +132,11 @@ module cfec_seq
   logic                       upd_wait_r;
   logic                       counting_r;
   logic       [         15:0] cycles_r;
+  logic                       stop_r;
+  logic                       aborted_r;
+  logic                       take_stop;
+  logic                       abort_end;
+  logic                       idle_r;  // state_r is ST_IDLE
 
   // ---------------------------------------------------------------------------
   // STEP GEOMETRY
@@ -197,7 +208,7 @@ module cfec_seq
       buf_leaf_r      <= '0;
       buf_ctz_r       <= '0;
       buf_last_r      <= 1'b0;
-    end else if (accept) begin
+    end else if (accept || abort_end) begin
       fetch_addr_r    <= '0;
       fetch_pending_r <= 1'b0;
       fetch_done_r    <= 1'b0;
@@ -350,6 +361,13 @@ module cfec_seq
         state_nxt = ST_IDLE;
       end
 
+      // the leaf in flight updates, the last step writes its row, then the core is idle
+      ST_ABORT: begin
+        if (!upd_wait_r) begin
+          state_nxt = ST_IDLE;
+        end
+      end
+
       default: begin
         state_nxt = ST_IDLE;
       end
@@ -362,11 +380,49 @@ module cfec_seq
       row_nxt      = '0;
       comb_top_nxt = buf_ctz_r;
     end
+
+    if (take_stop) begin
+      state_nxt     = ST_ABORT;
+      issue_step    = 1'b0;
+      issue_combine = 1'b0;
+      issue_leaf    = 1'b0;
+      issue_load    = 1'b0;
+      load_leaf     = 1'b0;
+    end
   end
+
+  // ---------------------------------------------------------------------------
+  // STOP
+  // ---------------------------------------------------------------------------
+  // A running decode stops before its next issue and waits for the leaf in flight, so every
+  // stop lands between two leaves or two steps. A channel leaf follows its load at once, and
+  // the last leaf runs to the end capture. The next start initializes every path state.
+  assign take_stop = stop_r && !o_exec_load &&
+      ((state_r == ST_FETCH) || (state_r == ST_COMBINE) || (state_r == ST_STEP) ||
+       (state_r == ST_LOAD) || (state_r == ST_LEAF));
+  assign abort_end = (state_r == ST_ABORT) && !upd_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stop_r    <= 1'b0;
+      aborted_r <= 1'b0;
+    end else begin
+      stop_r <= i_stop && !o_stop_ack;
+      if (take_stop) begin
+        aborted_r <= 1'b1;
+      end else if (o_stop_ack) begin
+        aborted_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_stop_ack     = stop_r && (state_r == ST_IDLE);
+  assign o_stop_aborted = aborted_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r    <= ST_IDLE;
+      idle_r     <= 1'b1;
       stage_r    <= '0;
       g_r        <= 1'b0;
       row_r      <= '0;
@@ -376,6 +432,7 @@ module cfec_seq
       upd_wait_r <= 1'b0;
     end else begin
       state_r    <= state_nxt;
+      idle_r     <= (state_nxt == ST_IDLE);
       stage_r    <= stage_nxt;
       g_r        <= g_nxt;
       row_r      <= row_nxt;
@@ -447,7 +504,7 @@ module cfec_seq
     if (!i_rst_n) begin
       counting_r <= 1'b0;
       cycles_r   <= '0;
-    end else if (accept) begin
+    end else if (accept || abort_end) begin
       counting_r <= 1'b0;
       cycles_r   <= '0;
     end else begin
@@ -466,7 +523,8 @@ module cfec_seq
   // ---------------------------------------------------------------------------
   // OUTPUTS
   // ---------------------------------------------------------------------------
-  assign o_start_ready     = i_rst_n && (state_r == ST_IDLE);
+  // The start and stop ports meet in one gate, because the start fans out to every path state.
+  assign o_start_ready     = i_rst_n && idle_r && !i_stop;
   assign o_init            = accept;
   assign o_log2n           = log2n_r;
   assign o_dm_slot         = dm_slot_r;
@@ -524,9 +582,10 @@ module cfec_seq
 
   always_ff @(posedge i_clk) past_rst_n <= i_rst_n;
 
+  // a start held back by a stop may be replaced after the acknowledge
   start_hold_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
-      (i_start_valid && !o_start_ready) |=> i_start_valid && $stable(
+      (i_start_valid && !o_start_ready && !o_stop_ack) |=> i_start_valid && $stable(
       i_start
   ));
 
@@ -609,6 +668,48 @@ module cfec_seq
 
   done_pulse_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) o_done_valid |=> !o_done_valid);
+
+  // Stop bound
+  // From the cycle that raises i_stop to o_stop_ack are at most STOP_BOUND cycles.
+  localparam int unsigned STOP_BOUND = 64;
+
+  logic [7:0] stop_age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_stop || o_stop_ack) begin
+      stop_age_r <= '0;
+    end else if (stop_age_r != '1) begin
+      stop_age_r <= stop_age_r + 1'b1;
+    end
+  end
+
+  stop_bound_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+      i_stop |-> (stop_age_r <= 8'(STOP_BOUND)));
+
+  stop_when_idle_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) $rose(
+      i_stop
+  ) && (state_r == ST_IDLE) |=> o_stop_ack);
+
+  idle_flag_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) idle_r == (state_r == ST_IDLE));
+
+  stop_ack_pulse_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) o_stop_ack |=> !o_stop_ack);
+
+  // an abandoned decode gives no end capture
+  abort_no_end_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+      (state_r == ST_ABORT) |-> !o_end_valid && !o_done_valid && !accept);
+
+  abort_quiet_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+      (state_r == ST_ABORT) |-> !issue_step && !issue_combine && !issue_leaf && !issue_load && !fetch);
+
+  aborted_with_ack_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
+      o_stop_aborted |-> stop_r);
 `endif
 
 endmodule

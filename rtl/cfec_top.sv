@@ -81,7 +81,8 @@ module cfec_top
     4'(RING_LOG2_MAX),
     4'(LOG2_N_MAX),
     4'(L),
-    2'b00,
+    1'b0,
+    1'b1,  // retries
     1'b1,  // fast nodes
     1'b1,  // segmentation
     TAIL,  // tail mode
@@ -284,6 +285,7 @@ module cfec_top
       .o_stat_job           (hw.stat_job),
       .o_stat_crc_fail      (hw.stat_crc_fail),
       .o_stat_error         (hw.stat_error),
+      .o_stat_retry_ok      (hw.stat_retry_ok),
       .o_cpl_written        (cpl_written),
       .o_job_err_event      (job_err_event),
       .o_cpl_write_err_event(cpl_write_err_event),
@@ -430,6 +432,15 @@ module cfec_top
   logic [CTX_W-1:0] ctx_release;
   logic dm_release_valid;
   logic [DM_SLOT_W-1:0] dm_release;
+  logic dec_stop;
+  logic dec_stop_ack;
+  logic dec_stop_aborted;
+  logic end_valid;
+  logic [DM_SLOT_W-1:0] end_dm_slot;
+  logic [RETRY_W-1:0] end_attempt;
+  flip_list_t end_flip;
+  logic retry_valid;
+  logic retry_block;
 
   cfec_dec_ctl u_dec_ctl (
       .i_clk               (i_clk),
@@ -452,6 +463,13 @@ module cfec_top
       .o_dec_start         (dec_start),
       .i_dec_done_valid    (dec_done_valid),
       .i_dec_done_cycles   (dec_done_cycles),
+      .o_dec_stop          (dec_stop),
+      .i_dec_stop_ack      (dec_stop_ack),
+      .i_dec_stop_aborted  (dec_stop_aborted),
+      .i_end_valid         (end_valid),
+      .i_end_dm_slot       (end_dm_slot),
+      .i_end_attempt       (end_attempt),
+      .i_end_flip          (end_flip),
       .o_dcs_start_valid   (dcs_start_valid),
       .i_dcs_start_ready   (dcs_start_ready),
       .o_dcs_start         (dcs_start),
@@ -459,6 +477,8 @@ module cfec_top
       .i_ctx_release       (ctx_release),
       .i_dm_release_valid  (dm_release_valid),
       .i_dm_release        (dm_release),
+      .i_retry_valid       (retry_valid),
+      .i_retry_block       (retry_block),
       .o_busy              (dec_busy)
   );
 
@@ -553,8 +573,6 @@ module cfec_top
   // ---------------------------------------------------------------------------
   // DECODER CORE
   // ---------------------------------------------------------------------------
-  logic end_valid;
-  logic [DM_SLOT_W-1:0] end_dm_slot;
   metric_t end_metric[L];
   logic end_live[L];
   logic [15:0] end_cycles;
@@ -567,30 +585,35 @@ module cfec_top
       .L   (L),
       .TAIL(TAIL)
   ) u_dec_core (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_start_valid(dec_start_valid),
-      .o_start_ready(dec_start_ready),
-      .i_start      (dec_start),
-      .o_done_valid (dec_done_valid),
-      .o_done_cycles(dec_done_cycles),
-      .o_leaf_slot  (leaf_slot),
-      .o_leaf_addr  (leaf_addr),
-      .i_leaf       (leaf),
-      .i_leaf_count (leaf_count),
-      .i_sched_done (sched_done),
-      .o_ch_rd_half (ch_rd_half),
-      .o_ch_rd_grp  (ch_rd_grp),
-      .i_ch_rd_llr  (ch_rd_llr),
-      .o_end_valid  (end_valid),
-      .o_end_dm_slot(end_dm_slot),
-      .o_end_metric (end_metric),
-      .o_end_live   (end_live),
-      .o_end_cycles (end_cycles),
-      .i_dm_rd_slot (dm_rd_slot),
-      .i_dm_rd_path (dm_rd_path),
-      .i_dm_rd_row  (dm_rd_row),
-      .o_dm_rd_data (dm_rd_data)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start_valid (dec_start_valid),
+      .o_start_ready (dec_start_ready),
+      .i_start       (dec_start),
+      .o_done_valid  (dec_done_valid),
+      .o_done_cycles (dec_done_cycles),
+      .i_stop        (dec_stop),
+      .o_stop_ack    (dec_stop_ack),
+      .o_stop_aborted(dec_stop_aborted),
+      .o_leaf_slot   (leaf_slot),
+      .o_leaf_addr   (leaf_addr),
+      .i_leaf        (leaf),
+      .i_leaf_count  (leaf_count),
+      .i_sched_done  (sched_done),
+      .o_ch_rd_half  (ch_rd_half),
+      .o_ch_rd_grp   (ch_rd_grp),
+      .i_ch_rd_llr   (ch_rd_llr),
+      .o_end_valid   (end_valid),
+      .o_end_dm_slot (end_dm_slot),
+      .o_end_metric  (end_metric),
+      .o_end_live    (end_live),
+      .o_end_cycles  (end_cycles),
+      .o_end_attempt (end_attempt),
+      .o_end_flip    (end_flip),
+      .i_dm_rd_slot  (dm_rd_slot),
+      .i_dm_rd_path  (dm_rd_path),
+      .i_dm_rd_row   (dm_rd_row),
+      .o_dm_rd_data  (dm_rd_data)
   );
 
   // ---------------------------------------------------------------------------
@@ -619,6 +642,7 @@ module cfec_top
       .i_end_metric       (end_metric),
       .i_end_live         (end_live),
       .i_end_cycles       (end_cycles),
+      .i_end_attempt      (end_attempt),
       .o_dm_rd_slot       (dm_rd_slot),
       .o_dm_rd_path       (dm_rd_path),
       .o_dm_rd_row        (dm_rd_row),
@@ -638,7 +662,10 @@ module cfec_top
       .o_res              (dec_res),
       .o_pay_valid        (pay_valid),
       .i_pay_ready        (pay_ready),
-      .o_pay_data         (pay_data)
+      .o_pay_data         (pay_data),
+      .o_retry_valid      (retry_valid),
+      .o_retry_block      (retry_block),
+      .o_stat_retry       (hw.stat_retry)
   );
 
   // ---------------------------------------------------------------------------

@@ -15,10 +15,11 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 import fer
 from cfec_model.code import code_params, construct
-from cfec_model.decision import check_paths, select_path
 from cfec_model.decoder import FixedDecoder
+from cfec_model.job import CYCLES_MAX, schedule_cycles
 from cfec_model.ratematch import recover, scale_llrs
 from cfec_model.schedule import TAIL_WHOLE
+from cfec_model.timing import FLIP_EXTRA
 
 FER_TARGET = 1e-2
 GAP_LIMIT = 0.25
@@ -51,15 +52,16 @@ def chunk_frames(name, es_n0_db, count, seed, step):
 
 
 def rtl_chunk(job):
-    """Status, cycles and written payload of every frame of one chunk, decoded by the RTL."""
-    (harness, folder, name, es_n0_db, count, seed, step, tail) = job
+    """Status, cycles, attempt and written payload of every frame of one chunk, decoded by the
+    RTL, and its retry counters."""
+    (harness, folder, name, es_n0_db, count, seed, step, tail, retries) = job
     params, _, payloads, _, raw = chunk_frames(name, es_n0_db, count, seed, step)
     link, a, e = fer.TARGETS[name]
 
     with tempfile.NamedTemporaryFile(dir=folder, suffix=".llr") as handle:
         handle.write(raw.astype(np.int8).tobytes())
         handle.flush()
-        command = [harness, str(link), str(a), str(e), hex(fer.RNTI), handle.name]
+        command = [harness, str(link), str(a), str(e), hex(fer.RNTI), str(retries), handle.name]
         if tail is not None:
             t, s, forks = tail
             command += [str(t), str(forks), ",".join(map(str, s)) or "-"]
@@ -70,42 +72,49 @@ def rtl_chunk(job):
 
     status = np.full(count, -1, dtype=np.int64)
     cycles = np.zeros(count, dtype=np.int64)
+    attempt = np.zeros(count, dtype=np.int64)
     bits = np.zeros((count, a), dtype=np.int64)
+    counters = None
     for line in result.stdout.splitlines():
         words = line.split()
         if not words or words[0] == "cycles":
             continue
-        if len(words) != 8 or words[0] != "frame":
+        if words[0] == "stats" and len(words) == 5:
+            counters = (int(words[2]), int(words[4]))
+            continue
+        if len(words) != 10 or words[0] != "frame":
             raise RuntimeError("harness line not understood: %s" % line)
         frame = int(words[1])
         if status[frame] >= 0:
             raise RuntimeError("frame %d reported twice" % frame)
-        status[frame], cycles[frame] = int(words[3]), int(words[5])
-        written = np.frombuffer(bytes.fromhex(words[7]), dtype=np.uint8)
+        status[frame], cycles[frame], attempt[frame] = int(words[3]), int(words[5]), int(words[7])
+        written = np.frombuffer(bytes.fromhex(words[9]), dtype=np.uint8)
         bits[frame] = np.unpackbits(written, bitorder="little")[:a]
     if np.any(status < 0):
         raise RuntimeError("%d of %d frames have no record" % (np.sum(status < 0), count))
+    if retries and counters is None:
+        raise RuntimeError("harness gave no retry counters")
     errors = (status != STATUS_OK) | np.any(bits != payloads, axis=1)
-    return errors, status, bits, cycles
+    return errors, status, bits, cycles, attempt, counters
 
 
 def model_chunk(job):
-    """Pass flag and chosen payload of every frame of one chunk, from the fixed-point model."""
-    (name, es_n0_db, count, seed, step, tail) = job
+    """Pass flag, chosen payload, ATTEMPT and CYCLES of every frame of one chunk, from the
+    fixed-point model."""
+    (name, es_n0_db, count, seed, step, tail, retries) = job
     params, construction, payloads, _, raw = chunk_frames(name, es_n0_db, count, seed, step)
     channel = recover(scale_llrs(raw), params.n, params.mode, params.link)
     t, s, forks = tail if tail is not None else (0, (), 0)
     decoder = FixedDecoder(construction, PATHS, fast=True, tail_t=t, tail_s=s,
                            tail_rule=TAIL_WHOLE, fork_cap=forks, check=False)
-    result = decoder.decode(channel)
-
     table = [(fer.RNTI, True)] if params.link == fer.LINK_DL else None
-    passed, _, _, decoded = check_paths(construction, result["u"], table)
-    choice = select_path(passed, result["live"], result["metric"])
-    chosen = decoded[np.arange(count), np.maximum(choice, 0)].astype(np.int64)
-    found = choice >= 0
+    first_pass, chosen, _, attempt, _ = fer.retry_attempts(construction, decoder, channel,
+                                                           table, retries)
+    found = first_pass >= 0
     errors = ~found | np.any(chosen != payloads, axis=1)
-    return errors, found, chosen
+    base = schedule_cycles(decoder.schedule, params.log2n, PATHS)
+    cycles = np.minimum(base * (1 + attempt) + FLIP_EXTRA * attempt, CYCLES_MAX)
+    return errors, found, chosen, attempt, cycles
 
 
 def float_chunk(job):
@@ -119,16 +128,28 @@ def payload_text(bits):
 
 
 def disagreements(name, es_n0_db, seed_of, model, rtl, mode):
-    """Frames where the RTL's status or payload is not the model's decision."""
+    """Frames where the RTL's record is not the model's, and chunks whose retry counters
+    differ from the model's sums."""
     cases = []
-    for chunk, ((_, found, chosen), (_, status, bits, _)) in enumerate(zip(model, rtl)):
+    for chunk, (expected, observed) in enumerate(zip(model, rtl)):
+        (_, found, chosen, attempt, cycles) = expected
+        (_, status, bits, rtl_cycles, rtl_attempt, counters) = observed
         agree = np.where(found, (status == STATUS_OK) & np.all(bits == chosen, axis=1),
                          status == STATUS_CRC_FAIL)
+        agree &= (rtl_attempt == attempt) & (rtl_cycles == cycles)
+        where = "  %s %s Es/N0 %.2f dB seed %d chunk %d" % (name, mode, es_n0_db,
+                                                          seed_of[chunk], chunk)
         for frame in np.flatnonzero(~agree):
-            expected = "OK %s" % payload_text(chosen[frame]) if found[frame] else "CRC_FAIL"
+            text = "OK %s" % payload_text(chosen[frame]) if found[frame] else "CRC_FAIL"
             got = "status %d %s" % (status[frame], payload_text(bits[frame]))
-            cases.append("  %s %s Es/N0 %.2f dB seed %d chunk %d frame %d: model %s, RTL %s"
-                         % (name, mode, es_n0_db, seed_of[chunk], chunk, frame, expected, got))
+            cases.append("%s frame %d: model %s attempt %d cycles %d, RTL %s attempt %d "
+                         "cycles %d" % (where, frame, text, attempt[frame], cycles[frame], got,
+                                        rtl_attempt[frame], rtl_cycles[frame]))
+        if counters is not None:
+            expected_counters = (int(attempt.sum()), int(np.sum(found & (attempt > 0))))
+            if counters != expected_counters:
+                cases.append("%s: STAT_RETRIES, STAT_RETRY_OK %d, %d, model %d, %d"
+                             % ((where,) + counters + expected_counters))
     return cases
 
 
@@ -141,10 +162,10 @@ def measure_point(pool, options, name, es_n0_db, seed, tail):
 
     # The long RTL chunks go first, so the model chunks fill the end of the point
     rtl = {mode: [pool.submit(rtl_chunk, (options.harness, options.work, name, es_n0_db, count,
-                                          chunk_seed, options.step, entry))
+                                          chunk_seed, options.step, entry, options.retries))
                   for count, chunk_seed in chunks] for mode, entry in modes.items()}
     model = {mode: [pool.submit(model_chunk, (name, es_n0_db, count, chunk_seed, options.step,
-                                              entry))
+                                              entry, options.retries))
                     for count, chunk_seed in chunks] for mode, entry in modes.items()}
     floats = [pool.submit(float_chunk, (name, es_n0_db, count, chunk_seed))
               for count, chunk_seed in chunks]
@@ -164,8 +185,9 @@ def measure_point(pool, options, name, es_n0_db, seed, tail):
 def run_code(pool, options, name, tail):
     link, a, e = fer.TARGETS[name]
     t, s, forks = tail
-    report("%s: A=%d E=%d, %d frames per point, seed %d, LLR step %.2f, L=%d"
-           % (name.upper(), a, e, options.frames, options.seed, options.step, PATHS))
+    report("%s: A=%d E=%d, %d frames per point, seed %d, LLR step %.2f, L=%d, RETRIES %d"
+           % (name.upper(), a, e, options.frames, options.seed, options.step, PATHS,
+              options.retries))
     report("tail entry: T=%d FORKS=%d S=%s" % (t, forks, ",".join(map(str, s)) or "none"))
     report("%7s %7s | %7s %7s %7s | %7s %7s | %5s %5s | %6s %6s %6s"
            % ("Es/N0", "Eb/N0", "float", "fixed", "RTL", "fixed", "RTL", "b", "c",
@@ -208,22 +230,27 @@ def run_code(pool, options, name, tail):
     gap = at["rtl_off"] - at["float"]
     loss = at["rtl_on"] - at["rtl_off"]
     off_cycles, on_cycles = (np.concatenate(cycles[mode]).mean() for mode in ("off", "on"))
-    checks = {"gap": bool(np.isfinite(gap) and gap <= GAP_LIMIT),
-              "tail_loss": bool(np.isfinite(loss) and loss <= LOSS_LIMIT),
-              "match": not cases}
+    # the accuracy and tail-mode targets are judged with RETRIES at 0
+    if options.retries:
+        checks = {"retries%d_match" % options.retries: not cases}
+    else:
+        checks = {"gap": bool(np.isfinite(gap) and gap <= GAP_LIMIT),
+                  "tail_loss": bool(np.isfinite(loss) and loss <= LOSS_LIMIT),
+                  "match": not cases}
+    judged = {True: "PASS", False: "FAIL", None: "not judged with retries"}
     report("Es/N0 at FER 1e-2, tail off: float %.2f dB, fixed %.2f dB, RTL %.2f dB"
            % (at["float"], at["fixed_off"], at["rtl_off"]))
     report("Es/N0 at FER 1e-2, tail on: fixed %.2f dB, RTL %.2f dB"
            % (at["fixed_on"], at["rtl_on"]))
     report("RTL gap to float CA-SCL, tail off: %.2f dB (limit %.2f dB) %s"
-           % (round(gap, 2) + 0.0, GAP_LIMIT, "PASS" if checks["gap"] else "FAIL"))
+           % (round(gap, 2) + 0.0, GAP_LIMIT, judged[checks.get("gap")]))
     report("RTL tail-mode loss: %.2f dB (limit %.2f dB) %s"
-           % (round(loss, 2) + 0.0, LOSS_LIMIT, "PASS" if checks["tail_loss"] else "FAIL"))
+           % (round(loss, 2) + 0.0, LOSS_LIMIT, judged[checks.get("tail_loss")]))
     report("paired frames, all points: %d lost only in tail mode, %d lost only with tail off"
            % (sum(p[2] for p in paired), sum(p[3] for p in paired)))
     report("decode cycles: %.0f tail off, %.0f tail on (%.1f%% saving)"
            % (off_cycles, on_cycles, 100 * (1 - on_cycles / off_cycles)))
-    report("frames that differ from the model: %d of %d" % (len(cases), frames))
+    report("frames and counters that differ from the model: %d, of %d frames" % (len(cases), frames))
     for case in cases[:CASES_SHOWN]:
         report(case)
     if len(cases) > CASES_SHOWN:
@@ -272,6 +299,8 @@ def main():
     parser.add_argument("--tail", action="append", default=[],
                         help="name:T:FORKS:S1,S2 replaces that code's table entry")
     parser.add_argument("--progress", help="file that receives a copy of the report")
+    parser.add_argument("--retries", type=int, default=0, choices=range(9),
+                        help="RETRIES of every descriptor")
     parser.add_argument("--workers", type=int, default=3)
     options = parser.parse_args()
     options.first = {entry.split(":")[0]: float(entry.split(":")[1]) for entry in options.first}

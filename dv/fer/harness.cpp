@@ -18,6 +18,8 @@ constexpr uint32_t REG_CAP = 0x004;
 constexpr uint32_t REG_CTRL = 0x008;
 constexpr uint32_t REG_LLR_SCALE = 0x010;
 constexpr uint32_t REG_STAT_JOBS = 0x060;
+constexpr uint32_t REG_STAT_RETRIES = 0x070;
+constexpr uint32_t REG_STAT_RETRY_OK = 0x074;
 constexpr uint32_t REG_DEC_BASE_LO = 0x100;
 constexpr uint32_t REG_DEC_BASE_HI = 0x104;
 constexpr uint32_t REG_DEC_SIZE = 0x108;
@@ -36,6 +38,8 @@ constexpr uint32_t RNTI_MASK_ENTRY0 = 0x1;
 constexpr uint32_t ID_VALUE = 0xCFEC0100;
 constexpr uint32_t UNIT_SCALE = 0x001;  // FACTOR 1, SHIFT 0
 constexpr uint32_t CAP_TAIL = 0x8;
+constexpr uint32_t CAP_RETRY = 0x40;
+constexpr int RETRIES_MAX = 8;
 constexpr uint32_t DESC_TAIL_EN = 1u << 26;
 constexpr int TAIL_S_MAX = 8;
 
@@ -100,8 +104,8 @@ struct TailEntry {
 
 class Bench {
  public:
-  Bench(int link, int a, int e, int rnti, const TailEntry& tail)
-      : link_(link), a_(a), e_(e), rnti_(rnti), tail_(tail) {
+  Bench(int link, int a, int e, int rnti, int retries, const TailEntry& tail)
+      : link_(link), a_(a), e_(e), rnti_(rnti), retries_(retries), tail_(tail) {
     memory_.assign(MEMORY_BYTES, 0);
     top_ = std::make_unique<Vcfec_top>();
     idle_inputs();
@@ -128,6 +132,10 @@ class Bench {
     lite_write(REG_CPL_BASE_HI, 0);
     lite_write(REG_CPL_SIZE, CPL_LOG2);
     if (tail_.enabled) program_tail();
+    if (retries_ > 0) {
+      uint32_t cap = lite_read(REG_CAP);
+      if (!(cap & CAP_RETRY)) fatal("CAP reads " + hex(cap) + ", no retries in this build");
+    }
     lite_write(REG_CTRL, CTRL_DEC_EN | CTRL_CPL_EN);
   }
 
@@ -185,6 +193,7 @@ class Bench {
     if (jobs != static_cast<uint32_t>(frames))
       fatal("STAT_JOBS reads " + std::to_string(jobs) + " after " + std::to_string(frames) + " frames");
     std::printf("cycles %llu\n", static_cast<unsigned long long>(cycle_));
+    std::printf("stats retries %u retry_ok %u\n", lite_read(REG_STAT_RETRIES), lite_read(REG_STAT_RETRY_OK));
   }
 
  private:
@@ -217,7 +226,8 @@ class Bench {
     uint32_t word[8] = {};
     word[0] = (static_cast<uint32_t>(frame) & 0xFFFF) | (static_cast<uint32_t>(link_) << 25);
     if (tail_.enabled) word[0] |= DESC_TAIL_EN | (static_cast<uint32_t>(TAIL_ENTRY) << 28);
-    word[1] = (static_cast<uint32_t>(a_) & 0x7FF) | ((static_cast<uint32_t>(e_) & 0x3FFF) << 16);
+    word[1] = (static_cast<uint32_t>(a_) & 0x7FF) | ((static_cast<uint32_t>(retries_) & 0xF) << 12) |
+              ((static_cast<uint32_t>(e_) & 0x3FFF) << 16);
     word[2] = link_ == 0 ? RNTI_MASK_ENTRY0 : 0;
     word[4] = static_cast<uint32_t>(llr_address);
     word[5] = static_cast<uint32_t>(llr_address >> 32);
@@ -234,6 +244,7 @@ class Bench {
     int tag = word[0] & 0xFFFF;
     int status = word[1] & 0xFF;
     int cycles = word[2] >> 16;
+    int attempt = (word[3] >> 8) & 0xF;
     if (ring != 0 || index != slot || tag != (frame & 0xFFFF))
       fatal("record for frame " + std::to_string(frame) + " holds ring " + std::to_string(ring) +
             " index " + std::to_string(index) + " tag " + std::to_string(tag));
@@ -241,7 +252,8 @@ class Bench {
     std::string payload;
     uint64_t out_address = OUT_BUFFERS + OUT_STRIDE * slot;
     for (int i = 0; i < (a_ + 7) / 8; i++) payload += hex_byte(memory_[out_address + i]);
-    std::printf("frame %d status %d cycles %d payload %s\n", frame, status, cycles, payload.c_str());
+    std::printf("frame %d status %d cycles %d attempt %d payload %s\n", frame, status, cycles, attempt,
+                payload.c_str());
   }
 
   // AXI4-LITE MASTER
@@ -439,6 +451,7 @@ class Bench {
   int a_;
   int e_;
   int rnti_;
+  int retries_;
   TailEntry tail_;
   uint64_t cycle_ = 0;
   std::unique_ptr<Vcfec_top> top_;
@@ -473,15 +486,17 @@ class Bench {
 }  // namespace
 
 int main(int argc, char** argv) {
-  if (argc != 6 && argc != 9) fatal("usage: harness LINK A E RNTI FRAMES_FILE [T FORKS S0,S1,...|-]");
+  if (argc != 7 && argc != 10) fatal("usage: harness LINK A E RNTI RETRIES FRAMES_FILE [T FORKS S0,S1,...|-]");
   Verilated::commandArgs(argc, argv);
   int link = std::atoi(argv[1]);
   int a = std::atoi(argv[2]);
   int e = std::atoi(argv[3]);
   int rnti = static_cast<int>(std::strtol(argv[4], nullptr, 0));
+  int retries = std::atoi(argv[5]);
+  if (retries < 0 || retries > RETRIES_MAX) fatal("RETRIES " + std::to_string(retries) + " out of range");
 
-  FILE* file = std::fopen(argv[5], "rb");
-  if (!file) fatal(std::string("cannot open ") + argv[5]);
+  FILE* file = std::fopen(argv[6], "rb");
+  if (!file) fatal(std::string("cannot open ") + argv[6]);
   std::vector<int8_t> llrs;
   int8_t buffer[4096];
   size_t count;
@@ -491,11 +506,11 @@ int main(int argc, char** argv) {
     fatal("frame file size " + std::to_string(llrs.size()) + " is no multiple of E");
 
   TailEntry tail;
-  if (argc == 9) {
+  if (argc == 10) {
     tail.enabled = true;
-    tail.t = std::atoi(argv[6]);
-    tail.forks = std::atoi(argv[7]);
-    std::string list = argv[8];
+    tail.t = std::atoi(argv[7]);
+    tail.forks = std::atoi(argv[8]);
+    std::string list = argv[9];
     if (list != "-") {
       size_t start = 0;
       while (start <= list.size()) {
@@ -511,7 +526,7 @@ int main(int argc, char** argv) {
       if (index < 0 || index > 0x3FF) fatal("tail S index " + std::to_string(index) + " out of range");
   }
 
-  Bench bench(link, a, e, rnti, tail);
+  Bench bench(link, a, e, rnti, retries, tail);
   bench.reset();
   bench.setup();
   bench.run(llrs, static_cast<int>(llrs.size() / e));

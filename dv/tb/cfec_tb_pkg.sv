@@ -20,6 +20,8 @@ package cfec_tb_pkg;
   localparam int REG_STAT_CRC_FAIL = 'h064;
   localparam int REG_STAT_STREAM_DROP = 'h068;
   localparam int REG_STAT_ERRORS = 'h06C;
+  localparam int REG_STAT_RETRIES = 'h070;
+  localparam int REG_STAT_RETRY_OK = 'h074;
   localparam int REG_RING_BASE = 'h100;  // decode, blind, encode, completion at 0x20 steps
   localparam int REG_RING_STEP = 'h020;
   localparam int RING_BASE_LO = 'h0;
@@ -128,6 +130,7 @@ package cfec_tb_pkg;
     int                factor;
     int                shift;
     int                stream_tag;
+    int                retries;          // RETRIES of word 1, reserved outside decode jobs
     byte unsigned      llr[$];
     string             fault_kind[$];
     int                fault_arg[$];

@@ -125,7 +125,7 @@ static void software_main(void) {
   expect("ID magic", CFEC_ID, CFEC_ID_MAGIC_MASK, CFEC_FIELD(CFEC_ID_MAGIC, CFEC_ID_MAGIC));
   cap = reg_read(CFEC_CAP);
   if (!(cap & CFEC_CAP_DECODER) || !(cap & CFEC_CAP_BLIND) || !(cap & CFEC_CAP_SEGMENTATION) ||
-      !(cap & CFEC_CAP_FAST_NODES) || !(cap & CFEC_CAP_TAIL) != !build_tail ||
+      !(cap & CFEC_CAP_FAST_NODES) || !(cap & CFEC_CAP_RETRY) || !(cap & CFEC_CAP_TAIL) != !build_tail ||
       !(cap & CFEC_CAP_ENCODER) != !build_encoder ||
       CFEC_GET(CFEC_CAP_L, cap) != (uint32_t)build_l || CFEC_GET(CFEC_CAP_LOG2_N, cap) != 10 ||
       CFEC_GET(CFEC_CAP_LOG2_RING, cap) != CFEC_RING_SIZE_MAX) {
@@ -144,6 +144,8 @@ static void software_main(void) {
   expect("STAT_CRC_FAIL", CFEC_STAT_CRC_FAIL, 0xFFFFFFFFu, 0);
   expect("STAT_STREAM_DROP", CFEC_STAT_STREAM_DROP, 0xFFFFFFFFu, 0);
   expect("STAT_ERRORS", CFEC_STAT_ERRORS, 0xFFFFFFFFu, 0);
+  expect("STAT_RETRIES", CFEC_STAT_RETRIES, 0xFFFFFFFFu, 0);
+  expect("STAT_RETRY_OK", CFEC_STAT_RETRY_OK, 0xFFFFFFFFu, 0);
   for (ring = 0; ring < CFEC_RING_COUNT; ring++) {
     expect("SIZE", CFEC_RING_REG(ring, CFEC_RING_SIZE), 0xFFFFFFFFu, 0);
     expect("PROD", CFEC_RING_REG(ring, CFEC_RING_PROD), 0xFFFFFFFFu, 0);
@@ -184,7 +186,8 @@ static void software_main(void) {
   reg_write(CFEC_CTRL, 0);
   if (CFEC_FIELD(CFEC_DESC_E, 432) != (432u << 16) || CFEC_GET(CFEC_CPL_METRIC, 0x03FF0000u) != 1023u ||
       CFEC_FIELD(CFEC_DESC_TAIL_IDX, 15) != 0xF0000000u || CFEC_FIELD(CFEC_TAIL_FORKS, 15) != 0xF000u ||
-      CFEC_TAIL_S67(1) != 0x330u) {
+      CFEC_TAIL_S67(1) != 0x330u || CFEC_FIELD(CFEC_DESC_RETRIES, CFEC_DESC_RETRIES_MAX) != 0x8000u ||
+      CFEC_GET(CFEC_CPL_ATTEMPT, 0x00000F00u) != 15u) {
     printf("software: field macros inconsistent\n");
     failures++;
   }
@@ -193,7 +196,7 @@ static void software_main(void) {
   expect_slverr(0x018);
   expect_slverr(0x034);
   expect_slverr(0x054);
-  expect_slverr(0x070);
+  expect_slverr(0x078);
   expect_slverr(0x114);
   expect_slverr(0x174);
   expect_slverr(0x220);

@@ -262,9 +262,20 @@ module cfec_decmem_formal
   end
 
   // ---------------------------------------------------------------------------
+  // RESTART
+  // ---------------------------------------------------------------------------
+  // An init may follow a stop in mid-decode, which leaves its slot without a capture.
+  logic restarted_r;
+
+  always_ff @(posedge i_clk) begin
+    restarted_r <= i_rst_n && i_init;
+  end
+
+  // ---------------------------------------------------------------------------
   // PROPERTY TERMS
   // ---------------------------------------------------------------------------
   logic         live_ok;
+  logic         fresh_ok;
   logic [L-1:0] write_owned;
   logic [L-1:0] line_ok;
   logic         read_ok;
@@ -288,6 +299,15 @@ module cfec_decmem_formal
       end
     end
 
+    // one live path, open rows and PC registers clear, every row on the path's own bank
+    fresh_ok = (u_dm.live_r == L'(1)) && !u_dm.write_r;
+    for (int path = 0; path < L; path++) begin
+      if ((u_dm.open_r[path] != '0) || (u_dm.pc_r[path] != '0)) fresh_ok = 1'b0;
+      for (int row = 0; row < ROWS; row++) begin
+        if (u_dm.rowptr_r[path][row] != path_t'(path)) fresh_ok = 1'b0;
+      end
+    end
+
     read_ok = !captured_r || !end_known_r ||
         (store_r[u_dm.rd_bank][rd_slot_r][rd_row_r[$clog2(USED_ROWS)-1:0]] == end_token_r);
   end
@@ -308,6 +328,9 @@ module cfec_decmem_formal
   // A captured row reads back from the bank its path's line wrote.
   read_own_row_a :
   assert property (@(posedge i_clk) !checking || read_ok);
+
+  restart_fresh_a :
+  assert property (@(posedge i_clk) !checking || !restarted_r || fresh_ok);
 
   // After the capture nothing is written, so the captured rows stay.
   ended_quiet_a :

@@ -192,10 +192,31 @@ module cfec_llr_mem_formal
   end
 
   // ---------------------------------------------------------------------------
+  // RESTART
+  // ---------------------------------------------------------------------------
+  // An init may follow a stop in mid-decode, with paths forked and banks shared.
+  logic restarted_r;
+  logic shared_any;  // a live path names another path's bank at some stage
+
+  always_ff @(posedge i_clk) begin
+    restarted_r <= i_rst_n && i_init;
+  end
+
+  always_comb begin
+    shared_any = 1'b0;
+    for (int path = 0; path < L; path++) begin
+      for (int stage = 0; stage < STAGES; stage++) begin
+        if (live_r[path] && (u_mem.ptr_r[path][stage] != path_t'(path))) shared_any = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // PROPERTY TERMS
   // ---------------------------------------------------------------------------
   logic         live_ok;
   logic         counts_ok;
+  logic         fresh_ok;
   logic [L-1:0] write_owned;
   logic [L-1:0] read_ok;
 
@@ -213,6 +234,15 @@ module cfec_llr_mem_formal
           end
         end
         if (u_mem.count_r[stage][bank] != holders) counts_ok = 1'b0;
+      end
+    end
+
+    // one live path in slot 0, every path on its own bank
+    fresh_ok = (u_mem.live_r == L'(1));
+    for (int stage = 0; stage < STAGES; stage++) begin
+      for (int path = 0; path < L; path++) begin
+        if (u_mem.ptr_r[path][stage] != path_t'(path)) fresh_ok = 1'b0;
+        if (u_mem.count_r[stage][path] != count_t'(path == 0)) fresh_ok = 1'b0;
       end
     end
 
@@ -259,6 +289,9 @@ module cfec_llr_mem_formal
 
   write_owned_a :
   assert property (@(posedge i_clk) !checking || (&write_owned));
+
+  restart_fresh_a :
+  assert property (@(posedge i_clk) !checking || !restarted_r || fresh_ok);
 
   // Every live path reads back the LLRs its own line of paths wrote.
   read_own_llrs_a :

@@ -71,7 +71,7 @@ module tb
 
   function automatic void build_register_table();
     int unsigned cap_mask = 32'hFFFF_FFFF;
-    int unsigned cap_value = 32'h33 | (int'(ENCODER) << 2) | (int'(TAIL) << 3) | (L << 8) | (10 << 12) | (12 << 16);
+    int unsigned cap_value = 32'h73 | (int'(ENCODER) << 2) | (int'(TAIL) << 3) | (L << 8) | (10 << 12) | (12 << 16);
     string ring_names[4] = '{"DEC", "BLIND", "ENC", "CPL"};
     registers.delete();
     add_register(REG_ID, 0, 32'hCFEC_0100, 32'hFFFF_FFFF, "ID");
@@ -90,6 +90,8 @@ module tb
     add_register(REG_STAT_CRC_FAIL, 0, 0, 32'hFFFF_FFFF, "STAT_CRC_FAIL");
     add_register(REG_STAT_STREAM_DROP, 0, 0, 32'hFFFF_FFFF, "STAT_STREAM_DROP");
     add_register(REG_STAT_ERRORS, 0, 0, 32'hFFFF_FFFF, "STAT_ERRORS");
+    add_register(REG_STAT_RETRIES, 0, 0, 32'hFFFF_FFFF, "STAT_RETRIES");
+    add_register(REG_STAT_RETRY_OK, 0, 0, 32'hFFFF_FFFF, "STAT_RETRY_OK");
     for (int r = 0; r < 4; r++) begin
       add_register(ring_register(r, RING_BASE_LO), 32'hFFFF_FFF0, 0, 32'hFFFF_FFFF, {ring_names[r], "_BASE_LO"});
       add_register(ring_register(r, RING_BASE_HI), 32'hFF, 0, 32'hFFFF_FFFF, {ring_names[r], "_BASE_HI"});
@@ -116,10 +118,19 @@ module tb
     return 0;
   endfunction
 
-  task automatic check_reset_values(string when);
-    foreach (registers[i])
+  function automatic bit case_has_retries();
+    foreach (harness.jobs[i]) if (harness.jobs[i].retries != 0) return 1;
+    return 0;
+  endfunction
+
+  // A reset in mid-traffic reads the retry counters only in a case with retries, so that every
+  // other case keeps its bus traffic and cycle counts.
+  task automatic check_reset_values(string when, bit retry_counters = 1);
+    foreach (registers[i]) begin
+      if (!retry_counters && (registers[i].offset inside {REG_STAT_RETRIES, REG_STAT_RETRY_OK})) continue;
       harness.reg_expect(registers[i].offset, registers[i].reset_mask, registers[i].reset,
                          {registers[i].name, " reset value ", when});
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -424,7 +435,7 @@ module tb
     beats_before = harness.stream.beats_sent;
     reads_before = harness.memory.read_log.size();
     writes_before = harness.memory.write_log.size();
-    check_reset_values("after a reset in mid-traffic");
+    check_reset_values("after a reset in mid-traffic", case_has_retries());
     repeat (500) @(posedge harness.clk);
     check(harness.memory.read_log.size() == reads_before && harness.memory.write_log.size() == writes_before,
           $sformatf("%0d reads and %0d writes issued after reset with every ring disabled",
@@ -870,7 +881,7 @@ module tb
                          REG_STAT_ERRORS, ring_register(RING_DECODE, RING_CONS),
                          ring_register(RING_BLIND_SEARCH, RING_CONS), ring_register(RING_ENCODE, RING_CONS),
                          ring_register(RING_COMPLETION, RING_PROD)};
-    int unmapped[$] = '{'h018, 'h034, 'h058, 'h070, 'h114, 'h134, 'h154, 'h174, 'h180, 'h220, 'h2FC, 'h314, 'h500, 'hFFC};
+    int unmapped[$] = '{'h018, 'h034, 'h058, 'h078, 'h114, 'h134, 'h154, 'h174, 'h180, 'h220, 'h2FC, 'h314, 'h500, 'hFFC};
 
     while (!software_done) begin
       int operation = $urandom_range(error_ack ? 11 : 10, 0);

@@ -80,9 +80,12 @@ module tb
     int unsigned rnti;
     int unsigned rnti_idx;
     int unsigned cycles;
+    int unsigned retries;  // RETRIES of a decode descriptor
+    int unsigned attempt;  // attempt of the reported decision
     logic [7:0] payload[];
     logic [127:0] garbage;
     bit write_fault;
+    bit entry_retries;  // table entry with RETRIES bits set
 
     function bit loads();
       return status == ST_OK;
@@ -134,6 +137,7 @@ module tb
   logic [7:0] cfg_factor;
   logic [3:0] cfg_shift;
   int unsigned desc_number = 0;
+  int unsigned retries_next = 0;  // RETRIES values 1 to 8 in turn
 
   function automatic void fill_result(work_plan w);
     w.crc_fail = ($urandom_range(0, 99) < 25);
@@ -147,10 +151,12 @@ module tb
     w.garbage = {$urandom, $urandom, $urandom, $urandom};
   endfunction
 
-  function automatic desc_plan make_decode(bit force_ok);
+  // RETRIES of -1 draws the field at random.
+  function automatic desc_plan make_decode(bit force_ok, int retries = -1);
     desc_plan d;
     work_plan w;
     int unsigned pick;
+    int unsigned retries_pick;
     d = new();
     w = new();
     d.ring = RING_DEC;
@@ -183,9 +189,27 @@ module tb
       w.write_fault = 1'b1;
     end
     fill_result(w);
+
+    // RETRIES above 8 is out of range
+    retries_pick = $urandom_range(0, 99);
+    if (retries >= 0) begin
+      w.retries = retries;
+    end else if (w.status == ST_OK) begin
+      if (retries_pick < 10) w.retries = $urandom_range(9, 15);
+      else if (retries_pick < 50) w.retries = 1 + (retries_next++ % 8);
+    end
+    if ((w.status == ST_OK) && (w.retries > 8)) w.status = ST_PARAM_ERR;
+    if (w.decoded()) w.attempt = $urandom_range(0, w.retries);
+
+    // A chosen RETRIES reports its last attempt, passed for even values and failed for odd ones
+    if ((retries >= 0) && w.decoded()) begin
+      w.attempt  = w.retries;
+      w.crc_fail = w.retries[0];
+    end
+
     d.word = '{default: 0};
     d.word[0] = {4'h0, w.scale_ovr, 1'b0, 1'b0, 1'b0, 8'h0, 16'(d.tag)};
-    d.word[1] = {2'b00, 14'(w.e), 5'b0, 11'(w.a)};
+    d.word[1] = {2'b00, 14'(w.e), 4'(w.retries), 1'b0, 11'(w.a)};
     d.word[2] = {12'b0, w.shift, w.factor, 8'hFF};
     d.word[4] = w.in_addr[31:0];
     d.word[5] = 32'(w.in_addr[39:32]);
@@ -200,7 +224,7 @@ module tb
 
   // Candidate table entry and its expected outcome
   function automatic work_plan make_candidate(desc_plan d, int unsigned cand, bit force_ok,
-                                              int fixed_a, int fixed_e,
+                                              int fixed_a, int fixed_e, int unsigned entry_retries,
                                               output logic [31:0] entry[4]);
     work_plan w;
     int unsigned pick;
@@ -234,6 +258,13 @@ module tb
     else if (pick < 12) llr[$urandom_range(0, 3)] = 1'b1;
     else if (pick < 20) w.load_status = ST_LLR_READ_ERR;
     if (pick < 12) w.status = ST_PARAM_ERR;
+
+    // Word 2 of an entry has the layout of descriptor word 1, with RETRIES reserved
+    if (entry_retries != 0) begin
+      entry[2] = entry[2] | (32'(entry_retries) << 12);
+      w.status = ST_PARAM_ERR;
+      w.entry_retries = 1'b1;
+    end
     entry[0] = llr[31:0];
     entry[1] = llr[63:32];
     entry[2] = entry[2] | {2'b00, 14'(w.e), 5'b0, 11'(w.a)};
@@ -243,7 +274,8 @@ module tb
     return w;
   endfunction
 
-  function automatic desc_plan make_blind(int kind, int unsigned count, int fixed_a, int fixed_e);
+  function automatic desc_plan make_blind(int kind, int unsigned count, int fixed_a, int fixed_e,
+                                          int unsigned retries = 0);
     desc_plan d;
     int unsigned pick;
     bit tail_en;
@@ -267,8 +299,13 @@ module tb
     tail_en = 1'b0;
     d.desc_status = ST_OK;
 
-    // kind 0 is random, 1 has no fault anywhere, 2 is in tail mode
+    // kind 0 is random, 1 has no fault anywhere, 2 is in tail mode, 3 sets RETRIES in word 1,
+    // and 4 sets RETRIES in the table entries
     pick = (kind == 0) ? $urandom_range(0, 99) : ((kind == 2) ? 14 : 99);
+    if (kind == 3) begin
+      w1 = w1 | (32'(retries) << 12);
+      d.desc_status = ST_PARAM_ERR;
+    end
     if (pick < 6) begin
       d.desc_fault = 1'b1;
       d.fault_beat = $urandom_range(0, 1);
@@ -327,7 +364,8 @@ module tb
       for (int unsigned cand = 0; cand < count; cand++) begin
         logic [31:0] entry[4];
         work_plan w;
-        w = make_candidate(d, cand, kind != 0, fixed_a, fixed_e, entry);
+        w = make_candidate(d, cand, kind != 0, fixed_a, fixed_e,
+                           (kind == 4) ? 1 + (cand + retries) % 15 : 0, entry);
         w.scale_ovr = d.word[0][27];
         w.factor = d.word[2][15:8];
         w.shift = d.word[2][19:16];
@@ -358,7 +396,10 @@ module tb
       work_plan w;
       w = d.work[0];
       record.status = w.result();
-      if (w.decoded()) record.cycles = 16'(w.cycles);
+      if (w.decoded()) begin
+        record.cycles  = 16'(w.cycles);
+        record.attempt = 4'(w.attempt);
+      end
       if ((record.status == ST_OK) && w.write_fault) record.status = ST_WRITE_ERR;
       if (record.status == ST_OK) begin
         record.rnti_idx = 3'(w.rnti_idx);
@@ -465,6 +506,8 @@ module tb
   dec_start_t dec_start;
   logic dec_done_valid;
   logic [15:0] dec_done_cycles;
+  logic end_valid;
+  logic [DM_SLOT_W-1:0] end_dm_slot;
   logic dcs_start_valid;
   logic dcs_start_ready;
   dcs_start_t dcs_start;
@@ -551,6 +594,8 @@ module tb
       .i_pay_data           (pay_data)
   );
 
+  // The behavioural core ends every decode with a first-attempt capture and an empty flip list,
+  // and the decision model asks for no retry. ATTEMPT comes from the decision model's result.
   cfec_dec_ctl u_dec_ctl (
       .i_clk               (clk),
       .i_rst_n             (rst_n),
@@ -572,6 +617,13 @@ module tb
       .o_dec_start         (dec_start),
       .i_dec_done_valid    (dec_done_valid),
       .i_dec_done_cycles   (dec_done_cycles),
+      .o_dec_stop          (),
+      .i_dec_stop_ack      (1'b0),
+      .i_dec_stop_aborted  (1'b0),
+      .i_end_valid         (end_valid),
+      .i_end_dm_slot       (end_dm_slot),
+      .i_end_attempt       ('0),
+      .i_end_flip          ('0),
       .o_dcs_start_valid   (dcs_start_valid),
       .i_dcs_start_ready   (dcs_start_ready),
       .o_dcs_start         (dcs_start),
@@ -579,6 +631,8 @@ module tb
       .i_ctx_release       (ctx_release),
       .i_dm_release_valid  (dm_release_valid),
       .i_dm_release        (dm_release),
+      .i_retry_valid       (1'b0),
+      .i_retry_block       (1'b0),
       .o_busy              (dec_busy)
   );
 
@@ -644,6 +698,11 @@ module tb
   int unsigned status_seen[16];
   int unsigned blind_status_seen[16];
   int unsigned entries_checked = 0;
+  int unsigned decode_retries_rejected = 0;
+  int unsigned blind_retries_rejected = 0;
+  int unsigned entry_retries_rejected = 0;
+  int unsigned attempt_ok = 0;  // decode records with ATTEMPT above 0
+  int unsigned attempt_crc_fail = 0;
 
   task automatic check_entries(desc_plan d);
     foreach (d.work[i]) begin
@@ -693,6 +752,21 @@ module tb
       fail($sformatf("ring %0d record %h, expected %h", record.ring, record, want));
     end
     status_seen[want.status[3:0]]++;
+    if ((d.ring == RING_DEC) && (d.work[0].retries > 8) && (want.status == ST_PARAM_ERR)) begin
+      decode_retries_rejected++;
+    end
+    if ((d.ring == RING_DEC) && (want.attempt != 0)) begin
+      if (want.status == ST_OK) attempt_ok++;
+      if (want.status == ST_CRC_FAIL) attempt_crc_fail++;
+    end
+    if ((d.ring == RING_BLIND) && (d.word[1][15:12] != 0) && (want.status == ST_PARAM_ERR)) begin
+      blind_retries_rejected++;
+    end
+    if ((d.ring == RING_BLIND) && (d.desc_status == ST_OK)) begin
+      foreach (d.work[i]) begin
+        if (d.work[i].entry_retries && (d.work[i].result() == ST_PARAM_ERR)) entry_retries_rejected++;
+      end
+    end
     if (d.ring == RING_BLIND) begin
       if (d.desc_status == ST_OK) begin
         foreach (d.work[i]) blind_status_seen[d.work[i].result()]++;
@@ -856,6 +930,7 @@ module tb
   bit offer_open = 1'b0;
   int unsigned contested = 0;
   int unsigned dispatched_blind = 0;
+  int unsigned retries_dispatched[16];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -896,6 +971,17 @@ module tb
                                         dec_job.cand_entry != w.entry))) begin
             fail($sformatf("ring %0d job %p, expected tag %0h cand %0d status %0h", dec_job.ring,
                            dec_job, w.tag, w.cand, w.status));
+          end
+          if ((d.ring == RING_BLIND) && (dec_job.retries != '0)) begin
+            fail($sformatf("tag %0h cand %0d dispatched with RETRIES %0d", w.tag, w.cand,
+                           dec_job.retries));
+          end
+          if ((d.ring == RING_DEC) && (w.status == ST_OK)) begin
+            if (32'(dec_job.retries) != w.retries) begin
+              fail($sformatf("tag %0h RETRIES %0d, expected %0d", w.tag, dec_job.retries,
+                             w.retries));
+            end
+            retries_dispatched[w.retries]++;
           end
           if (w.status == ST_OK) begin
             if (32'(dec_job.a) != w.a || 32'(dec_job.e) != w.e || dec_job.in_addr != w.in_addr ||
@@ -1285,6 +1371,7 @@ module tb
   // ---------------------------------------------------------------------------
   bit core_busy = 0;
   int unsigned core_wait = 0;
+  logic [DM_SLOT_W-1:0] core_dm;
   longint start_at[$];
   longint done_at[$];
   work_plan started[$];
@@ -1294,9 +1381,12 @@ module tb
       dec_start_ready <= 1'b0;
       dec_done_valid  <= 1'b0;
       dec_done_cycles <= '0;
+      end_valid <= 1'b0;
+      end_dm_slot <= '0;
       core_busy = 0;
     end else begin
       dec_done_valid <= 1'b0;
+      end_valid <= 1'b0;
       if (dec_start_valid && dec_start_ready) begin
         if (decode_expect.size() == 0) begin
           fail("decode without a job");
@@ -1305,9 +1395,15 @@ module tb
           start_at.push_back(cycle);
         end
         core_busy = 1;
+        core_dm = dec_start.dm_slot;
         core_wait = nominal ? NOMINAL_DECODE - 1 : $urandom_range(10, 400);
       end else if (core_busy && core_wait != 0) begin
+        // The end capture comes in the cycle before the done
         core_wait--;
+        if (core_wait == 0) begin
+          end_valid <= 1'b1;
+          end_dm_slot <= core_dm;
+        end
       end else if (core_busy) begin
         core_busy = 0;
         dec_done_valid  <= 1'b1;
@@ -1402,6 +1498,7 @@ module tb
             if (dcs_plan != null && dcs_cur.status == ST_OK) begin
               dec_res.status <= dcs_plan.crc_fail ? ST_CRC_FAIL : ST_OK;
               dec_res.cycles <= 16'(dcs_plan.cycles);
+              dec_res.attempt <= 4'(dcs_plan.attempt);
               // Present even for a failed CRC, where neither record nor entry may carry them
               dec_res.rnti_hit <= 1'b1;
               dec_res.rnti_idx <= 3'(dcs_plan.rnti_idx);
@@ -1503,6 +1600,16 @@ module tb
     wait_drained("random traffic");
     candidate_jobs = dispatched_blind;
 
+    // RETRIES 0 to 15 in decode descriptors, and set in blind descriptors and table entries
+    for (int retries = 0; retries < 16; retries++) begin
+      to_post[RING_DEC].push_back(make_decode(1, retries));
+      if (retries != 0) begin
+        to_post[RING_BLIND].push_back(make_blind(3, $urandom_range(1, 4), 0, 0, retries));
+      end
+    end
+    to_post[RING_BLIND].push_back(make_blind(4, 15, 0, 0));
+    wait_drained("retries");
+
     // Back-to-back DCI candidates at fixed latencies
     nominal = 1'b1;
     start_at.delete();
@@ -1597,6 +1704,17 @@ module tb
       end
     end
     if (records_checked_late == 0) fail("no blind record write was checked against its entries");
+    for (int retries = 0; retries <= 8; retries++) begin
+      if (retries_dispatched[retries] == 0) fail($sformatf("no decode job with RETRIES %0d", retries));
+    end
+    if (decode_retries_rejected < 7 || blind_retries_rejected < 15 || entry_retries_rejected < 15) begin
+      fail($sformatf("RETRIES rejected in %0d decode and %0d blind descriptors and %0d entries",
+                     decode_retries_rejected, blind_retries_rejected, entry_retries_rejected));
+    end
+    if (attempt_ok == 0 || attempt_crc_fail == 0) begin
+      fail($sformatf("decode records with ATTEMPT above 0: %0d OK, %0d CRC_FAIL", attempt_ok,
+                     attempt_crc_fail));
+    end
 
     $display("blind: %0d records, %0d entries checked, %0d table reads, %0d contested boundaries",
              consumed, entries_checked, table_reads, contested);
@@ -1610,6 +1728,9 @@ module tb
     $display("blind: %0d tail builds, %0d after a rewrite, windows before/at/after %0d/%0d/%0d",
              tail_builds, tail_builds_stale, window_checked[WINDOW_BEFORE],
              window_checked[WINDOW_SAME], window_checked[WINDOW_AFTER]);
+    $display("blind: RETRIES rejected in %0d decode and %0d blind descriptors and %0d entries, ATTEMPT above 0 in %0d OK and %0d CRC_FAIL records",
+             decode_retries_rejected, blind_retries_rejected, entry_retries_rejected, attempt_ok,
+             attempt_crc_fail);
     $display("blind: %0d DCI candidates at fixed latencies, decoder idle mean %0.2f max %0d cycles, %0.1f cycles per candidate",
              MEASURE_CANDIDATES, measure_idle_mean, measure_idle_max, measure_period);
     if (errors == 0) $display("TEST PASSED");

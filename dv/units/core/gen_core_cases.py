@@ -14,7 +14,7 @@ from cfec_model.decoder import FixedDecoder  # noqa: E402
 from cfec_model.encoder import encode_block  # noqa: E402
 from cfec_model.schedule import (LEAF_INFO, LEAF_NAMES, LEAF_RATE1, LEAF_REP, LEAF_SPC,  # noqa: E402
                                  build_schedule)
-from cfec_model.timing import NO_REDUCTION, decode_timing  # noqa: E402
+from cfec_model.timing import NO_REDUCTION, attempt_cycles, decode_timing  # noqa: E402
 
 CH_MAX = 31
 TARGETS = [(LINK_DL, 40, 432), (LINK_UL, 200, 1024)]
@@ -116,7 +116,9 @@ def random_tail(rng, n, count, forks):
     return t, tuple(sorted(s)), forks
 
 
-def write_case(out, params, rng, style, paths, tail=None, note="", full=False):
+def write_case(out, params, rng, style, paths, tail=None, note="", full=False, retries=0):
+    """Attempt 0 of one code block, followed by up to retries retries that flip the entries of
+    its flip list in order."""
     construction = construct(params)
     n = 1 << params.log2n
     if tail is None:
@@ -129,29 +131,38 @@ def write_case(out, params, rng, style, paths, tail=None, note="", full=False):
     cycles, _ = decode_timing(leaves, params.log2n, paths)
     channel = channel_for(construction, rng, style)
     decoder = FixedDecoder(construction, paths, fast=True, schedule=leaves)
-    result = decoder.decode(channel[None, :])
-    passed, _, _, _ = check_paths(construction, result["u"][0], [(RNTI, True)])
-    choice = int(select_path(passed, result["live"][0], result["metric"][0]))
     title = f"link {params.link} A {params.a} E {params.e} K {params.k} style {style}"
     if tail is not None:
         title += f" T {tail[0]} S {','.join(map(str, tail[1])) or '-'} FORKS {tail[2]}"
     if note:
         title += f" {note}"
-    out.write(f"# {title}\n")
-    out.write(f"case {params.log2n} {len(leaves)} {int(full)}\n")
-    for leaf, (capped, forks) in zip(leaves, marks):
-        out.write(f"leaf {leaf.kind} {leaf.log2size} {leaf.first} {int(leaf.tail)} {capped} {forks}\n")
-    out.write(f"cycles {cycles}\n")
-    out.write("ch " + "".join(f"{int(v) & 0xFF:02x}" for v in channel) + "\n")
-    for path in range(paths):
-        bits = result["u"][0, path]
-        value = sum(int(b) << i for i, b in enumerate(bits[:n]))
-        live = int(result["live"][0, path])
-        metric = int(result["metric"][0, path])
-        out.write(f"expect {path} {live} {metric} {value:0{n // 4}x}\n")
-    out.write(f"pass {sum(int(p) << i for i, p in enumerate(passed)):x}\n")
-    out.write(f"select {choice}\n")
-    out.write("end\n")
+    first = decoder.decode(channel[None, :])
+    steps = [int(step) for step in first["flip_steps"][0, :int(first["flip_count"][0])]]
+    for attempt in range(min(retries, len(steps)) + 1):
+        flip_step = steps[attempt - 1] if attempt else 0
+        result = decoder.decode(channel[None, :], flip_step) if attempt else first
+        passed, _, _, _ = check_paths(construction, result["u"][0], [(RNTI, True)])
+        choice = int(select_path(passed, result["live"][0], result["metric"][0]))
+        retry = f" retry {attempt} step {flip_step}" if attempt else ""
+        out.write(f"# {title}{retry}\n")
+        out.write(f"case {params.log2n} {len(leaves)} {int(full)}\n")
+        for leaf, (capped, forks) in zip(leaves, marks):
+            out.write(f"leaf {leaf.kind} {leaf.log2size} {leaf.first} {int(leaf.tail)} {capped} {forks}\n")
+        out.write(f"start {attempt} {flip_step}\n")
+        out.write(f"cycles {attempt_cycles(cycles, attempt)}\n")
+        out.write("ch " + "".join(f"{int(v) & 0xFF:02x}" for v in channel) + "\n")
+        for path in range(paths):
+            bits = result["u"][0, path]
+            value = sum(int(b) << i for i, b in enumerate(bits[:n]))
+            live = int(result["live"][0, path])
+            metric = int(result["metric"][0, path])
+            out.write(f"expect {path} {live} {metric} {value:0{n // 4}x}\n")
+        out.write(f"pass {sum(int(p) << i for i, p in enumerate(passed)):x}\n")
+        out.write(f"select {choice}\n")
+        if not attempt:
+            out.write(f"flip {len(steps)} " + " ".join(map(str, steps + [0] * (8 - len(steps)))) +
+                      "\n")
+        out.write("end\n")
     return leaves, tail, marks
 
 
@@ -230,6 +241,8 @@ def main():
     parser.add_argument("--count", type=int, default=12)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--tail", type=int, default=0, help="tail-mode cases after the others")
+    parser.add_argument("--retries", type=int, default=0,
+                        help="retry cases after the first attempt of every code, up to 8")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
@@ -237,34 +250,37 @@ def main():
     with open(args.out, "w") as out:
         out.write(f"param L {args.L}\n")
         for link, a, e in TARGETS:
-            write_case(out, code_params(link, a, e), rng, "noisy", args.L)
+            write_case(out, code_params(link, a, e), rng, "noisy", args.L,
+                       retries=args.retries)
         for index in range(2):
-            write_case(out, small_code(rng), rng, styles[index % 3], args.L)
+            write_case(out, small_code(rng), rng, styles[index % 3], args.L, retries=args.retries)
         for index, (link, a, e) in enumerate(WHOLE_CODE):
-            write_case(out, code_params(link, a, e), rng, styles[index % 3], args.L)
+            write_case(out, code_params(link, a, e), rng, styles[index % 3], args.L,
+                       retries=args.retries)
         for index in range(args.count):
-            write_case(out, random_code(rng), rng, styles[index % 3], args.L)
+            write_case(out, random_code(rng), rng, styles[index % 3], args.L, retries=args.retries)
         if args.tail:
             labels = set()
             fixed = TAIL_TARGETS + [TAIL_PC, TAIL_WHOLE_CODE]
             for index, ((link, a, e), t, s) in enumerate(fixed):
                 tail = (t, s, FORKS[(index + 1) % len(FORKS)])
                 labels |= tail_labels(*write_case(out, code_params(link, a, e), rng, "crc", args.L,
-                                                  tail))
+                                                  tail, retries=args.retries))
             tail_styles = ["crc", "noisy", "random", "saturated"]
             for index, (params, tail) in enumerate(capped_targets(rng, args.L)):
                 labels |= tail_labels(*write_case(out, params, rng, tail_styles[index % 4], args.L,
-                                                  tail))
+                                                  tail, retries=args.retries))
             for index in range(args.tail):
                 params = small_code(rng) if index % 4 == 3 else random_code(rng)
                 tail = random_tail(rng, 1 << params.log2n, index % (S_MAX + 1),
                                    FORKS[index % len(FORKS)])
                 labels |= tail_labels(*write_case(out, params, rng, tail_styles[index % 4], args.L,
-                                                  tail))
+                                                  tail, retries=args.retries))
             for (link, a, e), t, s in CODE_SET:
                 for forks in CODE_SET_FORKS:
                     labels |= tail_labels(*write_case(out, code_params(link, a, e), rng, "crc",
-                                                      args.L, (t, s, forks), "code set", True))
+                                                      args.L, (t, s, forks), "code set", True,
+                                                      args.retries))
             missing = sorted(wanted_labels(args.L) - labels)
             if missing:
                 sys.exit("tail cases miss: " + ", ".join(missing))

@@ -8,7 +8,8 @@ module tb
 
   localparam int unsigned LEAVES_MAX = N_MAX;
   localparam int unsigned LANES = PE_PER_PATH;
-  localparam int unsigned CASES_MAX = 128;
+  localparam int unsigned CASES_MAX = 256;
+  localparam int unsigned STOP_BOUND = 64;  // cycles from a stop request to its acknowledge
   localparam int unsigned CYCLE_LIMIT = 2_000_000;
 
   // ---------------------------------------------------------------------------
@@ -40,6 +41,9 @@ module tb
   dec_start_t                   start;
   logic                         done_valid;
   logic       [           15:0] done_cycles;
+  logic                         stop;
+  logic                         stop_ack;
+  logic                         stop_aborted;
   logic       [      CTX_W-1:0] leaf_slot;
   logic       [LEAF_ADDR_W-1:0] leaf_addr;
   leaf_t                        leaf;
@@ -53,6 +57,8 @@ module tb
   metric_t                      end_metric  [      L];
   logic                         end_live    [      L];
   logic       [           15:0] end_cycles;
+  logic       [    RETRY_W-1:0] end_attempt;
+  flip_list_t                   end_flip;
   logic       [  DM_SLOT_W-1:0] dm_rd_slot;
   logic       [     SLOT_W-1:0] dm_rd_path;
   logic       [            3:0] dm_rd_row;
@@ -69,6 +75,9 @@ module tb
       .i_start      (start),
       .o_done_valid (done_valid),
       .o_done_cycles(done_cycles),
+      .i_stop       (stop),
+      .o_stop_ack   (stop_ack),
+      .o_stop_aborted(stop_aborted),
       .o_leaf_slot  (leaf_slot),
       .o_leaf_addr  (leaf_addr),
       .i_leaf       (leaf),
@@ -82,6 +91,8 @@ module tb
       .o_end_metric (end_metric),
       .o_end_live   (end_live),
       .o_end_cycles (end_cycles),
+      .o_end_attempt(end_attempt),
+      .o_end_flip   (end_flip),
       .i_dm_rd_slot (dm_rd_slot),
       .i_dm_rd_path (dm_rd_path),
       .i_dm_rd_row  (dm_rd_row),
@@ -103,7 +114,13 @@ module tb
   logic    [    L-1:0] exp_pass   [CASES_MAX];  // model CRC and PC check of each path
   int                  exp_select [CASES_MAX];
   int                  exp_cycles [CASES_MAX];  // the model's replay of the sequencer
+  int                  case_attempt[CASES_MAX];
+  int                  case_flip_step[CASES_MAX];
+  bit                  has_flip   [CASES_MAX];  // flip list of a first attempt given
+  int                  exp_flip_count[CASES_MAX];
+  int                  exp_flip_step[CASES_MAX] [FLIP_LIST];
   string               case_title [CASES_MAX];
+  bit                  expect_flip;  // every first attempt carries its flip list
 
   task automatic load_cases(input string file_name);
     int    fd;
@@ -127,6 +144,7 @@ module tb
         if (value != L) $fatal(1, "cases were written for L = %0d", value);
       end else if (word == "case") begin
         int full;
+        if (case_count == CASES_MAX) $fatal(1, "more than %0d cases", CASES_MAX);
         if ($sscanf(line, "case %d %d %d", case_log2n[case_count], case_leaves[case_count], full) != 3)
         begin
           $fatal(1, "case %0d: case line %s", case_count, line);
@@ -134,6 +152,9 @@ module tb
         case_full[case_count] = full[0];
         exp_select[case_count] = -2;
         exp_cycles[case_count] = -1;
+        case_attempt[case_count] = 0;
+        case_flip_step[case_count] = 0;
+        has_flip[case_count] = 1'b0;
         index = 0;
       end else if (word == "leaf") begin
         int kind;
@@ -172,6 +193,31 @@ module tb
         exp_live[case_count][path]   = live[0];
         exp_metric[case_count][path] = metric;
         exp_u[case_count][path]      = bits;
+      end else if (word == "start") begin
+        if ($sscanf(
+                line, "start %d %d", case_attempt[case_count], case_flip_step[case_count]
+            ) != 2) begin
+          $fatal(1, "case %0d: start line %s", case_count, line);
+        end
+      end else if (word == "flip") begin
+        int steps[FLIP_LIST];
+        if ($sscanf(
+                line,
+                "flip %d %d %d %d %d %d %d %d %d",
+                exp_flip_count[case_count],
+                steps[0],
+                steps[1],
+                steps[2],
+                steps[3],
+                steps[4],
+                steps[5],
+                steps[6],
+                steps[7]
+            ) != 9) begin
+          $fatal(1, "case %0d: flip line %s", case_count, line);
+        end
+        exp_flip_step[case_count] = steps;
+        has_flip[case_count] = 1'b1;
       end else if (word == "cycles") begin
         void'($sscanf(line, "cycles %d", exp_cycles[case_count]));
       end else if (word == "pass") begin
@@ -182,6 +228,9 @@ module tb
         if (index != case_leaves[case_count]) $fatal(1, "case %0d: leaf count", case_count);
         if (exp_select[case_count] < -1) $fatal(1, "case %0d: no selection line", case_count);
         if (exp_cycles[case_count] < 0) $fatal(1, "case %0d: no cycles line", case_count);
+        if (expect_flip && (case_attempt[case_count] == 0) && !has_flip[case_count]) begin
+          $fatal(1, "case %0d: no flip line", case_count);
+        end
         case_count++;
       end
     end
@@ -254,6 +303,7 @@ module tb
   int pending_case[$];
   int cycle_checks;
   int cycle_skips;
+  int flip_checks;
 
   // A decode that waits for a row of its schedule runs longer than the replay, which assumes a
   // finished construction, so its cycles are not compared.
@@ -288,6 +338,28 @@ module tb
         end
       end
       schedule_wait = 1'b0;
+      checks++;
+      if (int'(end_attempt) != case_attempt[index]) begin
+        $error("case %0d: attempt %0d, started as %0d", index, end_attempt, case_attempt[index]);
+        errors++;
+      end
+      if ((case_attempt[index] == 0) && has_flip[index]) begin
+        flip_checks++;
+        checks++;
+        if (int'(end_flip.count) != exp_flip_count[index]) begin
+          $error("case %0d: %0d flip list entries, model %0d", index, end_flip.count,
+                 exp_flip_count[index]);
+          errors++;
+        end else begin
+          for (int entry = 0; entry < exp_flip_count[index]; entry++) begin
+            if (int'(end_flip.step[entry]) != exp_flip_step[index][entry]) begin
+              $error("case %0d: flip list entry %0d is step %0d, model %0d", index, entry,
+                     end_flip.step[entry], exp_flip_step[index][entry]);
+              errors++;
+            end
+          end
+        end
+      end
       for (int path = 0; path < L; path++) begin
         checks++;
         if (end_live[path] !== exp_live[index][path]) begin
@@ -386,14 +458,152 @@ module tb
     pending_case.push_back(index);
 
     @(negedge clk);
-    start_valid   = 1'b1;
-    start.ctx     = CTX_W'(ctx);
-    start.half    = HALF_W'(half);
-    start.dm_slot = DM_SLOT_W'(slot);
-    start.log2n   = LOG2_W'(case_log2n[index]);
+    start_valid     = 1'b1;
+    start.ctx       = CTX_W'(ctx);
+    start.half      = HALF_W'(half);
+    start.dm_slot   = DM_SLOT_W'(slot);
+    start.log2n     = LOG2_W'(case_log2n[index]);
+    start.attempt   = RETRY_W'(case_attempt[index]);
+    start.flip_step = FORK_STEP_W'(case_flip_step[index]);
     do @(posedge clk); while (!start_ready);
     @(negedge clk);
     start_valid = 1'b0;
+  endtask
+
+  task automatic decode_case(input int index, input int ctx, input int half, input int slot);
+    int ends;
+    int dones;
+    ends  = end_seen;
+    dones = done_seen;
+    run_case(index, ctx, half, slot);
+    wait (end_seen == ends + 1);
+    wait (done_seen == dones + 1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // STOPS
+  // ---------------------------------------------------------------------------
+  // With +stops=P a case is stopped with P percent chance, one to three times at random cycles,
+  // and started again until a decode runs to its end. After half of the stops another case,
+  // a retry where the file has one, decodes in between with its own context, half and slot.
+  int stop_percent;
+  int stops_sent;
+  int stops_aborted;
+  int stops_ended;  // the decode had ended before the stop took effect
+  int stops_idle;
+  int stop_latency_max;
+  int interlopers;
+
+  // the core takes no start while a stop is requested
+  always @(posedge clk) begin
+    if (rst_n && stop && start_ready) begin
+      $error("start ready during a stop request");
+      errors++;
+    end
+  end
+
+  task automatic request_stop(output bit aborted);
+    int waited;
+    bit idle;
+    idle = start_ready;
+    stop = 1'b1;
+    stops_sent++;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!stop_ack && (waited <= STOP_BOUND + 8));
+    aborted = stop_aborted;
+    checks++;
+    // waited counts the edge of the request cycle, so the latency is one less
+    if (!stop_ack || (waited - 1 > STOP_BOUND) || (idle && (waited - 1 > 2))) begin
+      $error("stop acknowledged after %0d cycles%s", waited - 1, idle ? ", core idle" : "");
+      errors++;
+    end
+    if (waited - 1 > stop_latency_max) stop_latency_max = waited - 1;
+    if (idle) stops_idle++;
+    if (idle && aborted) begin
+      $error("idle core reports an abandoned decode");
+      errors++;
+    end
+    @(negedge clk);
+    stop = 1'b0;
+  endtask
+
+  function automatic int pick_other(input int index);
+    int retry_cases[$];
+    for (int other = 0; other < case_count; other++) begin
+      if ((other != index) && (case_attempt[other] != 0)) retry_cases.push_back(other);
+    end
+    if (retry_cases.size() == 0) return (index + 1) % case_count;
+    return retry_cases[$urandom_range(retry_cases.size()-1, 0)];
+  endfunction
+
+  task automatic run_interloper(input int index);
+    int other;
+    int slot;
+    other = pick_other(index);
+    slot  = (index + 2) % DM_JOBS;
+    decode_case(other, (index + 1) % DEC_CTX, (index + 1) % CH_HALVES, slot);
+    interlopers++;
+    $display("case %0d (%s) decoded while case %0d was stopped", other, case_title[other], index);
+    wait (rows_pending.or() == 1'b0);
+    check_rows(slot);
+  endtask
+
+  task automatic decode_with_stops(input int index, input int ctx, input int half, input int slot);
+    int rounds;
+    rounds = $urandom_range(3, 1);
+    for (int round = 0; round <= rounds; round++) begin
+      int ends;
+      int dones;
+      bit aborted;
+      ends  = end_seen;
+      dones = done_seen;
+      run_case(index, ctx, half, slot);
+      if (round == rounds) begin
+        wait (end_seen == ends + 1);
+        wait (done_seen == dones + 1);
+        break;
+      end
+      // Half of the stops come in the cycle that issues a leaf, which then runs to its update
+      // first. That is where the longest waits are.
+      if ($urandom_range(1, 0) == 0) begin
+        int leaves;
+        leaves = $urandom_range(case_leaves[index] - 1, 0);
+        do
+        @(negedge clk);
+        while (!(u_dut.u_seq.issue_leaf && (
+        leaves--
+        == 0)) && (done_seen == dones));
+      end else begin
+        repeat ($urandom_range(exp_cycles[index] + 20, 0)) @(negedge clk);
+      end
+      request_stop(aborted);
+      checks++;
+      if (!aborted) begin
+        // an unstopped decode gives its end capture and done before the acknowledge
+        stops_ended++;
+        if ((end_seen != ends + 1) || (done_seen != dones + 1)) begin
+          $error("case %0d: stop without abandon before the decode ended", index);
+          errors++;
+        end
+        break;
+      end
+      stops_aborted++;
+      if (end_seen != ends) begin
+        $error("case %0d: abandoned decode gave an end capture", index);
+        errors++;
+      end
+      pending_case.delete();
+      schedule_wait = 1'b0;
+      repeat (3) @(negedge clk);
+      if ((end_seen != ends) || (done_seen != dones)) begin
+        $error("case %0d: end capture or done after the abandon", index);
+        errors++;
+      end
+      if ($urandom_range(1, 0) == 0) run_interloper(index);
+    end
   endtask
 
   initial begin
@@ -401,6 +611,7 @@ module tb
     int    seed;
     rst_n       = 1'b0;
     start_valid = 1'b0;
+    stop        = 1'b0;
     start       = '0;
     dm_rd_slot  = '0;
     dm_rd_path  = '0;
@@ -421,6 +632,15 @@ module tb
     if (!$value$plusargs("cases=%s", file_name)) begin
       file_name = "build/core/cases.txt";
     end
+    if (!$value$plusargs("stops=%d", stop_percent)) stop_percent = 0;
+    expect_flip = $test$plusargs("expect_flip");
+    flip_checks = 0;
+    stops_sent = 0;
+    stops_aborted = 0;
+    stops_ended = 0;
+    stops_idle = 0;
+    stop_latency_max = 0;
+    interlopers = 0;
     load_cases(file_name);
     if (case_count == 0) $fatal(1, "no cases in %s", file_name);
 
@@ -430,9 +650,17 @@ module tb
 
     // Back to back: the rows of case i are read while case i + 1 decodes.
     for (int index = 0; index < case_count; index++) begin
-      run_case(index, index % DEC_CTX, index % CH_HALVES, index % DM_JOBS);
-      wait (end_seen == index + 1);
-      wait (done_seen == index + 1);
+      if ((stop_percent > 0) && ($urandom_range(99, 0) < stop_percent)) begin
+        decode_with_stops(index, index % DEC_CTX, index % CH_HALVES, index % DM_JOBS);
+      end else begin
+        decode_case(index, index % DEC_CTX, index % CH_HALVES, index % DM_JOBS);
+      end
+      // a stop that finds the core idle
+      if ((stop_percent > 0) && (index % 8 == 0)) begin
+        bit aborted;
+        @(negedge clk);
+        request_stop(aborted);
+      end
       // The reads of the previous case share the port, so they finish first.
       wait (rows_pending.or() == 1'b0);
       fork
@@ -443,6 +671,23 @@ module tb
                cycles_waited[index] ? ", waited for the schedule" : "");
     end
     wait fork;
+
+    $display("flip lists compared with the model on %0d cases", flip_checks);
+    if (expect_flip && (flip_checks == 0)) begin
+      $error("no flip list compared");
+      errors++;
+    end
+    if (stop_percent > 0) begin
+      $display("stops: %0d requested, %0d abandoned a decode, %0d after the decode ended",
+               stops_sent, stops_aborted, stops_ended);
+      $display("stops: %0d with the core idle, %0d other cases decoded in between", stops_idle,
+               interlopers);
+      $display("stops: longest wait %0d cycles", stop_latency_max);
+      if ((stops_aborted < case_count / 8) || (interlopers == 0) || (stops_idle == 0)) begin
+        $error("too few stops of each kind");
+        errors++;
+      end
+    end
 
     repeat (10) @(posedge clk);
     $display("decode cycles compared with the model on %0d cases, %0d waited for the schedule",

@@ -215,6 +215,7 @@ module tb;
   metric_t                      end_metric        [           L];
   logic                         end_live          [           L];
   logic        [          15:0] end_cycles;
+  logic        [   RETRY_W-1:0] end_attempt;
   logic        [ DM_SLOT_W-1:0] dm_rd_slot;
   logic        [    SLOT_W-1:0] dm_rd_path;
   logic        [           3:0] dm_rd_row;
@@ -235,6 +236,9 @@ module tb;
   logic                         pay_valid;
   logic                         pay_ready;
   logic        [AXI_DATA_W-1:0] pay_data;
+  logic                         retry_valid;
+  logic                         retry_block;
+  logic                         stat_retry;
 
   cfec_decision #(
       .L(L)
@@ -249,6 +253,7 @@ module tb;
       .i_end_metric       (end_metric),
       .i_end_live         (end_live),
       .i_end_cycles       (end_cycles),
+      .i_end_attempt      (end_attempt),
       .o_dm_rd_slot       (dm_rd_slot),
       .o_dm_rd_path       (dm_rd_path),
       .o_dm_rd_row        (dm_rd_row),
@@ -268,7 +273,10 @@ module tb;
       .o_res              (res),
       .o_pay_valid        (pay_valid),
       .i_pay_ready        (pay_ready),
-      .o_pay_data         (pay_data)
+      .o_pay_data         (pay_data),
+      .o_retry_valid      (retry_valid),
+      .o_retry_block      (retry_block),
+      .o_stat_retry       (stat_retry)
   );
 
   // Cycle watchdog: a job must start or finish within this many cycles
@@ -1159,6 +1167,501 @@ module tb;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // RETRIES
+  // ---------------------------------------------------------------------------
+  int retry_pulses;
+  int retry_verdict_dci;
+  int retry_verdict_uci;
+  int retry_verdict_split;
+  int retry_verdict_large;
+  int stat_retries;
+
+  always @(posedge clk) begin
+    if (rst_n && stat_retry) stat_retries++;
+  end
+
+  task automatic encode_paths(input int slot, input int ctx, input code_t code);
+    logic [15:0] scramble;
+    for (int p = 0; p < L; p++) begin
+      scramble = (job_rnti_entry[p] < 0) ? outside_rnti() : rnti[job_rnti_entry[p]];
+      encode_path(slot, ctx, p, code, scramble, job_kind[p]);
+    end
+  endtask
+
+  task automatic end_capture(input int slot, input int attempt, input logic [15:0] cycles);
+    @(posedge clk);
+    #1;
+    end_valid   = 1'b1;
+    end_dm_slot = DM_SLOT_W'(slot);
+    end_cycles  = cycles;
+    end_attempt = RETRY_W'(attempt);
+    for (int p = 0; p < L; p++) begin
+      end_metric[p] = job_metric[p];
+      end_live[p]   = job_live[p];
+    end
+    @(posedge clk);
+    #1;
+    end_valid   = 1'b0;
+    end_attempt = RETRY_W'($urandom);
+    end_cycles  = 16'($urandom);
+    for (int p = 0; p < L; p++) begin
+      end_metric[p] = metric_t'($urandom);
+      end_live[p]   = 1'($urandom);
+    end
+  endtask
+
+  // lowest-metric passing live path of the slot in hand, from the reference check
+  function automatic int reference_best(input int slot, input int ctx, input code_t code,
+                                        output check_t best);
+    check_t check;
+    int     path;
+    path = -1;
+    best.pass = 1'b0;
+    best.rnti_idx = 0;
+    best.payload = '0;
+    for (int p = 0; p < L; p++) begin
+      check = reference_check(dm_bits[slot][p], ctx, code, job_mask);
+      if (check.pass && job_live[p] && ((path < 0) || (job_metric[p] < job_metric[path]))) begin
+        path = p;
+        best = check;
+      end
+    end
+    return path;
+  endfunction
+
+  task automatic send_start(input dcs_start_t value, input string name);
+    int wait_cycles;
+    @(posedge clk);
+    #1;
+    ctx_release_q.delete();
+    dm_release_q.delete();
+    beats_seen = 0;
+    beats.delete();
+    retry_pulses = 0;
+    start = value;
+    start_valid = 1'b1;
+    wait_cycles = 0;
+    do begin
+      @(posedge clk);
+      wait_cycles++;
+    end while (!start_ready && (wait_cycles < 100));
+    start_cycle = cycle_count;
+    #1;
+    start_valid = 1'b0;
+    start = '0;
+    if (wait_cycles >= 100) begin
+      $error("%s: start never accepted", name);
+      errors++;
+    end
+  endtask
+
+  // The job must come back for a retry of the given block, with nothing written or released.
+  task automatic expect_retry(input int block, input string name, output int verdict);
+    int wait_cycles;
+    wait_cycles = 0;
+    verdict = 0;
+    while (!retry_valid && !res_valid && (wait_cycles < 3000)) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    verdict = cycle_count - start_cycle;
+    if (!retry_valid) begin
+      $error("%s: expected a retry of block %0d, got %s", name, block,
+             res_valid ? res.status.name() : "nothing");
+      errors++;
+      return;
+    end
+    if (int'(retry_block) != block) begin
+      $error("%s: retry of block %0d, expected %0d", name, retry_block, block);
+      errors++;
+    end
+    @(posedge clk);
+    if (retry_valid) begin
+      $error("%s: retry request longer than one cycle", name);
+      errors++;
+    end
+    repeat (40) begin
+      @(posedge clk);
+      if (res_valid || retry_valid) begin
+        $error("%s: output after the retry request", name);
+        errors++;
+        break;
+      end
+    end
+    if ((beats_seen != 0) || (ctx_release_q.size() != 0) || (dm_release_q.size() != 0)) begin
+      $error("%s: %0d beats, %0d and %0d releases for a job sent back", name, beats_seen,
+             ctx_release_q.size(), dm_release_q.size());
+      errors++;
+    end
+    jobs_run++;
+  endtask
+
+  typedef struct {
+    status_e     status;
+    int          path;
+    metric_t     metric;
+    logic [15:0] cycles;
+    int          attempt;
+    int          a;
+    vec_t        payload;
+    int          ctx[2];
+    int          dm[2];
+    int          blocks;
+    logic        dl;
+    int          rnti_idx;
+  } final_t;
+
+  task automatic expect_final(input final_t want, input string name);
+    dec_result_t got;
+    int          wait_cycles;
+    int          beat_total;
+    wait_cycles = 0;
+    while (!(res_valid && res_ready) && !retry_valid && (wait_cycles < 3000)) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    if (!(res_valid && res_ready)) begin
+      $error("%s: no result%s", name, retry_valid ? ", a retry request instead" : "");
+      errors++;
+      return;
+    end
+    got = res;
+    if ((got.status != want.status) || (int'(got.attempt) != want.attempt) ||
+        (got.cycles != want.cycles)) begin
+      $error("%s: status %s attempt %0d cycles %0d, expected %s attempt %0d cycles %0d", name,
+             got.status.name(), got.attempt, got.cycles, want.status.name(), want.attempt,
+             want.cycles);
+      errors++;
+    end
+    if ((want.status == ST_OK) && ((int'(got.path) != want.path) ||
+                                   (got.metric != want.metric))) begin
+      $error("%s: path %0d metric %0d, expected path %0d metric %0d", name, got.path, got.metric,
+             want.path, want.metric);
+      errors++;
+    end
+    if ((want.status == ST_OK) && want.dl && (!got.rnti_hit ||
+                                              (int'(got.rnti_idx) != want.rnti_idx))) begin
+      $error("%s: RNTI hit %0b entry %0d, expected entry %0d", name, got.rnti_hit, got.rnti_idx,
+             want.rnti_idx);
+      errors++;
+    end
+    if ((want.status != ST_OK) && ((got.path != 0) || (got.metric != 0) || got.rnti_hit)) begin
+      $error("%s: a failed job reports path %0d metric %0d", name, got.path, got.metric);
+      errors++;
+    end
+
+    beat_total = (want.status == ST_OK) ? (want.a + 127) / 128 : 0;
+    wait_cycles = 0;
+    while ((beats_seen < beat_total) && (wait_cycles < 5000)) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    repeat (20) @(posedge clk);
+    if (beats_seen != beat_total) begin
+      $error("%s: %0d payload beats, expected %0d", name, beats_seen, beat_total);
+      errors++;
+    end else begin
+      for (int i = 0; i < 128 * beat_total; i++) begin
+        if (beats[i/128][i%128] !== ((i < want.a) ? want.payload[i] : 1'b0)) begin
+          $error("%s: payload bit %0d is %b", name, i, beats[i/128][i%128]);
+          errors++;
+          break;
+        end
+      end
+    end
+
+    // each block released once, the first block first
+    if ((ctx_release_q.size() != want.blocks) || (dm_release_q.size() != want.blocks)) begin
+      $error("%s: %0d and %0d releases, expected %0d", name, ctx_release_q.size(),
+             dm_release_q.size(), want.blocks);
+      errors++;
+    end else begin
+      for (int b = 0; b < want.blocks; b++) begin
+        if ((ctx_release_q[b] != want.ctx[b]) || (dm_release_q[b] != want.dm[b])) begin
+          $error("%s: release %0d of context %0d slot %0d, expected %0d and %0d", name, b,
+                 ctx_release_q[b], dm_release_q[b], want.ctx[b], want.dm[b]);
+          errors++;
+        end
+      end
+    end
+    if (want.status == ST_OK) jobs_ok++;
+    else jobs_failed++;
+    jobs_run++;
+  endtask
+
+  function automatic logic [15:0] saturate(input int value);
+    return (value > 65535) ? 16'hFFFF : 16'(value);
+  endfunction
+
+  function automatic dcs_start_t single_start(input int retries_due, input logic [15:0] tag);
+    dcs_start_t value;
+    value = '0;
+    value.job.tag = tag;
+    value.job.rnti_mask = job_mask;
+    value.job.a = job_code.a;
+    value.job.link = job_code.link;
+    value.job.status = ST_OK;
+    value.code = job_code;
+    value.ctx = CTX_W'(job_ctx);
+    value.dm_slot = DM_SLOT_W'(job_slot);
+    value.status = ST_OK;
+    value.decoded = 2'b01;
+    value.retry_due = 2'(retries_due);
+    return value;
+  endfunction
+
+  // One unsegmented job decoded up to three times. Each attempt gets new paths in the same slot,
+  // its own cycles, and the retry_due of the pipeline's rule for RETRIES and the list length.
+  task automatic run_single_retry(input link_e link, input int a, input int log2n,
+                                  input logic [15:0] row_mask, input int retries,
+                                  input int listed, input int pass_at, input int base_cycles,
+                                  input string name, output int verdict);
+    final_t     want;
+    check_t     best;
+    int         path;
+    int         total;
+    int         attempt;
+    int         stats_before;
+    logic [15:0] cycles;
+    dcs_start_t value;
+    logic [15:0] tag;
+    $display("%0t: %s", $time, name);
+    next_slots();
+    job_mask = 8'hFF;
+    tag = 16'($urandom);
+    total = 0;
+    attempt = 0;
+    verdict = 0;
+    stats_before = stat_retries;
+    forever begin
+      // this attempt's paths: every path fails until the passing attempt
+      default_paths(1023);
+      for (int p = 0; p < L; p++) begin
+        job_rnti_entry[p] = $urandom_range(RNTI_ENTRIES - 1);
+        job_kind[p] = ((attempt == pass_at) && ($urandom_range(2) != 0)) ? PATH_GOOD :
+            PATH_BAD_CRC;
+      end
+      if (attempt == pass_at) job_kind[$urandom_range(L - 1)] = PATH_GOOD;
+      if (attempt == 0) begin
+        build_job(link, a, log2n, row_mask);
+      end else begin
+        encode_paths(job_slot, job_ctx, job_code);
+      end
+      cycles = 16'(base_cycles + $urandom_range(50));
+      total += int'(cycles);
+      end_capture(job_slot, attempt, cycles);
+      path = reference_best(job_slot, job_ctx, job_code, best);
+      if ((path >= 0) != (attempt == pass_at)) begin
+        $error("%s: attempt %0d built to %s but the reference check disagrees", name, attempt,
+               (attempt == pass_at) ? "pass" : "fail");
+        errors++;
+      end
+      value = single_start(((attempt < retries) && (attempt < listed)) ? 1 : 0, tag);
+      send_start(value, $sformatf("%s attempt %0d", name, attempt));
+      if ((path < 0) && (attempt < retries) && (attempt < listed)) begin
+        expect_retry(0, $sformatf("%s attempt %0d", name, attempt), verdict);
+        attempt++;
+      end else begin
+        want.status = (path >= 0) ? ST_OK : ST_CRC_FAIL;
+        want.path = (path >= 0) ? path : 0;
+        want.metric = (path >= 0) ? job_metric[path] : '0;
+        want.cycles = saturate(total);
+        want.attempt = attempt;
+        want.a = a;
+        want.payload = best.payload;
+        want.ctx[0] = job_ctx;
+        want.dm[0] = job_slot;
+        want.blocks = 1;
+        want.dl = (link == LINK_DL);
+        want.rnti_idx = best.rnti_idx;
+        expect_final(want, $sformatf("%s final", name));
+        break;
+      end
+    end
+    if (stat_retries - stats_before != attempt) begin
+      $error("%s: %0d retry counts for %0d retries", name, stat_retries - stats_before, attempt);
+      errors++;
+    end
+  endtask
+
+  // Segmented job: block 0 in slot and context of the job, block 1 in the next ones. Each step
+  // of the plan names the block decoded again and whether it then passes.
+  typedef struct {
+    int         block;  // -1: the first decode of both blocks
+    logic [1:0] pass;   // per block, its paths pass after this decode
+  } seg_step_t;
+
+  task automatic run_split_retry(input int block_a, input int retries, input int listed[2],
+                                 input seg_step_t plan[$], input string name, output int verdict);
+    code_t       block_code;
+    code_t       job_whole;
+    final_t      want;
+    check_t      best[2];
+    int          path[2];
+    int          attempts[2];
+    int          total[2];
+    int          ctx[2];
+    int          dm[2];
+    logic        passes[2];
+    logic [15:0] tag;
+    logic [15:0] cycles;
+    dcs_start_t  value;
+    int          failing;
+    int          log2n;
+    $display("%0t: %s", $time, name);
+    next_slots();
+    ctx[0] = job_ctx;
+    dm[0]  = job_slot;
+    next_slots();
+    ctx[1] = job_ctx;
+    dm[1]  = job_slot;
+    job_mask = 8'hFF;
+    log2n = (block_a + 14 <= 512) ? 9 : 10;
+    block_code = make_code(LINK_UL, block_a, log2n);
+    place_positions(ctx[0], 1 << log2n, int'(block_code.k), int'(block_code.n_pc), ALL_ROWS);
+    info_map[ctx[1]] = info_map[ctx[0]];
+    pc_map[ctx[1]] = pc_map[ctx[0]];
+    job_whole = block_code;
+    job_whole.a = A_W'(2 * block_a);
+    job_whole.segmented = 1'b1;
+    tag = 16'($urandom);
+    attempts[0] = 0;
+    attempts[1] = 0;
+    total[0] = 0;
+    total[1] = 0;
+
+    foreach (plan[index]) begin
+      for (int b = 0; b < 2; b++) begin
+        if ((plan[index].block >= 0) && (plan[index].block != b)) continue;
+        default_paths(1023);
+        for (int p = 0; p < L; p++) begin
+          job_rnti_entry[p] = 0;
+          job_kind[p] = (plan[index].pass[b] && ($urandom_range(1) != 0)) ? PATH_GOOD :
+              PATH_BAD_CRC;
+        end
+        if (plan[index].pass[b]) job_kind[$urandom_range(L - 1)] = PATH_GOOD;
+        encode_paths(dm[b], ctx[b], block_code);
+        if (plan[index].block >= 0) attempts[b]++;
+        cycles = 16'(20000 + $urandom_range(9000));
+        total[b] += int'(cycles);
+        end_capture(dm[b], attempts[b], cycles);
+        path[b] = reference_best(dm[b], ctx[b], block_code, best[b]);
+        passes[b] = (path[b] >= 0);
+        if (passes[b] != plan[index].pass[b]) begin
+          $error("%s: step %0d block %0d built to %0b, reference %0b", name, index, b,
+                 plan[index].pass[b], passes[b]);
+          errors++;
+        end
+      end
+
+      value = '0;
+      value.job.tag = tag;
+      value.job.link = LINK_UL;
+      value.job.a = job_whole.a;
+      value.job.status = ST_OK;
+      value.code = job_whole;
+      value.status = ST_OK;
+      value.ctx = CTX_W'(ctx[0]);
+      value.dm_slot = DM_SLOT_W'(dm[0]);
+      value.split = 1'b1;
+      value.decoded = 2'b11;
+      value.ctx_second = CTX_W'(ctx[1]);
+      value.dm_second = DM_SLOT_W'(dm[1]);
+      for (int b = 0; b < 2; b++) begin
+        value.retry_due[b] = (attempts[b] < retries) && (attempts[b] < listed[b]);
+      end
+      send_start(value, $sformatf("%s step %0d", name, index));
+
+      // the first failing block in block order decides
+      failing = !passes[0] ? 0 : (!passes[1] ? 1 : -1);
+      if ((failing >= 0) && value.retry_due[failing]) begin
+        expect_retry(failing, $sformatf("%s step %0d", name, index), verdict);
+        if ((index + 1 >= plan.size()) || (plan[index+1].block != failing)) begin
+          $error("%s: plan does not retry block %0d next", name, failing);
+          errors++;
+          return;
+        end
+      end else begin
+        want.status = (failing < 0) ? ST_OK : ST_CRC_FAIL;
+        want.path = (failing < 0) ? path[1] : 0;
+        want.metric = (failing < 0) ? job_metric[path[1]] : '0;
+        want.cycles = saturate(total[0] + total[1]);
+        want.attempt = (attempts[0] > attempts[1]) ? attempts[0] : attempts[1];
+        want.a = 2 * block_a;
+        want.payload = best[0].payload | (best[1].payload << block_a);
+        want.ctx = ctx;
+        want.dm = dm;
+        want.blocks = 2;
+        want.dl = 1'b0;
+        want.rnti_idx = 0;
+        expect_final(want, $sformatf("%s final", name));
+        if (index + 1 != plan.size()) begin
+          $error("%s: job ended at step %0d of %0d", name, index, plan.size());
+          errors++;
+        end
+        return;
+      end
+    end
+  endtask
+
+  task automatic run_retries();
+    seg_step_t plan[$];
+    int        verdict;
+    int        listed[2];
+    $display("%0t: retries", $time);
+    ready_percent = 70;
+
+    // passing on a retry, downlink and uplink
+    run_single_retry(LINK_DL, 40, 9, ALL_ROWS, 2, 8, 1, 300, "retry dl pass on 1", verdict);
+    run_single_retry(LINK_UL, 200, 10, ALL_ROWS, 8, 8, 3, 900, "retry ul pass on 3", verdict);
+    run_single_retry(LINK_UL, 16, 8, ALL_ROWS, 8, 8, 8, 200, "retry ul pass on 8", verdict);
+    // a pass on the first attempt ignores the retry due
+    run_single_retry(LINK_DL, 64, 9, ALL_ROWS, 4, 8, 0, 300, "retry due, first pass", verdict);
+    // failing after every retry, RETRIES or the list running out first
+    run_single_retry(LINK_DL, 100, 9, ALL_ROWS, 3, 8, -1, 300, "retry fail, RETRIES 3", verdict);
+    run_single_retry(LINK_UL, 120, 9, ALL_ROWS, 8, 2, -1, 300, "retry fail, list of 2", verdict);
+    // decode cycles summed to saturation
+    run_single_retry(LINK_UL, 60, 9, ALL_ROWS, 8, 8, 4, 20000, "retry cycles saturate", verdict);
+
+    // time from the start to the retry request on the row layouts of the target codes
+    ready_percent = 100;
+    run_single_retry(LINK_DL, 40, 9, DCI_ROWS, 1, 8, -1, 300, "retry dci verdict", verdict);
+    retry_verdict_dci = verdict;
+    run_single_retry(LINK_UL, 200, 10, UCI_ROWS, 1, 8, -1, 900, "retry uci verdict", verdict);
+    retry_verdict_uci = verdict;
+    run_single_retry(LINK_UL, 1012, 10, ALL_ROWS, 1, 8, -1, 900, "retry largest verdict", verdict);
+    retry_verdict_large = verdict;
+    ready_percent = 70;
+
+    // segmented without retries, and with the second block retried while the first has passed
+    // and keeps its slots
+    listed = '{8, 8};
+    plan = '{'{-1, 2'b01}};
+    run_split_retry(100, 0, listed, plan, "split no retries", verdict);
+    plan = '{'{-1, 2'b01}, '{1, 2'b10}};
+    run_split_retry(100, 2, listed, plan, "split second block retried", verdict);
+    // the first block retried twice, then the second once
+    plan = '{'{-1, 2'b00}, '{0, 2'b00}, '{0, 2'b01}, '{1, 2'b10}};
+    run_split_retry(150, 4, listed, plan, "split both blocks retried", verdict);
+    // the first block passes on its retry, and the second fails once its list is used up
+    listed = '{8, 1};
+    plan = '{'{-1, 2'b00}, '{0, 2'b01}, '{1, 2'b00}};
+    run_split_retry(60, 4, listed, plan, "split second block out of list", verdict);
+    // the first block fails with no retry left, so the job fails although block 1 has one
+    listed = '{0, 8};
+    plan = '{'{-1, 2'b00}};
+    run_split_retry(200, 3, listed, plan, "split first block no retry", verdict);
+
+    // time to the request for the second block of the largest segmented job
+    ready_percent = 100;
+    listed = '{8, 8};
+    plan = '{'{-1, 2'b01}, '{1, 2'b10}};
+    run_split_retry(853, 1, listed, plan, "split verdict", verdict);
+    retry_verdict_split = verdict;
+    ready_percent = 70;
+  endtask
+
   int dl_cycles_worst;
   int ul_cycles_worst;
   int dl_done;
@@ -1181,6 +1684,7 @@ module tb;
     end_valid = 1'b0;
     end_dm_slot = '0;
     end_cycles = '0;
+    end_attempt = '0;
     for (int p = 0; p < L; p++) begin
       end_metric[p] = '0;
       end_live[p]   = 1'b0;
@@ -1439,6 +1943,8 @@ module tb;
         run_job(ST_OK, $sformatf("random %0d", index));
         job_mask = 8'hFF;
       end
+
+      run_retries();
     end else begin
       run_segmented_file(segmented_file);
     end
@@ -1450,6 +1956,12 @@ module tb;
                dl_done);
       $display("decision L=%0d: UCI result after %0d cycles, last beat by %0d", L, ul_cycles_worst,
                ul_done);
+      $display("decision L=%0d: retry request %0d cycles after the start (DCI), %0d (UCI)", L,
+               retry_verdict_dci, retry_verdict_uci);
+      $display("decision L=%0d: retry request of block 1 of a segmented job (A = 1706) after %0d",
+               L, retry_verdict_split);
+      $display("decision L=%0d: retry request of an unsegmented uplink job (A = 1012) after %0d", L,
+               retry_verdict_large);
     end
     if ((errors != 0) || (jobs_run == 0)) begin
       $error("decision bench failed");

@@ -95,6 +95,8 @@ module tb
     int unsigned rnti;
     int unsigned rnti_idx;
     int unsigned cycles;
+    int unsigned retries;  // RETRIES of a decode descriptor
+    int unsigned attempt;  // attempt of the reported decision
     int unsigned rnti_field;  // word 2 of an encode descriptor
     status_e enc_status;  // answer of the encoder
     longint enc_done_cycle = -1;
@@ -111,6 +113,8 @@ module tb
   logic [3:0] cfg_shift;
   logic [TAIL_ENTRIES-1:0][$bits(tail_entry_t)-1:0] tail_table;
   int unsigned stream_tag_next = 0;
+  int unsigned retries_next = 0;  // RETRIES values 1 to 8 in turn
+  int unsigned retries_over_next = 0;  // RETRIES values 9 to 15 in turn
 
   function automatic int unsigned block_key(int unsigned tag, int unsigned block);
     return tag * 2 + block;
@@ -165,7 +169,8 @@ module tb
     block_code_t code;
     code = model_code(p.link, p.a, p.e);
     if ((p.a < 12) || ((p.link == 0) && (p.a > 140)) || ((p.link == 1) && (p.a > 1706)) ||
-        (p.e == 0) || (p.e > 8192) || (code.e < code.k + code.n_pc) || reserved || addr_bad) begin
+        (p.e == 0) || (p.e > 8192) || (code.e < code.k + code.n_pc) || (p.retries > 8) ||
+        reserved || addr_bad) begin
       return ST_PARAM_ERR;
     end
     if (encode) return ENCODER ? ST_OK : ST_UNSUPPORTED;
@@ -199,6 +204,8 @@ module tb
     int unsigned choice;
     int unsigned k_block;
     bit second_only;
+    bit fixed;
+    int unsigned retries_pick;
     logic [3:0] tail_idx;
     logic [7:0] rnti_mask;
     logic [7:0] stream_tag;
@@ -242,6 +249,9 @@ module tb
     segment_case = $urandom_range(0, 3);
     if (number == 3 || number == 40) pick = 0;
     if (number == 4 || number == 50 || number == 10) pick = 99;
+
+    // A failed and a passed decision on a retry
+    if (number == 5 || number == 6) pick = 99;
     if (number == 10) p.src_stream = 1'b1;
 
     // Segmented jobs whose second block fails to load, and a run of segmented jobs back to back
@@ -275,8 +285,7 @@ module tb
     end else if (pick < 15) begin
       w3 = 32'h1 << $urandom_range(0, 31);
     end else if (pick < 16) begin
-      w1_extra = ($urandom_range(0, 1) == 0) ?
-          (32'h1 << $urandom_range(11, 15)) : (32'h1 << $urandom_range(30, 31));
+      w1_extra = ($urandom_range(0, 1) == 0) ? 32'h0000_0800 : (32'h1 << $urandom_range(30, 31));
     end else if (pick < 17) begin
       w2_extra = 32'h1 << $urandom_range(20, 31);
     end else if (pick < 18) begin
@@ -331,8 +340,26 @@ module tb
     stream_tag = 8'(stream_tag_next);
     if (p.src_stream) stream_tag_next++;
 
+    // RETRIES on descriptors that are otherwise in range: 0, 1 to 8 in turn, or 9 to 15, which
+    // is out of range. The fixed cases above keep RETRIES at 0, except the payload faults and
+    // the two decisions on a retry.
+    fixed = number inside {3, 10, 20, 21, 30, 31, 32, 40, 60, 61, 62, 63, 70};
+    p.retries = 0;
+    retries_pick = $urandom_range(0, 99);
+    if (!p.desc_fault && (model_param(p, tail_en, reserved, addr_bad) != ST_PARAM_ERR)) begin
+      if ((number == 4) || (number == 50) || (number == 5) || (number == 6)) begin
+        p.retries = 1 + (retries_next++ % 8);
+      end else if (fixed) begin
+        p.retries = 0;
+      end else if (retries_pick < 10) begin
+        p.retries = 9 + (retries_over_next++ % 7);
+      end else if (retries_pick < 50) begin
+        p.retries = 1 + (retries_next++ % 8);
+      end
+    end
+
     p.word[0] = {tail_idx, scale_ovr, tail_en, p.link, p.src_stream, stream_tag, 16'(p.tag)};
-    p.word[1] = {2'b00, 14'(p.e), 5'b0, 11'(p.a)} | w1_extra;
+    p.word[1] = {2'b00, 14'(p.e), 4'(p.retries), 1'b0, 11'(p.a)} | w1_extra;
     p.word[2] = {12'b0, p.shift, p.factor, rnti_mask} | w2_extra;
     p.word[3] = w3;
     p.word[4] = in_word[31:0];
@@ -358,7 +385,8 @@ module tb
     p.slow_decision = (number >= 60 && number <= 63) || ($urandom_range(0, 3) == 0);
     p.blocks = (p.full && p.segmented) ? 2 : 1;
     p.load_status = ST_OK;
-    if (p.full && !(number >= 60 && number <= 63) && ($urandom_range(0, 99) < 10)) begin
+    if (p.full && !(number >= 60 && number <= 63) && (number != 5) && (number != 6) &&
+        ($urandom_range(0, 99) < 10)) begin
       if (!p.src_stream) begin
         p.load_status = ST_LLR_READ_ERR;
       end else begin
@@ -397,7 +425,13 @@ module tb
         p.crc_fail  = 1'b0;
         p.pay_fault = 1'b1;
       end
+      if (number == 5 || number == 6) begin
+        p.crc_fail  = (number == 5);
+        p.pay_fault = 1'b0;
+      end
       p.exp_status = p.crc_fail ? ST_CRC_FAIL : (p.pay_fault ? ST_WRITE_ERR : ST_OK);
+      p.attempt = $urandom_range(0, p.retries);
+      if (number inside {4, 5, 6, 50}) p.attempt = p.retries;
     end
     p.path = $urandom_range(0, 7);
     p.metric = $urandom_range(0, 1023);
@@ -554,7 +588,10 @@ module tb
       record.path = 3'(p.path);
       record.metric = 10'(p.metric);
     end
-    if (p.decoded) record.cycles = 16'(p.cycles);
+    if (p.decoded) begin
+      record.cycles  = 16'(p.cycles);
+      record.attempt = 4'(p.attempt);
+    end
     return record;
   endfunction
 
@@ -601,6 +638,7 @@ module tb
   logic stat_job;
   logic stat_crc_fail;
   logic stat_error;
+  logic stat_retry_ok;
   logic cpl_written;
   logic job_err_event;
   logic cpl_write_err_event;
@@ -652,6 +690,8 @@ module tb
   dec_start_t dec_start;
   logic dec_done_valid;
   logic [15:0] dec_done_cycles;
+  logic end_valid;
+  logic [DM_SLOT_W-1:0] end_dm_slot;
   logic dcs_start_valid;
   logic dcs_start_ready;
   dcs_start_t dcs_start;
@@ -702,6 +742,7 @@ module tb
       .o_stat_job           (stat_job),
       .o_stat_crc_fail      (stat_crc_fail),
       .o_stat_error         (stat_error),
+      .o_stat_retry_ok      (stat_retry_ok),
       .o_cpl_written        (cpl_written),
       .o_job_err_event      (job_err_event),
       .o_cpl_write_err_event(cpl_write_err_event),
@@ -750,6 +791,8 @@ module tb
       .i_enc_done           (enc_done)
   );
 
+  // The behavioural core ends every decode with a first-attempt capture and an empty flip list,
+  // and the decision model asks for no retry. ATTEMPT comes from the decision model's result.
   cfec_dec_ctl u_dec_ctl (
       .i_clk               (clk),
       .i_rst_n             (rst_n),
@@ -771,6 +814,13 @@ module tb
       .o_dec_start         (dec_start),
       .i_dec_done_valid    (dec_done_valid),
       .i_dec_done_cycles   (dec_done_cycles),
+      .o_dec_stop          (),
+      .i_dec_stop_ack      (1'b0),
+      .i_dec_stop_aborted  (1'b0),
+      .i_end_valid         (end_valid),
+      .i_end_dm_slot       (end_dm_slot),
+      .i_end_attempt       ('0),
+      .i_end_flip          ('0),
       .o_dcs_start_valid   (dcs_start_valid),
       .i_dcs_start_ready   (dcs_start_ready),
       .o_dcs_start         (dcs_start),
@@ -778,6 +828,8 @@ module tb
       .i_ctx_release       (ctx_release),
       .i_dm_release_valid  (dm_release_valid),
       .i_dm_release        (dm_release),
+      .i_retry_valid       (1'b0),
+      .i_retry_block       (1'b0),
       .o_busy              (dec_busy)
   );
 
@@ -949,6 +1001,10 @@ module tb
   int unsigned count_error = 0;
   int unsigned status_seen[16];
   int unsigned tail_unsupported = 0;
+  int unsigned count_retry_ok = 0;
+  int unsigned retry_crc_fail = 0;  // CRC_FAIL records with ATTEMPT above 0
+  int unsigned retry_write_err = 0;  // WRITE_ERR records with ATTEMPT above 0
+  int unsigned retries_rejected = 0;
 
   task automatic check_record(cpl_t record);
     job_plan p;
@@ -971,6 +1027,12 @@ module tb
     if (p.tail_en && (p.ring == RING_DEC) && (p.exp_status == ST_UNSUPPORTED)) tail_unsupported++;
     if (p.exp_status == ST_CRC_FAIL) count_crc_fail++;
     else if (p.exp_status != ST_OK) count_error++;
+    if ((p.ring == RING_DEC) && (p.attempt != 0)) begin
+      if (p.exp_status == ST_OK) count_retry_ok++;
+      if (p.exp_status == ST_CRC_FAIL) retry_crc_fail++;
+      if (p.exp_status == ST_WRITE_ERR) retry_write_err++;
+    end
+    if ((p.ring == RING_DEC) && (p.retries > 8) && (p.exp_status == ST_PARAM_ERR)) retries_rejected++;
     nbytes = p.payload.size();
     for (int i = 0; i < nbytes; i++) begin
       logic [7:0] want;
@@ -1583,6 +1645,7 @@ module tb
   bit [DM_JOBS-1:0] dm_busy;
   int unsigned dm_key[DM_JOBS];
   int unsigned loads_past_decisions = 0;
+  int unsigned retries_loaded[16];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1624,6 +1687,11 @@ module tb
             fail($sformatf("tag %0h load fields %p", p.tag, load.job));
           end
           if (!load.drain_only) begin
+            if (32'(load.job.retries) != p.retries) begin
+              fail($sformatf("tag %0h RETRIES %0d, expected %0d", p.tag, load.job.retries,
+                             p.retries));
+            end
+            retries_loaded[p.retries]++;
             // Every decision-memory slot held by earlier decodes, and a load goes ahead anyway
             if (&dm_busy) loads_past_decisions++;
             if (half_busy[load.half]) fail($sformatf("load into busy half %0d", load.half));
@@ -1729,11 +1797,14 @@ module tb
       dec_start_ready <= 1'b0;
       dec_done_valid  <= 1'b0;
       dec_done_cycles <= '0;
+      end_valid <= 1'b0;
+      end_dm_slot <= '0;
       dm_busy   = '0;
       dm_done   = '0;
       core_busy = 0;
     end else begin
       dec_done_valid <= 1'b0;
+      end_valid <= 1'b0;
       if (dec_start_valid && dec_start_ready) begin
         int unsigned key;
         block_code_t want;
@@ -1765,7 +1836,12 @@ module tb
         core_dm = dec_start.dm_slot;
         core_wait = $urandom_range(10, 250);
       end else if (core_busy && core_wait != 0) begin
+        // The end capture comes in the cycle before the done
         core_wait--;
+        if (core_wait == 0) begin
+          end_valid <= 1'b1;
+          end_dm_slot <= core_dm;
+        end
       end else if (core_busy) begin
         core_busy = 0;
         dec_done_valid  <= 1'b1;
@@ -1941,9 +2017,11 @@ module tb
             dec_res.path <= '0;
             dec_res.metric <= '0;
             dec_res.cycles <= '0;
+            dec_res.attempt <= '0;
             if (dcs_cur.status == ST_OK) begin
               dec_res.status <= dcs_plan.crc_fail ? ST_CRC_FAIL : ST_OK;
               dec_res.cycles <= 16'(dcs_plan.cycles);
+              dec_res.attempt <= 4'(dcs_plan.attempt);
               // The record must not carry these for a failed CRC
               dec_res.rnti_hit <= 1'b1;
               dec_res.rnti_idx <= 3'(dcs_plan.rnti_idx);
@@ -1989,6 +2067,7 @@ module tb
   int unsigned count_stat_job = 0;
   int unsigned count_stat_crc = 0;
   int unsigned count_stat_error = 0;
+  int unsigned count_stat_retry_ok = 0;
   int unsigned count_written = 0;
   int unsigned count_job_err = 0;
   int unsigned count_write_err = 0;
@@ -2001,6 +2080,7 @@ module tb
       count_stat_job += 32'(stat_job);
       count_stat_crc += 32'(stat_crc_fail);
       count_stat_error += 32'(stat_error);
+      count_stat_retry_ok += 32'(stat_retry_ok);
       count_written += 32'(cpl_written);
       count_job_err += 32'(job_err_event);
       count_write_err += 32'(cpl_write_err_event);
@@ -2048,6 +2128,9 @@ module tb
           "STAT_ERRORS %0d, JOB_ERR %0d, expected %0d", count_stat_error, count_job_err, count_error
           ));
     end
+    if (count_stat_retry_ok != count_retry_ok) begin
+      fail($sformatf("STAT_RETRY_OK %0d, expected %0d", count_stat_retry_ok, count_retry_ok));
+    end
     // Three injected faults and the one of the directed halt
     if (count_write_err != 4 || record_faults != 4 || halts_seen != 4) begin
       fail($sformatf(
@@ -2071,6 +2154,14 @@ module tb
     if (split_decisions == 0) fail("no segmented job decided");
     if (split_second_failures == 0) fail("no segmented job with a failed second block");
     if (tail_rewrites == 0) fail("no tail-table rewrite");
+    for (int retries = 0; retries <= 8; retries++) begin
+      if (retries_loaded[retries] == 0) fail($sformatf("no job with RETRIES %0d loaded", retries));
+    end
+    if (retries_rejected == 0) fail("no decode descriptor rejected for RETRIES above 8");
+    if (count_retry_ok == 0 || retry_crc_fail == 0 || retry_write_err == 0) begin
+      fail($sformatf("records with ATTEMPT above 0: %0d OK, %0d CRC_FAIL, %0d WRITE_ERR",
+                     count_retry_ok, retry_crc_fail, retry_write_err));
+    end
     if (TAIL && (tail_builds == 0)) fail("no build in tail mode");
     if (TAIL && (tail_builds_stale == 0)) fail("no tail build after its entry was rewritten");
     foreach (window_checked[i]) begin
@@ -2101,6 +2192,8 @@ module tb
              window_checked[WINDOW_AFTER]);
     $display("jobq: %0d encode jobs, %0d encode records after their done", enc_jobs_seen,
              enc_records_checked);
+    $display("jobq: ATTEMPT above 0 in %0d OK, %0d CRC_FAIL and %0d WRITE_ERR records, %0d descriptors rejected for RETRIES",
+             count_retry_ok, retry_crc_fail, retry_write_err, retries_rejected);
     $display(
         "jobq: status counts OK %0d CRC %0d DESC %0d LLR %0d WRITE %0d PARAM %0d LEN %0d TIMEOUT %0d UNSUP %0d MISSING %0d",
         status_seen[0], status_seen[1], status_seen[2], status_seen[3], status_seen[4],

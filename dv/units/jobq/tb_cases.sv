@@ -125,6 +125,7 @@ module tb_cases;
       .o_stat_job           (stat_job),
       .o_stat_crc_fail      (),
       .o_stat_error         (),
+      .o_stat_retry_ok      (),
       .o_cpl_written        (),
       .o_job_err_event      (),
       .o_cpl_write_err_event(cpl_write_err_event),

@@ -45,6 +45,7 @@ module tb;
   logic       [     L-1:0] pc_bit;
 
   logic                    sort_valid;
+  logic                    sort_again;
   metric_t                 sort_metric    [2*L];
   logic                    sort_cand_valid[2*L];
   logic                    surv_ready;
@@ -83,10 +84,13 @@ module tb;
       .o_sort_valid     (sort_valid),
       .o_sort_metric    (sort_metric),
       .o_sort_cand_valid(sort_cand_valid),
+      .o_sort_again     (sort_again),
       .i_sort_valid     (surv_ready),
       .i_surv_valid     (surv_valid),
       .i_surv_cand      (surv_cand),
       .i_surv_metric    (surv_metric),
+      .i_flip           (1'b0),
+      .i_kept           ('0),
       .o_upd_valid      (upd_valid),
       .o_upd_parent     (upd_parent),
       .o_upd_beta       (upd_beta),
@@ -113,6 +117,13 @@ module tb;
       .o_surv_cand  (surv_cand),
       .o_surv_metric(surv_metric)
   );
+
+  // No fork step is shifted here, so every step takes one sorter pass.
+  always @(posedge clk) begin
+    if (rst_n && sort_again) begin
+      fail("second sorter pass without a shifted step");
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // LEAST-RELIABLE SEARCH ALONE

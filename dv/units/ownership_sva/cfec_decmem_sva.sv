@@ -12,10 +12,17 @@ module cfec_decmem_sva #(
     input logic         i_ended,
     input logic         i_write,
     input logic         i_captured,
-    input logic         i_decoding_read_slot
+    input logic         i_decoding_read_slot,
+    input logic         i_restarted,
+    input logic         i_fresh_ok
 );
 
   int failures = 0;
+  int restarts = 0;
+
+  always @(posedge i_clk) begin
+    if (i_checking && i_restarted) restarts++;
+  end
 
   function automatic void failed(input string name);
     failures++;
@@ -45,5 +52,10 @@ module cfec_decmem_sva #(
   captured_ended_a :
   assert property (@(posedge i_clk) i_checking && i_captured && i_decoding_read_slot |-> i_ended)
   else failed("captured_ended_a");
+
+  // every start, also one after a stop in mid-decode, finds the pointers of a fresh decode
+  restart_fresh_a :
+  assert property (@(posedge i_clk) i_checking && i_restarted |-> i_fresh_ok)
+  else failed("restart_fresh_a");
 
 endmodule

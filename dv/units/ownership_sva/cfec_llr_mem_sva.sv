@@ -9,10 +9,17 @@ module cfec_llr_mem_sva #(
     input logic [L-1:0] i_write_owned,
     input logic         i_written,
     input logic [L-1:0] i_read_ok,
-    input logic [L-1:0] i_live
+    input logic [L-1:0] i_live,
+    input logic         i_restarted,
+    input logic         i_fresh_ok
 );
 
   int failures = 0;
+  int restarts = 0;
+
+  always @(posedge i_clk) begin
+    if (i_checking && i_restarted) restarts++;
+  end
 
   function automatic void failed(input string name);
     failures++;
@@ -34,5 +41,10 @@ module cfec_llr_mem_sva #(
   read_own_llrs_a :
   assert property (@(posedge i_clk) i_checking && i_written |-> &(i_read_ok | ~i_live))
   else failed("read_own_llrs_a");
+
+  // every start, also one after a stop in mid-decode, finds the pointers of a fresh decode
+  restart_fresh_a :
+  assert property (@(posedge i_clk) i_checking && i_restarted |-> i_fresh_ok)
+  else failed("restart_fresh_a");
 
 endmodule

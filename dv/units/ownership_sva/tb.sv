@@ -100,11 +100,36 @@ module tb;
     return 4'(1 << (stage - 6));
   endfunction
 
+  // A stop lets the step in flight write and the leaf in flight update, keeps the memory quiet
+  // for a while and then restarts the decode with an init, as the core does.
+  int llr_quiet = 0;  // cycles left before the restart of a stopped decode
+  int llr_stops = 0;
+  int llr_forked_stops = 0;  // stops with several live paths or a shared bank
+  bit llr_stopping = 1'b0;
+
   always @(negedge clk) begin
     logic [L-1:0] live;
+    bit           drain;
     live = u_llr.live_r;
+    drain = 1'b0;
     llr_init = rst_n && chance(1);
     llr_upd_valid = rst_n && chance(15);
+    if (llr_stopping) begin
+      llr_init = 1'b0;
+      drain = (llr_quiet > 8);
+      if (llr_quiet == 0) begin
+        llr_init = rst_n;
+        llr_stopping = 1'b0;
+      end else begin
+        llr_quiet--;
+        llr_upd_valid = drain && llr_upd_valid;
+      end
+    end else if (rst_n && !llr_init && chance(1)) begin
+      llr_stopping = 1'b1;
+      llr_quiet = 8 + $urandom_range(2, 12);
+      llr_stops++;
+      if (($countones(live) > 1) || u_llr.shared_any) llr_forked_stops++;
+    end
     pick_survivors(live, llr_upd_live, llr_upd_parent);
 
     wr_valid = chance(50);
@@ -137,6 +162,10 @@ module tb;
       issue_valid = 1'b0;
     end
     if ((llr_upd_valid || (wr_valid && wr_macro)) && issue_src_macro) issue_valid = 1'b0;
+    if (llr_stopping && !drain) begin
+      wr_valid = 1'b0;
+      issue_valid = 1'b0;
+    end
     track_stage = LOG2_W'($urandom_range(1, 5));
   end
 
@@ -146,29 +175,39 @@ module tb;
   typedef enum logic [1:0] {
     DM_IDLE,
     DM_RUN,
-    DM_END
+    DM_END,
+    DM_STOP
   } dm_state_e;
 
-  logic                       dm_init;
-  logic       [DM_SLOT_W-1:0] dm_slot;
-  logic                       dm_upd_valid;
-  path_t                      dm_upd_parent                                [L];
-  leaf_bits_t                 dm_upd_beta                                  [L];
-  logic       [        L-1:0] dm_upd_live;
-  logic       [    IDX_W-1:0] dm_upd_first;
-  logic       [   LOG2_W-1:0] dm_upd_log2size;
-  logic                       dm_upd_last;
-  leaf_type_e                 dm_upd_kind;
-  logic                       dm_capture;
-  logic       [DM_SLOT_W-1:0] rd_slot;
-  logic       [   SLOT_W-1:0] rd_path;
-  logic       [          3:0] rd_row;
-  logic       [        L-1:0] token;
+  logic dm_init;
+  logic [DM_SLOT_W-1:0] dm_slot;
+  logic dm_upd_valid;
+  path_t dm_upd_parent[L];
+  leaf_bits_t dm_upd_beta[L];
+  logic [L-1:0] dm_upd_live;
+  logic [IDX_W-1:0] dm_upd_first;
+  logic [LOG2_W-1:0] dm_upd_log2size;
+  logic dm_upd_last;
+  leaf_type_e dm_upd_kind;
+  logic dm_capture;
+  logic [DM_SLOT_W-1:0] rd_slot;
+  logic [SLOT_W-1:0] rd_path;
+  logic [3:0] rd_row;
+  logic [L-1:0] token;
 
-  dm_state_e                  dm_state = DM_IDLE;
-  int                         dm_next = 0;  // first index of the next leaf
-  int                         dm_size = 256;
-  bit                         dm_row_done_last = 1'b0;
+  dm_state_e dm_state = DM_IDLE;
+  int dm_next = 0;  // first index of the next leaf
+  int dm_size = 256;
+  bit dm_row_done_last = 1'b0;
+  // A stopped decode writes its last row and leaves its slot without a capture. It starts
+  // again in the same slot at once, or after another decode has run to its capture.
+  logic [DM_SLOT_W-1:0] stopped_slot;
+  bit resume_pending = 1'b0;
+  bit other_done = 1'b0;
+  int dm_stops = 0;
+  int dm_rows_at_stop = 0;  // stops after a row write
+  int dm_resumes = 0;
+  int dm_others = 0;  // decodes run to a capture between stop and restart
 
   cfec_decmem_formal #(
       .L    (L),
@@ -212,6 +251,7 @@ module tb;
       dm_slot = DM_SLOT_W'($urandom);
       dm_state = DM_IDLE;
       dm_row_done_last = 1'b0;
+      resume_pending = 1'b0;
     end else begin
       case (dm_state)
         DM_IDLE: begin
@@ -221,12 +261,40 @@ module tb;
             dm_size  = 64 << $urandom_range(0, 2);
             dm_next  = 0;
             dm_state = DM_RUN;
+            if (resume_pending && other_done) begin
+              dm_slot = stopped_slot;
+              resume_pending = 1'b0;
+              dm_resumes++;
+            end else if (resume_pending) begin
+              while (dm_slot == stopped_slot) dm_slot = DM_SLOT_W'($urandom);
+              other_done = 1'b1;
+              dm_others++;
+            end
+          end
+        end
+        DM_STOP: begin
+          if (!u_dm.write_r && !dm_row_done_last && chance(20)) begin
+            if (chance(50)) begin
+              dm_init  = 1'b1;
+              dm_next  = 0;
+              dm_state = DM_RUN;
+              dm_resumes++;
+            end else begin
+              resume_pending = 1'b1;
+              other_done = 1'b0;
+              dm_state = DM_IDLE;
+            end
           end
         end
         DM_RUN: begin
           if (!u_dm.write_r && chance(1)) begin
             dm_init = 1'b1;
             dm_next = 0;
+          end else if (!resume_pending && (dm_next > 0) && chance(2)) begin
+            dm_state = DM_STOP;
+            stopped_slot = dm_slot;
+            dm_stops++;
+            if (dm_next >= DM_ROW_W) dm_rows_at_stop++;
           end else if (!dm_row_done_last && chance(40)) begin
             log2size = $urandom_range(0, MAX_FAST_LOG2);
             while ((dm_next % (1 << log2size) != 0) || (dm_next + (1 << log2size) > dm_size)) begin
@@ -313,6 +381,14 @@ module tb;
     end
     if (borrowed_rows < MIN_CHECKS)
       fail($sformatf("only %0d inherited rows checked", borrowed_rows));
+    if (llr_forked_stops < MIN_CHECKS / 20)
+      fail($sformatf("only %0d LLR memory stops with forked paths", llr_forked_stops));
+    if ((dm_rows_at_stop < MIN_CHECKS / 20) || (dm_others < MIN_CHECKS / 40))
+      fail($sformatf(
+           "only %0d decision memory stops after a row write, %0d other decodes",
+           dm_rows_at_stop,
+           dm_others
+           ));
     if (u_llr.u_sva.failures != 0)
       fail($sformatf("%0d LLR memory property failures", u_llr.u_sva.failures));
     if (u_dm.u_sva.failures != 0)
@@ -321,6 +397,11 @@ module tb;
              writes_with_update);
     $display("decision memory: %0d captures, %0d row reads checked, %0d from inherited banks",
              captures, row_checks, borrowed_rows);
+    $display("stops: LLR memory %0d (%0d with forked paths), decision memory %0d (%0d after a row",
+             llr_stops, llr_forked_stops, dm_stops, dm_rows_at_stop);
+    $display("       write), %0d restarts, %0d other decodes in between", dm_resumes, dm_others);
+    if (u_llr.u_sva.restarts == 0) fail("no LLR memory restart checked");
+    if (u_dm.u_sva.restarts == 0) fail("no decision memory restart checked");
 
     if (errors == 0) begin
       $display("TEST PASSED");
@@ -343,7 +424,9 @@ module tb;
       .i_write_owned(write_owned),
       .i_written    (written_r),
       .i_read_ok    (read_ok),
-      .i_live       (live_r)
+      .i_live       (live_r),
+      .i_restarted  (restarted_r),
+      .i_fresh_ok   (fresh_ok)
   );
 
   bind cfec_decmem_formal cfec_decmem_sva #(
@@ -359,7 +442,9 @@ module tb;
       .i_ended             (ended_r),
       .i_write             (write_r),
       .i_captured          (captured_r),
-      .i_decoding_read_slot(slot_r == rd_slot_r)
+      .i_decoding_read_slot(slot_r == rd_slot_r),
+      .i_restarted         (restarted_r),
+      .i_fresh_ok          (fresh_ok)
   );
 
 endmodule

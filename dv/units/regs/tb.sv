@@ -177,7 +177,7 @@ module tb;
   logic [31:0] m_cpl_cons;
   logic [31:0] m_rnti                                                     [ 8];
   logic [31:0] m_tail                                                     [16] [5];
-  logic [31:0] m_stat                                                     [ 4];
+  logic [31:0] m_stat                                                     [ 6];
   int          m_ring_clears                                              [ 4];
   int          m_err_acks;
   logic [ 3:0] m_irq_status;  // integrated unit, settled between accesses
@@ -190,7 +190,8 @@ module tb;
     a = {addr[11:2], 2'b00};
     case (a)
       12'h000, 12'h004, 12'h008, 12'h00C, 12'h010, 12'h014, 12'h020, 12'h024, 12'h028, 12'h02C,
-      12'h030, 12'h040, 12'h044, 12'h048, 12'h04C, 12'h050, 12'h060, 12'h064, 12'h068, 12'h06C:
+      12'h030, 12'h040, 12'h044, 12'h048, 12'h04C, 12'h050, 12'h060, 12'h064, 12'h068, 12'h06C,
+      12'h070, 12'h074:
       return 1'b1;
       default: ;
     endcase
@@ -237,6 +238,8 @@ module tb;
       12'h064: return m_stat[1];
       12'h068: return m_stat[2];
       12'h06C: return m_stat[3];
+      12'h070: return m_stat[4];
+      12'h074: return m_stat[5];
       default: ;
     endcase
     if (a >= 12'h100 && a < 12'h180) begin
@@ -331,7 +334,7 @@ module tb;
     for (int e = 0; e < 16; e++) begin
       for (int w = 0; w < 5; w++) m_tail[e][w] = 0;
     end
-    for (int s = 0; s < 4; s++) m_stat[s] = 0;
+    for (int s = 0; s < 6; s++) m_stat[s] = 0;
     m_irq_status = 0;
   endtask
 
@@ -509,19 +512,23 @@ module tb;
 
   task automatic stat_pulses(int count);
     for (int n = 0; n < count; n++) begin
-      logic [3:0] pick;
-      pick = 4'(rand32());
+      logic [5:0] pick;
+      pick = 6'(rand32());
       hw.stat_job <= pick[0];
       hw.stat_crc_fail <= pick[1];
       hw.stat_stream_drop <= pick[2];
       hw.stat_error <= pick[3];
-      for (int s = 0; s < 4; s++) if (pick[s]) m_stat[s]++;
+      hw.stat_retry <= pick[4];
+      hw.stat_retry_ok <= pick[5];
+      for (int s = 0; s < 6; s++) if (pick[s]) m_stat[s]++;
       @(posedge clk);
     end
     hw.stat_job <= 1'b0;
     hw.stat_crc_fail <= 1'b0;
     hw.stat_stream_drop <= 1'b0;
     hw.stat_error <= 1'b0;
+    hw.stat_retry <= 1'b0;
+    hw.stat_retry_ok <= 1'b0;
     repeat (2) @(posedge clk);
   endtask
 
@@ -735,7 +742,25 @@ module tb;
     // Hardware state and statistics
     random_hw();
     stat_pulses(50);
-    for (int word = 0; word < 28; word++) read_check(12'(4 * word));
+    for (int word = 0; word < 30; word++) read_check(12'(4 * word));
+
+    // Retry counters alone, then written as read-only registers
+    for (int n = 0; n < 3; n++) begin
+      hw.stat_retry <= 1'b1;
+      @(posedge clk);
+    end
+    hw.stat_retry <= 1'b0;
+    hw.stat_retry_ok <= 1'b1;
+    @(posedge clk);
+    hw.stat_retry_ok <= 1'b0;
+    repeat (2) @(posedge clk);
+    m_stat[4] += 3;
+    m_stat[5] += 1;
+    for (int word = 24; word < 30; word++) read_check(12'(4 * word));
+    write_reg(12'h070, 32'hFFFF_FFFF);
+    write_reg(12'h074, 32'h0000_0000);
+    write_reg(12'h074, 32'h5A5A_5A5A, 4'h5);
+    for (int word = 24; word < 30; word++) read_check(12'(4 * word));
 
     // Unmapped writes answer SLVERR and change nothing
     for (int word = 0; word < 1024; word++) begin
