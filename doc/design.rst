@@ -131,6 +131,74 @@ parameter error gets a drain-only load so that its frame is consumed. The
 decision unit releases the context and the decision-memory slot of every
 block, first block first. A failed load frees its half inside the ingress.
 
+The unit is split into ``cfec_dec_ctl_dispatch`` (the dispatch register and
+the code parameters), ``cfec_dec_ctl_release`` (which context, half and
+decision-memory slot each block owns, and the releases the decision owes) and
+``cfec_dec_ctl_retry`` (flip lists, attempts and the decoder stop), with the
+job table and the decode and decision stages in ``cfec_dec_ctl``.
+
+Retries in the job pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For every decision-memory slot we keep the attempt of its block and the flip
+list that the core reports with the end capture of attempt 0. A block with
+RETRIES above 0 keeps its channel-buffer half after its decode, and the half
+goes back with the block's decision-memory release. Blocks without retries
+give their half back at decode end as before. At the decision start the
+pipeline sets ``retry_due`` of a block when its attempt is below both RETRIES
+and the length of its list. A job with a retry due stays in the decision
+register until the decision is final, and no later job is sent to the
+decision in the meantime, so completions stay in ring order.
+
+When the decision sends the job back, the pipeline drops the releases it
+expected for it and starts the retry of the named block:
+
+* cycle 0: ``o_retry_valid`` from the decision. If no decode is started or
+  pending, the retry start (attempt + 1, the flip-list entry of the current
+  attempt as ``flip_step``, the block's own context, half and slot) is
+  loaded at once and is taken in cycle 1.
+* Otherwise ``o_dec_stop`` rises in cycle 1 and no other start is issued.
+  In the cycle of the core's acknowledge the block that was running or
+  whose start was still pending moves to the restart register, and the retry
+  start replaces any pending start. The core takes it in the next cycle.
+* The stopped block keeps its context, half and slot, and it is the next
+  block to start once the retry has been taken. It starts again at attempt 0
+  in its old slot, ahead of every block behind it.
+* When the retry's decode is done, the job goes to the decision again in the
+  next cycle with ``retry_due`` computed from the new attempt.
+
+The held job keeps at least one half, so at most one other block can be
+started or pending when a stop is needed, and one restart register is enough.
+Assertions check that a retry starts only on a context, half and slot that
+its block still owns, that a stopped block keeps all three, that every half
+is freed exactly once, either at decode end or at its release, and that the
+retry is taken within 66 cycles of the request (the core's 64-cycle stop
+limit plus the raise and the start).
+
+The specification bounds the extra latency of each retry by D + 3 + T + 80
+cycles, where T is the job's decision time, and gives 620 cycles for the DCI
+and 1,420 for the UCI. Beyond the D + 3 cycles of the retry decode, a retry costs the
+decision up to its request, one cycle to raise the stop, the core's stop
+(at most 35 cycles at L = 8, ``unit_core_stop_l8``), one cycle for the retry
+start, the five cycles that every decode spends between its start handshake
+and its first step and between its last update and its end capture, and two
+cycles from the end capture to the next decision start. The decision times
+are from ``unit_decision_l8``.
+
+===================================== ======== ======== ==================
+Code at L = 8                         Decision Total    Total without stop
+===================================== ======== ======== ==================
+DCI (A = 40, E = 432)                 51       95       59
+UCI (A = 200, E = 1,024)              113      157      121
+UL, A = 1,012, N = 1,024              153      197      161
+Segmented UL, A = 1,706, second block 325      369      333
+===================================== ======== ======== ==================
+
+Every row stays within T + 44 cycles beyond D + 3, under the T + 80 of the
+bound, and the two target codes cost at most 551 and 1,330 cycles a retry.
+For a segmented job T holds the decision of both blocks, because the decision
+stages the first block before it decides the second.
+
 DMA
 ~~~
 
@@ -238,7 +306,8 @@ groups are then merged by bitonic merges that keep the lower half. The order,
 the decided codeword bits and the origin slot of every path follow the
 survivors through the fork steps, so the leaf ends with one update that
 carries each slot's composed parent and codeword bits. Metrics are normalized
-after every step and saturate at 1,023.
+after every step and saturate at 1,023. The penalty sums of repetition and
+Rate-0 leaves are formed over two cycles in ``cfec_metric_sum``.
 
 ``cfec_psum`` stores a leaf's codeword bits as its partial sums, with the same
 pointer scheme as the LLRs. A G step reads each path's own bank without the
@@ -252,6 +321,58 @@ keeps each path's open 64-bit row in flops and writes completed rows to one
 ``fakeregfile_128x64`` per path bank. At decode end the row pointers, metrics
 and live flags are captured per decision slot, so the next decode can start
 at once.
+
+Retries and stops
+~~~~~~~~~~~~~~~~~
+
+``cfec_flip_list`` numbers the fork steps of a decode and keeps its flip list.
+A step is counted when its first sorter pass leaves ``cfec_metric``, so list
+leaves in tail mode and capped leaves are numbered like any other. When the
+survivors return, the unit marks the kept candidates from the survivor
+indices, finds the smallest metric among the valid candidates that were not
+kept and registers it with the metric of survivor L - 1. The next cycle forms
+the gap and inserts the step into the list, which is sorted by gap with ties
+to the earlier step. The entries at or below the new gap form a prefix of the
+list, so the new entry goes right behind that prefix, and a full list whose
+entries are all at or below the gap stays as it is. The last fork step can
+end with the last leaf update, and the list is complete one cycle before the
+end capture. A start loads the attempt and the shifted step and clears the
+count. Entries past the count are not cleared and hold those of an earlier
+decode.
+
+A retry names its shifted step in the start. When the first pass of that step
+returns, ``cfec_metric`` keeps the candidate metrics in its sorter flops,
+clears the valid flag of every kept candidate and sends the candidates again.
+The second pass therefore ranks the discarded candidates first, and the
+unchanged sorter places them from slot 0 on. The mask enters through the D
+side of the valid flops, so no logic is added in front of the sorter. The
+second pass goes out in the cycle after the first returns, and a leaf with the
+shifted step takes exactly 3 cycles more than without it (448 decode cycles
+against 445 for the DCI at L = 8, ``unit_core_retry_l8``). A step that
+discarded nothing gives no mask, and its second pass repeats the first. A
+flip list never names such a step.
+
+``cfec_seq`` registers ``i_stop`` and takes the stop at its next issue. It
+issues nothing more and waits in an abort state until the leaf in flight has
+updated. By then the last step has written its row, and the decision-memory
+row write of the update lands in the cycle before the acknowledge. A decode
+in its last leaf is not abandoned. It runs to its end capture and done, and
+the acknowledge then reports no abandon. The next start initializes the
+lazy-copy pointers and counts, the open rows, row pointers and PC registers,
+the metric state, the flip list and the cycle counter, as it does after a
+decode that ended. ``cfec_llr_mem`` and ``cfec_decmem`` assert this state in
+the cycle after every start.
+
+The longest wait from the request to the acknowledge is 35 cycles at L = 8.
+Because the request is registered, the sequencer can still issue a leaf in
+the cycle that raises ``i_stop``. The longest list leaf, a 64-bit SPC leaf
+with its shifted step, updates 30 cycles after its execute cycle. When that
+leaf is the last one, settle, end capture and done follow, and the acknowledge
+comes in the idle state 35 cycles after the request. Any other leaf ends the
+abort state in the cycle after its update, 33 cycles after the request. A stop
+that finds the core idle is acknowledged in the next cycle. ``cfec_seq``
+asserts the limit of 64 cycles, and ``unit_core_stop_l8``, which also stops
+in the issue cycle of random leaves, reaches 35.
 
 Tail mode
 ~~~~~~~~~
@@ -391,6 +512,19 @@ decision-memory slot and the context. CYCLES of such a job would then depend
 on when the abort arrived rather than only on the code. The cost is one
 block's decode, and only on a segmented job whose first block fails (see the
 known issues of the verification notes).
+
+A start with ``retry_due`` set for a block lets the decision send the job
+back. When the first failing block in block order has its retry due, the
+unit pulses ``o_retry_valid`` with the block's number one cycle after its
+selection and returns to idle, with no result, no payload and no release.
+Otherwise the job ends as before. While the second block of a segmented job
+may still be retried, the first block keeps its slots after it is staged,
+and both blocks are released in order once the second is decided. The
+decision keeps the attempt of every slot's last end capture and its decode
+cycles, which an end capture of attempt 0 stores and any later one adds,
+saturating at 65,535. ATTEMPT in the result is the larger attempt of the
+job's blocks, and ``o_stat_retry`` pulses one cycle after every end capture
+of an attempt above 0.
 
 Encoder
 ~~~~~~~
@@ -743,20 +877,22 @@ whole top, units kept, L = 8   727,375  104,664   +87 ps     ``make synth-hierar
 ``cfec_jobq``                  18,177   4,839     +355 ps    ``make synth-units``
 ============================== ======== ========= ========== ===========================
 
-The units-kept row is the default build with the 18 units of the table kept
-as modules of the netlist for the equivalence proof in pieces, and the layout
-estimate of that run meets the clock by 5 ps. The whole-top rows and the
-``cfec_jobq`` and ``cfec_dma`` rows come from the current RTL, and the other unit rows from the RTL before the ring fixes of
-the job queues and the WLAST gate of the DMA, which change no other unit's
-logic. The whole-top rows were synthesized with the constraints of the
-layout (the port clock and the hold uncertainty described below), on 2
-threads. Synthesis spends every picosecond that its own layout estimate
-leaves on area, while the verdict also takes the slack of its timing with an
-ideal clock, and the two differ by a few picoseconds, so a build can miss by
-a hair where the estimate calls the clock met. With these constraints the
-default build at first missed by 29.6 ps on a path from the shift register of
-the ingress scaling through the rounding decode and the rounding adders, so
-the rounding constant is now decoded a stage earlier
+Every row comes from the RTL of release 1.0, before the bit-flip retries,
+which have not been synthesized yet. The units-kept row is the default build
+with the 18 units of the table kept as modules of the netlist for the
+equivalence proof in pieces, and the layout estimate of that run meets the
+clock by 5 ps. The whole-top rows and the ``cfec_jobq`` and ``cfec_dma`` rows
+come from the final RTL of release 1.0, and the other unit rows from the RTL
+before the ring fixes of the job queues and the WLAST gate of the DMA, which
+change no other unit's logic. The whole-top rows were synthesized with the
+constraints of the layout (the port clock and the hold uncertainty described
+below), on 2 threads. Synthesis spends every picosecond that its own layout
+estimate leaves on area, while the verdict also takes the slack of its
+timing with an ideal clock, and the two differ by a few picoseconds, so a
+build can miss by a hair where the estimate calls the clock met. With these
+constraints the default build at first missed by 29.6 ps on a path from the
+shift register of the ingress scaling through the rounding decode and the
+rounding adders, so the rounding constant is now decoded a stage earlier
 (``cfec_ingress_pipe``), which changes no cycle. The worst path then runs
 through the metric unit in the default build and through the ingress
 pipeline in the build without tail mode. The decoder-only build misses by
@@ -794,7 +930,8 @@ Layout
 
 We lay out the synthesized netlist of the whole top (default build, L = 8)
 with the stock OpenROAD-flow-scripts flow for ASAP7, from floorplan to GDS,
-with ``make pnr``. Nothing is left out or reduced. The inputs are the netlist
+with ``make pnr``. The runs below were made on the netlist of release 1.0,
+before the bit-flip retries. Nothing is left out or reduced. The inputs are the netlist
 of ``make synth``, the settings in ``syn/config.mk`` and the constraints in
 ``syn/cfec.sdc``, the same file that synthesis reads. ``syn/pnr_report.py``
 reads the flow's reports and prints one PASS or FAIL line per check: nets

@@ -7,7 +7,9 @@ now carries and the test or run that covers it. A second reading of the plan
 added rows S1 and S2. The change of the tail rule from splitting fast nodes
 to the whole-leaf rule was read against the requirements in the same way,
 which added rows T1 to T7, and the rework of the tail path (eight S entries,
-the fork cap and the one-cycle tail leaf) added rows T8 to T14.
+the fork cap and the one-cycle tail leaf) added rows T8 to T14. Rows B1 to B5
+come from a reading of the bit-flip retry plan and rows B6 to B11 from a
+second reading of its specification, each against the requirements alone.
 
 .. list-table::
    :header-rows: 1
@@ -324,3 +326,103 @@ that this showed, each confirmed in simulation before the fix.
      - low
      - WLAST is gated with WVALID.
      - ``top_reset_from_x``, ``gls_top_reset_from_x``.
+   * - B1
+     - A DCI with RETRIES = 2 that fails every attempt completes near 1,540
+       cycles after its last LLR (about 4,550 at RETRIES = 8), and a job with
+       RETRIES = 0 queued behind it waits as long, although the plan claimed
+       no change for jobs without retries.
+     - high
+     - The latency limits apply with RETRIES = 0. The specification states
+       the retry cost of both target codes and the bound for jobs queued
+       behind a retried job.
+     - ``top_latency_dci`` and ``top_latency_uci`` unchanged,
+       ``top_retry_latency_dci`` and ``top_retry_latency_uci`` (a job failing
+       with RETRIES = 8 and the job behind it, against the stated bounds).
+   * - B2
+     - In the build without tail mode the tail-entry copy reads 0, so a
+       threshold kept in the tail entry would stop every blind candidate at
+       its first penalty.
+     - high
+     - Belongs to early termination, which is not built. The retry logic
+       keeps no field in the tail entry.
+     - ``top_retry_no_tail`` and ``top_retry_no_tail_attempts`` (retries in
+       the build without tail mode).
+   * - B3
+     - A block stopped in its first attempt by another block's retry keeps the
+       gaps it entered, so its restart enters them again and two list entries
+       name one step. CYCLES would depend on when the stop came.
+     - medium
+     - A stopped block starts afresh: its flip list and cycle count are
+       cleared, and the stopped cycles are not counted.
+     - ``top_retry_stop`` (the next job stopped in mid-decode, from the
+       decode ring, a blind descriptor, the stream and a segmented job's
+       second block, bit and cycle exact to the model), the stop cases of
+       ``unit_core``.
+   * - B4
+     - 44 blind candidates with RETRIES = 8 and one real DCI take about
+       193,000 cycles against 452 a candidate, and multiply the RNTI false
+       alarms ninefold.
+     - medium
+     - Retries apply to decode jobs only. RETRIES stays reserved in blind
+       descriptors.
+     - ``top_retry_param`` (a blind descriptor with RETRIES set completes with
+       PARAM_ERR and reads no table), ``unit_blind``,
+       ``top_blind_throughput`` unchanged.
+   * - B5
+     - Keeping ranks L to 2L - 1 at the flipped step breaks the invariant that
+       the survivors are the L smallest candidates, and the sorter proof no
+       longer describes the running sorter.
+     - medium
+     - The sorter is unchanged. At the flipped step the candidates pass
+       twice, the first pass's winners marked invalid in the second.
+     - ``make formal`` (sorter proof unchanged), ``unit_sorter``, the retry
+       cases of ``unit_core`` and ``top_retry_attempts``.
+   * - B6
+     - Decode job 5 (RETRIES = 1) fails attempt 0 while job 6, an empty
+       PARAM_ERR job, waits behind it. Nothing holds job 6, so its record is
+       written before job 5's retry completes, against ring order. A short
+       job 6 with retries could also fail first and stop job 5's retry.
+     - high
+     - Decisions stay in job order: once a job is sent back, no later job
+       starts its decision until that job's decision is final, so only a
+       first attempt is ever stopped.
+     - ``top_retry_mixed``, ``top_retry_param`` (ring order checked by the
+       scoreboard), ``unit_dec_ctl``.
+   * - B7
+     - For the UCI a retry costs 129 decision cycles, up to 64 stop cycles
+       and 7 start cycles beside D + 3, over the 160 cycles the first bound
+       allowed. D was undefined for segmented jobs.
+     - medium
+     - The bound is stated per code (620 cycles a retry for the DCI, 1,420
+       for the UCI) and as D + 3 + T + 80 with T the job's decision cycles.
+     - ``top_retry_latency_dci``, ``top_retry_latency_uci``.
+   * - B8
+     - A segmented UCI with RETRIES = 1 that passes at once still holds both
+       channel-buffer halves until its decision, so the job behind it loads
+       at least 176 cycles later than with RETRIES = 0.
+     - medium
+     - The specification states the hold of a queued load (120 cycles for
+       the DCI, 200 for the UCI).
+     - ``top_retry_latency_uci``.
+   * - B9
+     - Software enables an RNTI entry while a retry decodes. Which decision
+       start takes the table was not stated, so RNTI_IDX could not be
+       predicted.
+     - low
+     - Each attempt's decision takes the table as it stands when that
+       decision starts.
+     - Stated in the specification. No test rewrites the table during a
+       retry.
+   * - B10
+     - A payload write of a job that passed on retry 1 fails. ATTEMPT of the
+       WRITE_ERR record was not stated.
+     - low
+     - ATTEMPT holds the passing attempt for OK and WRITE_ERR, the last
+       attempt for CRC_FAIL and 0 otherwise.
+     - ``unit_jobq`` (ATTEMPT in OK, CRC_FAIL and WRITE_ERR records).
+   * - B11
+     - "Decode cycles do not depend on the LLRs" no longer holds with
+       retries, and the tail saving did not fix RETRIES.
+     - low
+     - Decode cycles are stated per attempt and the saving at RETRIES = 0.
+     - ``top_tail_saving`` unchanged.

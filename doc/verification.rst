@@ -242,10 +242,55 @@ mixed_rnti            DL jobs on both values of RNTI entry 2 (0x5A3C in one
                       file of the pair, 0x5A3D in the other) and on entries 0
                       and 1, between UL, blind and encode jobs that entry 2
                       does not change
+retry_attempts        DCI and UL A = 19, E = 30 jobs with RETRIES that pass
+                      on the first attempt, on retries 1, 4 and 8 and fail
+                      after eight retries, the same frames with a smaller
+                      RETRIES, a stream job, a payload write error, flip
+                      lists of four entries and of none in tail mode, and
+                      segmented jobs whose blocks pass on a retry or never
+retry_stop            batches in pairs, one headed by a DCI that passes on
+                      retry 3 and one by a DCI without retries, each with
+                      the same next job: a DCI and a UL A = 19, E = 30 job
+                      with retries of their own, a blind candidate, a
+                      stream job and a segmented job; a last batch with a
+                      quick job, the DCI and a segmented stream job
+retry_latency_dci,    a failing DCI (UCI) with RETRIES 0 and 8, and for the
+retry_latency_uci     DCI also a frame that passes on retry 3, each with a
+                      clean job queued behind it
+retry_events          a DCI that fails eight retries, followed by a
+                      descriptor read error, an LLR read error, a job that
+                      passes on a retry, a stream job, a blind search with
+                      an LLR read error and clean jobs
+retry_param           RETRIES of 9 to 15 on memory, stream and segmented
+                      decode jobs, and RETRIES set in blind and encode
+                      descriptors, between valid jobs
+retry_mixed           36 descriptors of every kind with random RETRIES,
+                      frames found to pass or fail on retries, tail-mode
+                      jobs with retries, and bus faults
 ===================== =======================================================
 
 tail_random and tail_blind also run in the build with ``TAIL`` = 0, where
-every TAIL_EN descriptor must complete with UNSUPPORTED.
+every TAIL_EN descriptor must complete with UNSUPPORTED. retry_mixed also
+runs in the decoder-only build and in the build without tail mode,
+retry_attempts in the build without tail mode, and retry_param in the
+decoder-only build without tail mode.
+
+A retry case gives every record the model's ATTEMPT, CYCLES and number of
+retry decodes, and the harness compares ATTEMPT and CYCLES exactly. In every
+case, older ones included, STAT_RETRIES must equal the sum of the retry
+decodes over the records and STAT_RETRY_OK the number of OK records with an
+ATTEMPT above 0, so both stay 0 where no descriptor sets RETRIES. A WRITE_ERR
+record must carry the attempt that passed, as the specification states.
+
+Frames that pass on a given retry are found by the generator on its fixed
+seed, decoding each frame with no more retries than the search needs, and
+the case file notes how many frames each search drew. The segmented jobs of
+retry_attempts are put together from single code blocks, because both blocks
+of UL A = 360, E = 1,088 have one code. The UL next job of retry_stop is
+chosen so that its record changes if its flip list also kept the gaps of a
+first attempt stopped after four or more fork steps. A DCI next job cannot
+show it reliably, because it forks only after its first Rate-0 leaves, and
+how far it has come when the stop arrives is not seen at the ports.
 
 The generator refuses a tail case that does not reach what it is named for,
 and writes what it found at the head of the case file. In the files that
@@ -356,6 +401,39 @@ Test                          Check
                               ``_split`` every payload crosses a 4 KB boundary.
 ``top_reset_from_x``          the first reset of the run, from unknown flops and
                               macro outputs (see Gate-level simulation)
+``top_retry_stop``            ``retry_stop`` one batch at a time at nominal
+                              latency, every record against the model. The
+                              next job must be loaded before the first attempt
+                              of the DCI can end, and its record must follow
+                              the DCI's record by no more cycles than behind
+                              the DCI without retries, plus half of what a
+                              retry was measured to cost beyond its decode. A
+                              next job held until the DCI's decision was final
+                              would add a decision time. The last batch is
+                              posted with CPL_EN clear, so that the DCI's
+                              decision waits behind the quick job's payload,
+                              and CPL_EN is set 100 cycles after the segmented
+                              frame has ended. That frame must end within two
+                              DCI attempts and one block after the DCI's last
+                              LLR, which leaves no room for a retry before
+                              block 1 was loaded, so block 1 is decoding when
+                              the second failing decision comes.
+``top_retry_latency_dci``,    each job retried n times and the job behind it
+``top_retry_latency_uci``     against the same pair with RETRIES 0, at nominal
+                              latency: at most n (D + 3 + 160) cycles more,
+                              and the retried job within 1,200 (3,500) cycles
+                              plus that bound
+``top_retry_reset``,          the DCI of ``retry_events`` that fails eight
+``top_retry_ring_clear``,     retries is posted alone and the others follow.
+``top_retry_bus_error*``      1,200 to 1,645 cycles after its last LLR, when
+                              its first decision is made and its last retry
+                              cannot have ended, the block is reset, the
+                              decode ring is cleared and moved with the DCI
+                              and the job after it fetched, or the others are
+                              posted, so that their descriptor and LLR read
+                              errors (SLVERR or DECERR) come while the
+                              retries run. After the reset the case runs
+                              again.
 ============================= ==================================================
 
 The simulator runs the design's own assertions in every test, and an
@@ -466,7 +544,13 @@ fails, or a tie case without two passing paths of equal metric):
 * segmented jobs at both thresholds, and one-block jobs one below each;
 * segmented jobs with odd and even A, with odd E, from the stream, and with
   either block failing;
-* segmented encode jobs with odd and even A and with odd E.
+* segmented encode jobs with odd and even A and with odd E;
+* decode jobs passing on the first attempt, on retries 1, 4 and 8 and on a
+  retry equal to RETRIES, failing after eight retries, after RETRIES and
+  after a flip list of four entries or none, and segmented jobs whose
+  blocks pass on a retry or never;
+* a retry that stops a next job from the decode ring, a blind candidate, a
+  stream job, block 0 and block 1 of segmented jobs.
 
 Invariants
 ~~~~~~~~~~
@@ -689,6 +773,51 @@ ranges that the script accepts (``FILE@FIRST-LAST``). The last draw (M62
 and M63, seed ``colonsay``) took one control and one data row from the
 decision unit's check stage.
 
+The retry draw (M64 to M81, seed ``colonsay``) took two rows from each of nine
+units of the bit-flip retry logic, through line ranges. The units are the
+flip-list unit, the second sorter pass of the metric unit, the stop section of
+the sequencer, the retry unit of the job pipeline, the restart lines and the
+hold lines of ``cfec_dec_ctl.sv`` and ``cfec_dec_ctl_release.sv``, the retry
+lines of the decision control, the RETRIES and STAT_RETRY_OK lines of the job
+queues and the two retry counters of the register file. Every restart line is
+a control line and every job-queue and register line a data line, so the draw
+gave 8 control and 10 data rows, and the table holds 36 control and 37 data
+rows. Each row runs against a unit bench:
+
+===== ============== ================================= ================================= ==================== ================================
+Row   Unit           Line                              Fault                             Test                 Result
+===== ============== ================================= ================================= ==================== ================================
+M64   retry_flip     ``cfec_flip_list.sv`` 112         discard mask ``&&`` to ``||``     unit_core_retry_l2   killed, ``gap_not_negative_a``
+                                                                                                              and the flip-list checks
+M65   retry_flip     ``cfec_flip_list.sv`` 105         one more candidate loop turn      unit_core_retry_l2   proved equivalent
+M66   retry_metric   ``cfec_metric.sv`` 226            ``survivors`` ``&&`` to ``||``    unit_core_retry_l2   killed, metric assertions and
+                                                                                                              checks
+M67   retry_metric   ``cfec_metric.sv`` 276            second pass flag kept set         unit_core_retry_l2   killed, ``repeat_once_a`` and
+                                                                                                              the cycle watchdog
+M68   retry_stop     ``cfec_seq.sv`` 527               start ready ``&&`` to ``||``      unit_core_stop       killed, start ready during a stop
+M69   retry_stop     ``cfec_seq.sv`` 414               aborted flag kept set             unit_core_stop       killed, ``aborted_with_ack_a``
+M70   retry_start    ``cfec_dec_ctl_retry.sv`` 59      list steps taken from retries     unit_dec_ctl         killed, retry flip step check
+M71   retry_start    ``cfec_dec_ctl_retry.sv`` 92      one more held-block loop turn     unit_dec_ctl         proved equivalent
+M72   retry_restart  ``cfec_dec_ctl.sv`` 261           restart issue ``&&`` to ``||``    unit_dec_ctl         killed, verdict watchdog
+M73   retry_restart  ``cfec_dec_ctl.sv`` 342           restart flag kept set             unit_dec_ctl         killed, verdict watchdog
+M74   retry_hold     ``cfec_dec_ctl.sv`` 401           ``hold_due[0]`` ``&&`` to ``||``  unit_dec_ctl         killed, retry due check
+M75   retry_hold     ``cfec_dec_ctl_release.sv`` 253   held half never released          unit_dec_ctl         killed, start watchdog
+M76   retry_decision ``cfec_decision_ctl.sv`` 157      retry request set in reset        unit_decision        killed, ``retry_quiet_a``
+M77   retry_decision ``cfec_decision_ctl.sv`` 271      retry cycles subtracted           unit_decision        killed, CYCLES check
+M78   retry_jobq     ``cfec_jobq_fetch.sv`` 314        RETRIES of 0 reserved             unit_jobq            killed, encode record check
+M79   retry_jobq     ``cfec_jobq_table.sv`` 109        table RETRIES of 0 bad            unit_blind           killed, candidate status check
+M80   retry_regs     ``cfec_regs.sv`` 481              STAT_RETRY_OK counts down         unit_regs            killed, register read check
+M81   retry_regs     ``cfec_regs.sv`` 480              STAT_RETRIES counts down          unit_regs            killed, register read check
+===== ============== ================================= ================================= ==================== ================================
+
+M79 was drawn against ``unit_jobq``, which runs no blind jobs, and survived
+there. Its row now names ``unit_blind``, where every candidate then completes
+with PARAM_ERR. M72 and M73 first reached the wall-clock limit. Both fail the
+start and retry checks of ``unit_dec_ctl`` early, but blocks keep starting,
+so the start watchdog never fired and the run did not end. The bench now also
+fails a run that has not ended after 1,000,000 cycles, about ten times a whole
+run, and that watchdog kills both.
+
 Rows leave the table only when their line is gone or the mutant does not
 build, and eight have. The lines of M11, M18, M28, M29, M41 and M42 are gone.
 M49 and M50 narrowed a cast in ``cfec_dma_addr`` to zero bits on the
@@ -696,15 +825,22 @@ two-client write side and do not build, so two more arbiter rows were drawn
 in their place with the same seed.
 
 Each row of the table gives the line, its old text, the new text and the test.
-Of the 55 rows, 46 are killed and 2 are waived in ``dv/mutants/waivers.txt``
-with their reasons. The other seven survive their tests and are listed with
-their reasons in ``dv/mutants/equivalent.txt``.
+On the RTL of release 1.0 its 55 rows gave 46 killed, 7 proved equivalent and
+2 waived in ``dv/mutants/waivers.txt`` with their reasons. On the RTL with
+retries the 18 retry rows were run alone, with 16 killed and 2 proved
+equivalent, and M23 and M24 are still waived. Four release rows (M04, M22,
+M47 and M48) no longer apply, because the retry changes moved their lines and
+the drawn text is now either in two places of the file or in another file.
+``run_one.sh`` fails them, see the known issues. The other rows of release
+1.0 have not been run again. The survivors are listed with their reasons in
+``dv/mutants/equivalent.txt``.
 ``dv/mutants/prove_equivalent.sh`` proves each of them equal to the original
 module every time the mutants run:
 
-* M36, M44, M55, M56 and M58 only add a loop or generate turn that writes
-  past the end of an array. Every signal of the same name must match in the
-  two copies, by induction over two cycles, at the size given in the file.
+* M36, M44, M55, M56, M58, M65 and M71 only add a loop or generate turn that
+  writes past the end of an array. Every signal of the same name must match
+  in the two copies, by induction over two cycles, at the size given in the
+  file. The retry unit of M71 has no size parameter.
 * M46 changes the reset value of a flag in ``cfec_ingress`` that every
   accepted load writes before it is read. The pipeline tags differ while the
   unit is idle, so only the ports are compared (``--from-reset``). Both copies
@@ -1274,7 +1410,9 @@ Equivalence
 -----------
 
 ``make eqcheck`` and ``make eqcheck-units`` prove netlists equal to the RTL
-with the equivalence checker, outside CI. Against the RTL, the checker reads
+with the equivalence checker, outside CI. The runs below were made on the RTL
+of release 1.0, before the bit-flip retries, and have not been repeated on
+the RTL with retries. Against the RTL, the checker reads
 the same files, parameters and cell libraries as synthesis, takes the stages
 that synthesis wrote as hints, and compares the two macros at their pins.
 Registers may be merged or dropped. A netlist passes when every state it can
@@ -1559,6 +1697,54 @@ weaknesses found by review or probe.
        from a virtual clock with 200 ps of latency and hold has 20 ps of
        uncertainty of its own (50 ps at the macro clock pins). The design
        notes give both runs.
+   * - Release of the bit-flip retries
+     - The retries are built and tested (``make test``), but synthesis,
+       layout, the equivalence proofs and the gate-level runs (``make synth``,
+       ``make pnr``, ``make eqcheck`` and ``make gls``) have not been run on
+       the RTL with retries. The README's release line and
+       the ID register stay at 1.0 until they have passed.
+   * - RTL frames with retries
+     - ``make fer-rtl`` with RETRIES = 8 ran the DCI (A = 40, E = 432) at
+       -8.00, -7.75, -7.50 and -7.25 dB, 4,000 frames a point with tail mode
+       off and on, and all 32,000 frames and every counter equalled the
+       model. The UCI (A = 200, E = 1,024) run was started and stopped before
+       its first point ended, so the UCI has no RTL frame count with retries.
+   * - Later hardware features
+     - Not built: early termination of hopeless blind candidates by a metric
+       threshold, PBCH soft combining across bursts, a second decode pipeline
+       with two candidates in flight, and a run-time list size of 16.
+   * - False alarms with retries
+     - In the model (``make fer``) RETRIES = 8 raises the CRC11 false-alarm
+       rate of the UCI on noise-only input from 3.9e-3 to 3.4e-2, against a
+       gain of 0.03 dB at FER 1e-2. The DCI passed 8 of 100,000 noise-only
+       frames on eight RNTIs at RETRIES = 8, above the 3.5 that the count of
+       paths with a passing CRC prefix predicts. No cause has been found.
+   * - Stops seen only through timing
+     - ``top_retry_stop`` shows that the next job was stopped and restarted
+       from the records and their cycles, not from a signal of the core. The
+       blind candidate's LLR read error of ``retry_events`` is not certain to
+       fall while the retries run, and no test rewrites the RNTI table while a
+       retry decodes.
+   * - Shifted step that discards nothing
+     - A retry whose shifted step discarded nothing would repeat the first
+       pass in the RTL, where the specification's rule leaves no survivor. A
+       flip list never names such a step, so no test reaches it.
+   * - Retry checks of the decision bench
+     - The reset check of ``unit_decision`` does not read ``o_retry_valid``
+       and ``o_stat_retry``. Mutant M76 was caught by the design's own
+       assertions.
+   * - Mutant rows moved by the retries
+     - ``make mutants`` fails M04, M22, M47 and M48, because their drawn text
+       can no longer be placed. The text of M04 (``cfec_regs.sv``) and M22
+       (``cfec_seq.sv``) now stands on two lines and neither is at the drawn
+       line, and the text of M47 and M48 moved from ``cfec_dec_ctl.sv`` into
+       ``cfec_dec_ctl_release.sv`` (with ``i_retry_drop`` added) and
+       ``cfec_dec_ctl_dispatch.sv``. The rows stay as drawn until they are
+       drawn again or moved to the new lines (538, 207, 167 and 91).
+   * - Log size of a hung mutant
+     - A mutant that runs to the wall-clock limit can fill its log with one
+       assertion message a cycle. One run wrote 10.6 GB in 15 minutes before
+       the job-pipeline bench got its cycle limit.
    * - Limits of the cover points
      - Which block of a segmented decode failed, and the N and mode of an
        encode job, come from the model's lines of the case file rather than

@@ -11,14 +11,14 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from cfec_model.code import (A_MAX, INFO, LINK_DL, LINK_UL, MODE_NAMES, MODE_PUNCTURE,
                              MODE_REPEAT, MODE_SHORTEN, code_params, construct)
-from cfec_model.decoder import LLR_MAX, path_leaves
+from cfec_model.decoder import LLR_MAX, offer_flip, path_leaves
 from cfec_model.encoder import codeword_llrs, encode
 from cfec_model.job import (RING_BLIND, RING_ENCODE, ST_CAND_ERR, ST_CRC_FAIL,
                             ST_DESC_READ_ERR, ST_LLR_READ_ERR, ST_OK, ST_PARAM_ERR,
                             ST_TABLE_ERR, ST_WRITE_ERR, Job, Registers, Result, TailEntry,
-                            blind_search, decode_frames, decode_job, decode_jobs, encode_job,
-                            job_precheck)
-from cfec_model.ratematch import scale_llrs
+                            blind_search, block_decoder, decode_block, decode_blocks,
+                            decode_frames, decode_job, decode_jobs, encode_job, job_precheck)
+from cfec_model.ratematch import recover, scale_llrs
 from cfec_model.schedule import (LEAF_INFO, LEAF_NAMES, LEAF_PC, LEAF_RATE0, LEAF_RATE1, LEAF_REP,
                                  LEAF_SPC, build_schedule)
 from cfec_model.stream import stream_outcomes
@@ -44,6 +44,8 @@ class Case:
     notes: list = field(default_factory=list)
     paths: int = 2
     fast: bool = True
+    records: bool = False   # write ATTEMPT, CYCLES and the retries run of every record
+    batches: dict = field(default_factory=dict)  # job number: (batch, reference batch, hold)
 
 
 # STIMULUS
@@ -205,7 +207,8 @@ def expected_results(case, paths, fast=True):
     decoded = decode_jobs([case.jobs[number] for number in decodes], registers, paths, fast=fast)
     for number, result in zip(decodes, decoded):
         if result.status == ST_OK and case.jobs[number].has_fault("payload_write"):
-            result = Result(status=ST_WRITE_ERR)
+            result = Result(status=ST_WRITE_ERR, attempt=result.attempt, cycles=result.cycles,
+                            retries_run=result.retries_run)
         results[number] = result
     case.expected = results
     return results
@@ -290,12 +293,25 @@ def stimulus_lines(job, result):
     return lines
 
 
-def job_lines(job, result):
+def record_line(result):
+    return "record %d %d %d" % (result.attempt, result.cycles, result.retries_run)
+
+
+def setup_lines(job, batch):
+    """RETRIES of word 1 and the batch a test posts the descriptor in."""
+    lines = ["retries %d" % job.retries] if job.retries else []
+    if batch is not None:
+        lines.append("batch %d %d %d" % batch)
+    return lines
+
+
+def job_lines(job, result, records=False, batch=None):
     """An encode job carries its payload on llr lines and its RNTI in the
     RNTI field of its expect line, whose payload is the codeword."""
     if job.ring == RING_BLIND:
-        return blind_lines(job, result)
+        return blind_lines(job, result, records, batch)
     lines = [descriptor_line(job, job.a, job.e)]
+    lines.extend(setup_lines(job, batch))
     lines.extend(stimulus_lines(job, result))
     if job.ring == 0 and job.llrs is not None and len(job.llrs):
         lines.extend(llr_lines(job.llrs))
@@ -305,11 +321,13 @@ def job_lines(job, result):
         lines.append("source %d" % job.source)
     lines.extend(fault_lines(job.faults))
     lines.append(expect_line(result, job.rnti if job.ring == RING_ENCODE else None))
+    if records and job.ring == 0:
+        lines.append(record_line(result))
     lines.append("end")
     return lines
 
 
-def blind_lines(job, result):
+def blind_lines(job, result, records=False, batch=None):
     """One job line per candidate. The first carries the descriptor fields and
     faults and the descriptor's own result on its blind line."""
     lines = []
@@ -317,6 +335,8 @@ def blind_lines(job, result):
         if candidate.note:
             lines.append("# candidate %d: %s" % (index, candidate.note))
         lines.append(descriptor_line(job, candidate.a, candidate.e))
+        if index == 0:
+            lines.extend(setup_lines(job, batch))
         entry = result.entries[index] if result.entries else Result(status=result.status)
         lines.extend(stimulus_lines(candidate, entry))
         if candidate.llrs is not None and len(candidate.llrs):
@@ -324,6 +344,8 @@ def blind_lines(job, result):
         if index == 0:
             lines.extend(fault_lines(job.faults))
             lines.append("blind %02x %d" % (result.status, result.cand_pass))
+            if records:
+                lines.append(record_line(result))
         lines.extend(fault_lines(candidate.faults))
         lines.append(expect_line(entry))
         lines.append("end")
@@ -341,7 +363,7 @@ def write_case(case, paths, folder, command):
     lines.extend(register_lines(case.registers))
     for number, (job, result) in enumerate(zip(case.jobs, case.expected)):
         lines.append("# job %d" % number + (": " + job.note if job.note else ""))
-        lines.extend(job_lines(job, result))
+        lines.extend(job_lines(job, result, case.records, case.batches.get(number)))
     with open(path, "w") as handle:
         handle.write("\n".join(lines) + "\n")
     return path
@@ -2607,6 +2629,462 @@ MIXED_CASES = {
 }
 
 
+# RETRY CASES
+
+RETRIES_MAX = 8
+RETRY_DCI = (LINK_DL, 40, 432)
+RETRY_UCI = (LINK_UL, 200, 1024)
+RETRY_SHORT = (LINK_UL, 19, 30)          # N = 32, where retries often pass
+RETRY_SEGMENTED = (LINK_UL, 360, 1088)   # two blocks of one code, A = 180 and E = 544 each
+RETRY_SMALL = (LINK_UL, 16, 40)          # a quick job ahead of the others
+RETRY_DCI_SNR = -9.0                     # about 40% of DCI first attempts fail
+# Every leaf of the DCI in tail mode except the SPC leaf at 440, whose forks give four entries
+RETRY_TAIL_SHORT = TailEntry(t=2047, s=(440,))
+RETRY_TAIL_EMPTY = TailEntry(t=2047, s=())
+
+
+def passes_on(attempt):
+    return lambda result, job: result.status == ST_OK and result.attempt == attempt
+
+
+def passes_between(first, last):
+    return lambda result, job: result.status == ST_OK and first <= result.attempt <= last
+
+
+def fails_after(attempt):
+    return lambda result, job: result.status == ST_CRC_FAIL and result.attempt == attempt
+
+
+def attempt_text(result):
+    if result.status == ST_OK:
+        return "passes on retry %d" % result.attempt if result.attempt else "passes on the first attempt"
+    if result.status == ST_CRC_FAIL:
+        return "fails, last attempt %d" % result.attempt
+    return "status %02x" % result.status
+
+
+def code_text(code):
+    link, a, e = code
+    return "%s A=%d E=%d" % ("UL" if link else "DL", a, e)
+
+
+def find_frame(case, rng, paths, code, condition, limit, probe=RETRIES_MAX, **stimulus):
+    """The first of up to limit frames of code that meets condition(result, job) when decoded
+    with RETRIES probe, and the number of frames drawn. A frame that first passes on retry r does
+    so for any RETRIES of r or more, so the search decodes no more attempts than it needs."""
+    link, a, e = code
+    for draws in range(1, limit + 1):
+        job, payload = build_job(rng, link, a, e, retries=probe, **stimulus)
+        result = decode_job(job, case.registers, paths, fast=case.fast)
+        if condition(result, job):
+            return job, payload, draws
+    raise RuntimeError("%s: no frame of %s in %d draws" % (case.name, code_text(code), limit))
+
+
+def add_retry_job(case, job, payload, retries, note, **fields):
+    """A copy of a frame with its own tag, RETRIES and descriptor fields."""
+    job = add_job(case, replace(job, tag=0, retries=retries, **fields), payload)
+    job.note = "%s, RETRIES %d, %s" % (code_text((job.link, job.a, job.e)), retries, note)
+    if job.tail_en:
+        job.note += ", tail entry %d" % job.tail_idx
+    return job
+
+
+def note_attempts(case, results):
+    """What every decode job with retries ended on, in its note."""
+    for job, result in zip(case.jobs, results):
+        if job.ring == 0 and job.retries and result.status in (ST_OK, ST_CRC_FAIL):
+            job.note += " (%s)" % attempt_text(result)
+    counts = {}
+    for result in results:
+        counts[attempt_text(result)] = counts.get(attempt_text(result), 0) + 1
+    case.notes.append("records: " + ", ".join("%d %s" % (counts[text], text)
+                                              for text in sorted(counts)))
+    case.notes.append("retry decodes %d, jobs passing on a retry %d" % (
+        sum(result.retries_run for result in results),
+        sum(result.retry_ok for result in results)))
+
+
+# SEGMENTED JOBS WITH RETRIES
+
+def block_pool(case, rng, paths, wanted, limit, snr):
+    """Code blocks of RETRY_SEGMENTED as (LLRs, payload half, attempt on which the block first
+    passes with RETRIES 8 or None, flip-list length). Both blocks have one code, so a block can
+    take either place in a job. The search stops once wanted(pool) holds."""
+    params = code_params(*RETRY_SEGMENTED)
+    assert params.blocks == 2 and params.filler == 0 and params.e == 2 * params.e_block
+    decoder = block_decoder(construct(params), paths, fast=case.fast)
+    half = params.a_block
+    pool = []
+    for draws in range(1, limit + 1):
+        job, payload = build_job(rng, *RETRY_SEGMENTED, snr=snr)
+        channel = scale_llrs(job.llrs, case.registers.scale_factor, case.registers.scale_shift)
+        for block, first in enumerate(decode_blocks(params, channel, paths, None, fast=case.fast)):
+            passed = 0 if first["choice"] >= 0 else None
+            steps = [step for step, _ in first["flip_list"]][:RETRIES_MAX]
+            for attempt, step in enumerate(steps if passed is None else (), start=1):
+                outcome = decode_block(decoder, first["channel"], None, block, attempt, step)
+                if outcome["choice"] >= 0:
+                    passed = attempt
+                    break
+            piece = slice(block * params.e_block, (block + 1) * params.e_block)
+            pool.append((job.llrs[piece].copy(), payload[block * half:(block + 1) * half],
+                         passed, len(steps)))
+        if wanted(pool):
+            return pool, draws
+    raise RuntimeError("%s: code blocks not found in %d frames" % (case.name, limit))
+
+
+def segmented_job(case, first, second, note):
+    job = Job(link=LINK_UL, a=RETRY_SEGMENTED[1], e=RETRY_SEGMENTED[2],
+              llrs=np.concatenate((first[0], second[0])), retries=RETRIES_MAX)
+    job = add_job(case, job, np.concatenate((first[1], second[1])))
+    job.note = "%s, RETRIES 8, %s" % (code_text(RETRY_SEGMENTED), note)
+    return job
+
+
+def add_segmented_retries(case, rng, paths):
+    """Segmented jobs whose blocks pass on a retry or never, put together from single blocks."""
+    def enough(pool):
+        return (sum(bool(entry[2]) for entry in pool) >= 3
+                and sum(entry[2] == 0 for entry in pool) >= 2
+                and any(entry[2] is None and entry[3] == RETRIES_MAX for entry in pool))
+    pool, draws = block_pool(case, rng, paths, enough, 200, -4.0)
+    retried = [entry for entry in pool if entry[2]]
+    never = next(entry for entry in pool if entry[2] is None and entry[3] == RETRIES_MAX)
+    clean = [entry for entry in pool if entry[2] == 0]
+    plan = ((retried[0], clean[0], ST_OK, retried[0][2],
+             "block 0 passes on retry %d" % retried[0][2]),
+            (clean[1], retried[1], ST_OK, retried[1][2],
+             "block 1 passes on retry %d" % retried[1][2]),
+            (retried[2], retried[0], ST_OK, max(retried[2][2], retried[0][2]),
+             "blocks pass on retries %d and %d" % (retried[2][2], retried[0][2])),
+            (never, clean[0], ST_CRC_FAIL, RETRIES_MAX, "block 0 fails every retry"),
+            (clean[1], never, ST_CRC_FAIL, RETRIES_MAX, "block 1 fails every retry"))
+    for first, second, status, attempt, note in plan:
+        job = segmented_job(case, first, second, note)
+        result = decode_job(job, case.registers, paths, fast=case.fast)
+        if (result.status, result.attempt) != (status, attempt):
+            raise RuntimeError("%s: %s ends on attempt %d with status %02x" % (
+                case.name, job.note, result.attempt, result.status))
+    case.notes.append("segmented jobs from %d code blocks of %d noisy frames at Es/N0 -4.0 dB" % (
+        len(pool), draws))
+
+
+def case_retry_attempts(case, rng, paths):
+    """Decode jobs that pass on the first attempt, on retry 1, on retries 4 and 8, fail after
+    every retry, end early on RETRIES or on a short flip list, and segmented jobs."""
+    rntis = dl_table(case, rng, 2)
+    case.registers.scale_shift = 2
+    case.registers.tail[0] = RETRY_TAIL_SHORT
+    case.registers.tail[1] = RETRY_TAIL_EMPTY
+    case.records = True
+    dci = {"rnti": rntis[0], "snr": RETRY_DCI_SNR}
+
+    job, payload, draws = find_frame(case, rng, paths, RETRY_DCI, passes_on(0), 20,
+                                     rnti=rntis[0], snr=-7.0)
+    add_retry_job(case, job, payload, 8, "Es/N0 -7.0 dB")
+    job, payload, draws = find_frame(case, rng, paths, RETRY_DCI, passes_on(1), 600, probe=1,
+                                     **dci)
+    case.notes.append("DCI passing on retry 1: frame %d at Es/N0 %.1f dB" % (draws, RETRY_DCI_SNR))
+    first_retry = (job, payload)
+    add_retry_job(case, job, payload, 8, "Es/N0 %.1f dB" % RETRY_DCI_SNR)
+    add_retry_job(case, job, payload, 0, "the same frame")
+    add_retry_job(case, job, payload, 8, "the same frame, stream tag 30", src_stream=1,
+                  stream_tag=30)
+
+    job, payload, draws = find_frame(case, rng, paths, RETRY_SHORT, passes_on(4), 600, probe=4,
+                                     snr=-2.0)
+    case.notes.append("UL A=19 E=30 passing on retry 4: frame %d at Es/N0 -2.0 dB" % draws)
+    add_retry_job(case, job, payload, 8, "Es/N0 -2.0 dB")
+    add_retry_job(case, job, payload, 4, "the same frame")
+    add_retry_job(case, job, payload, 3, "the same frame")
+    job, payload, draws = find_frame(case, rng, paths, RETRY_SHORT, passes_on(8), 2000, snr=-2.0)
+    case.notes.append("UL A=19 E=30 passing on retry 8: frame %d at Es/N0 -2.0 dB" % draws)
+    add_retry_job(case, job, payload, 8, "Es/N0 -2.0 dB")
+
+    job, payload, draws = find_frame(case, rng, paths, RETRY_DCI, fails_after(8), 40,
+                                     rnti=rntis[1], snr=-10.0)
+    add_retry_job(case, job, payload, 8, "Es/N0 -10.0 dB")
+    add_retry_job(case, job, payload, 2, "the same frame")
+
+    # flip lists of four entries and of none in tail mode
+    short_list = lambda result, job: (result.status == ST_CRC_FAIL and 0 < result.attempt < 8
+                                      and result.attempt == len(result.blocks[0]["block_flip_list"]))
+    job, payload, draws = find_frame(case, rng, paths, RETRY_DCI, short_list, 100, rnti=rntis[0],
+                                     snr=-7.0, tail_en=1, tail_idx=0)
+    add_retry_job(case, job, payload, 8, "Es/N0 -7.0 dB, T=2047 S=440")
+    job, payload, draws = find_frame(case, rng, paths, RETRY_DCI, fails_after(0), 100,
+                                     rnti=rntis[0], snr=-7.0, tail_en=1, tail_idx=1)
+    add_retry_job(case, job, payload, 8, "Es/N0 -7.0 dB, T=2047 without S")
+
+    job, payload = first_retry
+    add_retry_job(case, job, payload, 8, "the frame passing on retry 1, payload write error",
+                  faults=[("payload_write",)])
+    make_job(case, rng, *RETRY_UCI, retries=8, note="UL A=200 E=1024, RETRIES 8, noiseless")
+    add_segmented_retries(case, rng, paths)
+
+
+# STOP OF THE NEXT BLOCK
+
+def stale_list_shows(case, job, paths, first_prefix):
+    """True when the record of a one-block job changes if its flip list also held the gaps of
+    a stopped first attempt, for a stop after any number of fork steps from first_prefix on."""
+    params = code_params(job.link, job.a, job.e)
+    decoder = block_decoder(construct(params), paths, fast=case.fast)
+    factor, shift = ((job.factor, job.shift) if job.scale_ovr else
+                     (case.registers.scale_factor, case.registers.scale_shift))
+    buffer = recover(scale_llrs(job.llrs, factor, shift), params.n, params.mode, params.link)
+    table = case.registers.rnti_table(job.rnti_mask) if job.link == LINK_DL else None
+    gaps = decoder.decode(buffer[None, :])["gaps"][0]
+    expected = decode_job(job, case.registers, paths, fast=case.fast)
+    passing = {}
+
+    def first_pass(entries):
+        for attempt, (step, _) in enumerate(entries[:job.retries], start=1):
+            if step not in passing:
+                outcome = decode_block(decoder, buffer, table, 0, attempt, step)
+                choice = outcome["choice"]
+                passing[step] = (choice, int(outcome["metric"][choice])) if choice >= 0 else None
+            if passing[step] is not None:
+                return (attempt,) + passing[step]
+        return None
+
+    kept = (expected.attempt, expected.path, expected.metric) if expected.status == ST_OK else None
+    for prefix in range(first_prefix, len(gaps) + 1):
+        entries = []
+        for step in list(range(prefix)) + list(range(len(gaps))):
+            if gaps[step] >= 0:
+                offer_flip(entries, step, int(gaps[step]))
+        if first_pass(entries) == kept:
+            return False
+    return True
+
+
+def add_batch(case, number, reference, adders, hold=0):
+    """Descriptors that the test posts together, after the records of the batch before."""
+    for adder in adders:
+        case.batches[len(case.jobs)] = (number, reference, hold)
+        adder()
+
+
+def case_retry_stop(case, rng, paths):
+    """A DCI passing on a retry, followed by a decode job with retries of its own, a blind
+    candidate, a stream job and a segmented job, each pair also posted behind a DCI that passes
+    on its first attempt. In the last batch a quick job, the DCI and a segmented stream job
+    are posted while the write-back is held, so that block 1 decodes when the retry comes."""
+    rntis = dl_table(case, rng, 2)
+    case.registers.scale_shift = 2
+    case.records = True
+    dci = {"rnti": rntis[0], "snr": RETRY_DCI_SNR}
+    failing, failing_payload, draws = find_frame(case, rng, paths, RETRY_DCI,
+                                                 passes_between(2, 6), 600, probe=6, **dci)
+    case.notes.append("DCI passing on a retry of 2 to 6: frame %d at Es/N0 %.1f dB" % (
+        draws, RETRY_DCI_SNR))
+    plain, plain_payload, _ = find_frame(case, rng, paths, RETRY_DCI, passes_on(0), 20,
+                                         rnti=rntis[0], snr=-6.0)
+    following, following_payload, draws = find_frame(case, rng, paths, RETRY_DCI,
+                                                     passes_between(1, 3), 600, probe=3, **dci)
+    case.notes.append("next DCI passing on a retry of 1 to 3: frame %d" % draws)
+    # a short code whose first fork steps come before any plausible stop
+    shows = lambda result, job: (result.status == ST_OK and result.attempt >= 2
+                                 and stale_list_shows(case, job, paths, 4))
+    short, short_payload, draws = find_frame(case, rng, paths, RETRY_SHORT, shows, 400, snr=-2.0)
+    case.notes.append("next UL A=19 E=30 passing on a retry, whose record changes if the gaps of a "
+                      "stopped first attempt of 4 or more fork steps stay in its flip list: frame "
+                      "%d" % draws)
+    candidate = blind_candidate(rng, *RETRY_DCI[1:], rntis[1], note="A=40 E=432 noiseless")
+    streamed, streamed_payload = build_job(rng, *RETRY_DCI, rntis[1])
+    segmented, segmented_payload = build_job(rng, *RETRY_SEGMENTED)
+    quick, quick_payload = build_job(rng, *RETRY_SMALL)
+    tags = iter(range(40, 50))
+
+    def lead(retry):
+        if retry:
+            return lambda: add_retry_job(case, failing, failing_payload, 8, "Es/N0 %.1f dB" % (
+                RETRY_DCI_SNR))
+        return lambda: add_retry_job(case, plain, plain_payload, 0, "Es/N0 -6.0 dB")
+
+    def stream_job(job, payload):
+        tag = next(tags)
+        add_retry_job(case, job, payload, 0, "noiseless, stream tag %d" % tag, src_stream=1,
+                      stream_tag=tag)
+
+    nexts = (
+        lambda: add_retry_job(case, following, following_payload, 8, "Es/N0 %.1f dB" % (
+            RETRY_DCI_SNR)),
+        lambda: add_retry_job(case, short, short_payload, 8, "Es/N0 -2.0 dB"),
+        lambda: add_blind(case, [candidate], note="one DCI candidate"),
+        lambda: stream_job(streamed, streamed_payload),
+        lambda: add_retry_job(case, segmented, segmented_payload, 0, "noiseless"))
+    for number, follow in enumerate(nexts):
+        add_batch(case, 2 * number, -1, (lead(False), follow))
+        add_batch(case, 2 * number + 1, 2 * number, (lead(True), follow))
+    held = 2 * len(nexts)
+    add_batch(case, held, -1, (lambda: add_retry_job(case, quick, quick_payload, 0, "noiseless"),
+                               lead(True), lambda: stream_job(segmented, segmented_payload)),
+              hold=1)
+    case.notes.append("batches 0 to %d in pairs: a DCI with RETRIES 0, then the DCI with "
+                      "retries, each followed by the same next job; batch %d is posted with "
+                      "CPL_EN clear" % (held - 1, held))
+
+
+# LATENCY, EVENTS AND RANGE
+
+def retry_latency_case(case, rng, paths, code, fail_snr, retried=False):
+    """Pairs of a failing job and a clean job of one code, posted as batches: the failing
+    frame with RETRIES 0 and then with RETRIES 8, each time with the clean job behind it."""
+    rnti = dl_table(case, rng, 1)[0] if code[0] == LINK_DL else 0
+    case.registers.scale_shift = 2
+    case.records = True
+    frames = []
+    job, payload, draws = find_frame(case, rng, paths, code, fails_after(RETRIES_MAX), 40,
+                                     rnti=rnti, snr=fail_snr)
+    frames.append((job, payload, "Es/N0 %.1f dB" % fail_snr))
+    if retried:
+        job, payload, draws = find_frame(case, rng, paths, code, passes_on(3), 600, probe=3,
+                                         rnti=rnti, snr=RETRY_DCI_SNR)
+        frames.append((job, payload, "Es/N0 %.1f dB" % RETRY_DCI_SNR))
+        case.notes.append("%s passing on retry 3: frame %d" % (code_text(code), draws))
+    clean, clean_payload = build_job(rng, *code, rnti)
+    for number, (job, payload, note) in enumerate(frames):
+        for retries in (0, RETRIES_MAX):
+            add_batch(case, 2 * number + bool(retries), 2 * number if retries else -1, (
+                lambda: add_retry_job(case, job, payload, retries, note),
+                lambda: add_retry_job(case, clean, clean_payload, 0, "noiseless, queued")))
+    case.notes.append("batches in pairs: the job with RETRIES 0 and the same job with RETRIES 8, "
+                      "each with a clean job queued behind it")
+
+
+def case_retry_latency_dci(case, rng, paths):
+    retry_latency_case(case, rng, paths, RETRY_DCI, -10.0, retried=True)
+
+
+def case_retry_latency_uci(case, rng, paths):
+    retry_latency_case(case, rng, paths, RETRY_UCI, -8.0)
+
+
+def case_retry_events(case, rng, paths):
+    """A DCI that fails every retry, and behind it jobs with bus faults, retries, a stream
+    frame and a blind search. A test resets, clears the decode ring or posts the faulty jobs
+    while the first job's retries run."""
+    rntis = dl_table(case, rng, 2)
+    case.registers.scale_shift = 2
+    case.records = True
+    job, payload, draws = find_frame(case, rng, paths, RETRY_DCI, fails_after(RETRIES_MAX), 40,
+                                     rnti=rntis[0], snr=-10.0)
+    add_retry_job(case, job, payload, 8, "Es/N0 -10.0 dB")
+    make_job(case, rng, *RETRY_DCI, rntis[0], faults=[("desc_read",)],
+             note="DL A=40 E=432, descriptor read error")
+    make_job(case, rng, *RETRY_DCI, rntis[0], retries=8, faults=[("llr_read", 2)],
+             note="DL A=40 E=432, RETRIES 8, LLR read error")
+    make_job(case, rng, *RETRY_DCI, rntis[1], note="DL A=40 E=432, noiseless")
+    job, payload, draws = find_frame(case, rng, paths, RETRY_DCI, passes_between(1, 2), 600,
+                                     probe=2, rnti=rntis[1], snr=RETRY_DCI_SNR)
+    add_retry_job(case, job, payload, 8, "Es/N0 %.1f dB" % RETRY_DCI_SNR)
+    make_job(case, rng, *RETRY_DCI, rntis[1], src_stream=1, stream_tag=50,
+             note="DL A=40 E=432, noiseless, stream tag 50")
+    candidates = [blind_candidate(rng, *RETRY_DCI[1:], rntis[number % 2]) for number in range(3)]
+    candidates[0][0].faults = [("llr_read", 1)]
+    candidates[0][0].note += ", LLR read error"
+    add_blind(case, candidates, note="three DCI candidates, LLR read error on candidate 0")
+    make_job(case, rng, *RETRY_UCI, retries=4, note="UL A=200 E=1024, RETRIES 4, noiseless")
+    make_job(case, rng, *RETRY_DCI, rntis[0], note="DL A=40 E=432, noiseless")
+
+
+def case_retry_param(case, rng, paths):
+    """RETRIES above 8 on decode jobs, and RETRIES set in blind and encode descriptors."""
+    rntis = dl_table(case, rng, 2)
+    case.registers.stream_timeout = 20000
+    case.records = True
+    for retries in (9, 15, 8, 1):
+        make_job(case, rng, *RETRY_DCI, rntis[0], retries=retries,
+                 note="DL A=40 E=432, RETRIES %d" % retries)
+    make_job(case, rng, *RETRY_UCI, retries=12, src_stream=1, stream_tag=20,
+             note="UL A=200 E=1024, RETRIES 12, stream tag 20")
+    make_job(case, rng, *RETRY_DCI, rntis[1], retries=8, src_stream=1, stream_tag=21,
+             note="DL A=40 E=432, RETRIES 8, stream tag 21")
+    for retries in (1, 8, 15):
+        add_blind(case, [blind_candidate(rng, *RETRY_DCI[1:], rntis[0])], retries=retries,
+                  note="one candidate, RETRIES %d" % retries)
+    add_blind(case, [blind_candidate(rng, *RETRY_DCI[1:], rntis[number]) for number in range(2)],
+              note="two candidates")
+    job = make_encode(case, rng, LINK_DL, 40, 432, rntis[0], note="encode, RETRIES 2")
+    job.retries = 2
+    make_encode(case, rng, LINK_UL, 200, 1024, note="encode UL A=200 E=1024")
+    make_job(case, rng, *RETRY_SEGMENTED, retries=9, note="UL A=360 E=1088, RETRIES 9")
+    make_job(case, rng, *RETRY_DCI, rntis[1], note="DL A=40 E=432")
+
+
+def case_retry_mixed(case, rng, paths):
+    """Decode jobs with and without retries on both links, from memory and stream, segmented
+    and in tail mode, between blind searches and encode jobs, with bus faults."""
+    rntis = dl_table(case, rng, 4)
+    case.registers.scale_shift = 2
+    for entry, code in enumerate((RETRY_DCI, RETRY_UCI)):
+        t, s, forks = TAIL_TABLE[code]
+        case.registers.tail[entry] = TailEntry(t=t, s=s, forks=forks)
+    case.records = True
+    stream = MixedStream(rng)
+    dci = {"rnti": rntis[1], "snr": RETRY_DCI_SNR}
+    found = [find_frame(case, rng, paths, RETRY_DCI, passes_between(1, 4), 600, probe=4, **dci),
+             find_frame(case, rng, paths, RETRY_SHORT, passes_between(2, 8), 600, snr=-2.0),
+             find_frame(case, rng, paths, RETRY_DCI, fails_after(RETRIES_MAX), 40, rnti=rntis[2],
+                        snr=-10.0),
+             find_frame(case, rng, paths, RETRY_DCI, passes_between(1, 8), 600, rnti=rntis[1],
+                        snr=RETRY_DCI_SNR, tail_en=1, tail_idx=0)]
+    faults = ("llr_read", "desc_read", "payload_write")
+    errors = 0
+    while len(case.jobs) < 36:
+        draw = rng.random()
+        retries = int(rng.integers(0, RETRIES_MAX + 1)) if rng.random() < 0.6 else 0
+        if draw < 0.35:
+            link = int(rng.integers(0, 2))
+            job = mixed_decode(case, rng, rntis, stream, link, source_stream=rng.random() < 0.3)
+            job.retries = retries
+            job.note += ", RETRIES %d" % retries
+        elif draw < 0.45:
+            job = mixed_decode(case, rng, rntis, stream, LINK_UL, segmented=True,
+                               source_stream=rng.random() < 0.3, tail=False)
+            job.retries = retries
+            job.note += ", RETRIES %d" % retries
+        elif draw < 0.6 and found:
+            job, payload, draws = found.pop(0)
+            fields = {}
+            if rng.random() < 0.5:
+                fields = {"src_stream": 1, "stream_tag": stream.next()}
+            add_retry_job(case, job, payload, RETRIES_MAX, "found in %d frames%s" % (
+                draws, ", stream tag %d" % fields["stream_tag"] if fields else ""), **fields)
+        elif draw < 0.72:
+            mixed_blind(case, rng, rntis, faults=rng.random() < 0.3)
+        elif draw < 0.84:
+            mixed_encode(case, rng, faults=rng.random() < 0.2)
+        else:
+            add_error_retry(case, rng, rntis, faults[errors % len(faults)])
+            errors += 1
+    for kind in faults[errors:]:
+        add_error_retry(case, rng, rntis, kind)
+    for job, payload, draws in found:
+        add_retry_job(case, job, payload, RETRIES_MAX, "found in %d frames" % draws)
+
+
+def add_error_retry(case, rng, rntis, kind):
+    job, _ = mixed_error_decode(case, rng, rntis, None, 0, kind)
+    job.retries = RETRIES_MAX
+    job.note += ", RETRIES 8"
+
+
+RETRY_CASES = {
+    "retry_attempts": case_retry_attempts,
+    "retry_stop": case_retry_stop,
+    "retry_latency_dci": case_retry_latency_dci,
+    "retry_latency_uci": case_retry_latency_uci,
+    "retry_events": case_retry_events,
+    "retry_param": case_retry_param,
+    "retry_mixed": case_retry_mixed,
+}
+
+
 # LATENCY CASES
 
 def case_latency_dci(case, rng, paths):
@@ -2693,7 +3171,8 @@ LATENCY_CASES = {
 }
 
 ALL_CASES = {**CASES, **FAST_CASES, **BLIND_CASES, **SEGMENTATION_CASES, **ENCODER_CASES,
-             **LATENCY_CASES, **TAIL_CASES, **TAIL_TABLE_CASES, **RING_CASES, **MIXED_CASES}
+             **LATENCY_CASES, **TAIL_CASES, **TAIL_TABLE_CASES, **RING_CASES, **MIXED_CASES,
+             **RETRY_CASES}
 
 CHECKS = {
     "dci_noiseless": lambda r: all(x.status == ST_OK for x in r),
@@ -2745,6 +3224,27 @@ CHECKS = {
     "mixed_2": lambda r: mixed_statuses(r, True),
     "mixed_3": lambda r: mixed_statuses(r, True),
     "mixed_clean": lambda r: mixed_statuses(r, False),
+    "retry_attempts": lambda r: (
+        {0, 1, 4, 8} <= {x.attempt for x in r if x.status == ST_OK}
+        and {0, 2, 3, 4, 8} <= {x.attempt for x in r if x.status == ST_CRC_FAIL}
+        and any(x.status == ST_WRITE_ERR and x.retries_run for x in r)),
+    "retry_stop": lambda r: all(x.status == ST_OK for x in r),
+    "retry_latency_dci": lambda r: [(x.status, x.attempt) for x in r] == [
+        (ST_CRC_FAIL, 0), (ST_OK, 0), (ST_CRC_FAIL, 8), (ST_OK, 0), (ST_CRC_FAIL, 0), (ST_OK, 0),
+        (ST_OK, 3), (ST_OK, 0)],
+    "retry_latency_uci": lambda r: [(x.status, x.attempt) for x in r] == [
+        (ST_CRC_FAIL, 0), (ST_OK, 0), (ST_CRC_FAIL, 8), (ST_OK, 0)],
+    "retry_events": lambda r: (r[0].status == ST_CRC_FAIL and r[0].attempt == 8
+                               and [x.status for x in r[1:4]] == [ST_DESC_READ_ERR,
+                                                                  ST_LLR_READ_ERR, ST_OK]
+                               and r[4].status == ST_OK and r[4].attempt > 0),
+    "retry_param": lambda r: [x.status for x in r] == [
+        ST_PARAM_ERR, ST_PARAM_ERR, ST_OK, ST_OK, ST_PARAM_ERR, ST_OK, ST_PARAM_ERR, ST_PARAM_ERR,
+        ST_PARAM_ERR, ST_OK, ST_PARAM_ERR, ST_OK, ST_PARAM_ERR, ST_OK],
+    "retry_mixed": lambda r: (any(x.status == ST_OK and x.attempt for x in r)
+                              and any(x.status == ST_CRC_FAIL and x.attempt for x in r)
+                              and {ST_DESC_READ_ERR, ST_LLR_READ_ERR, ST_WRITE_ERR} <= {
+                                  x.status for x in r}),
 }
 
 
@@ -2762,6 +3262,8 @@ def entry_statuses(result):
 
 
 def default_seed(name):
+    if name in RETRY_CASES:
+        return 9000 + sorted(RETRY_CASES).index(name)
     if name in TAIL_TABLE_CASES:
         return 7000 + sorted(TAIL_TABLE_CASES).index(name)
     if name in RING_CASES:
@@ -2800,6 +3302,8 @@ def build_case(name, seed, paths, only_job=None, fast=True):
     results = expected_results(case, paths, fast)
     if only_job is None and name in CHECKS and not CHECKS[name](results):
         raise RuntimeError("case %s does not exercise what it is named for" % name)
+    if case.records:
+        note_attempts(case, results)
     return case
 
 

@@ -35,7 +35,11 @@ if [[ "$verdict" == "FAIL "*"(checks,"* ]]; then
 elif [[ "$verdict" == "FAIL "*"(build,"* ]]; then
   echo "FAIL mutant_$id (does not build)"
 elif grep -qP "^$id\t" dv/mutants/equivalent.txt; then
-  IFS=$'\t' read -r _ module parameters reason < <(grep -P "^$id\t" dv/mutants/equivalent.txt)
+  # cut keeps an empty parameter field, which read with a tab separator would skip
+  entry=$(grep -P "^$id\t" dv/mutants/equivalent.txt)
+  module=$(cut -f2 <<<"$entry")
+  parameters=$(cut -f3 <<<"$entry")
+  reason=$(cut -f4- <<<"$entry")
   if dv/mutants/prove_equivalent.sh "$file" "$work/$file" "$module" "$parameters"; then
     echo "PASS mutant_$id (survives $test, proved equivalent: $reason)"
   else

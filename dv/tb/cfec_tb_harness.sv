@@ -415,6 +415,22 @@ module cfec_tb_harness
             else if (outcome[b] != "pass") fail($sformatf("case line %0d: %s", line_number, line));
         end
 
+      end else if (keyword == "retries") begin
+        if (job == null || $sscanf(line, "retries %d", job.retries) != 1)
+          fail($sformatf("case line %0d: %s", line_number, line));
+
+      end else if (keyword == "record") begin
+        if (job == null || $sscanf(line, "record %d %d %d", job.expect_attempt, job.expect_cycles,
+                                   job.expect_retries_run) != 3)
+          fail($sformatf("case line %0d: %s", line_number, line));
+        else job.has_record_expect = 1;
+
+      end else if (keyword == "batch") begin
+        int hold;
+        if (job == null || $sscanf(line, "batch %d %d %d", job.batch, job.batch_reference, hold) != 3)
+          fail($sformatf("case line %0d: %s", line_number, line));
+        else job.batch_hold = hold != 0;
+
       end else if (keyword == "source") begin
         if (job == null || job.ring != RING_DECODE || $sscanf(line, "source %d", job.source_tag) != 1)
           fail($sformatf("case line %0d: %s", line_number, line));
@@ -477,10 +493,14 @@ module cfec_tb_harness
       if (!(job.expect_blind_status inside {STATUS_DESC_READ_ERR, STATUS_PARAM_ERR})) begin
         job.expect_blind_status = STATUS_UNSUPPORTED;
         job.expect_cand_pass = 0;
+        job.expect_cycles = 0;
       end
     end else if (!(job.expect_status inside {STATUS_DESC_READ_ERR, STATUS_PARAM_ERR})) begin
       job.expect_status = STATUS_UNSUPPORTED;
       job.expect_has_payload = 0;
+      job.expect_attempt = 0;
+      job.expect_cycles = 0;
+      job.expect_retries_run = 0;
     end
   endfunction
 
@@ -569,7 +589,7 @@ module cfec_tb_harness
     word = '{default: 0};
     if (ring == RING_ENCODE) begin
       word[0] = (job.tag & 'hFFFF) | (job.link << 25);
-      word[1] = (job.a & 'h7FF) | ((job.e & 'h3FFF) << 16);
+      word[1] = (job.a & 'h7FF) | ((job.retries & 'hF) << 12) | ((job.e & 'h3FFF) << 16);
       word[2] = job.expect_rnti & 'hFFFF;
       if (job.has_fault("reserved")) word[3] = 32'h1;
     end else begin
@@ -583,6 +603,7 @@ module cfec_tb_harness
         word[1] = (job.a & 'h7FF) | ((job.e & 'h3FFF) << 16);
         if (job.has_fault("reserved")) word[3] = 32'h1;
       end
+      word[1] |= (job.retries & 'hF) << 12;
       word[2] = (job.rnti_mask & 'hFF) | ((job.factor & 'hFF) << 8) | ((job.shift & 'hF) << 16);
     end
     in_field = ring == RING_BLIND_SEARCH ? job.table_addr : job.in_addr;
@@ -1017,6 +1038,7 @@ module cfec_tb_harness
     int         rnti = int'(word[2] & 'hFFFF);
     int         cycles = int'(word[2] >> 16);
     int         cand_pass = int'(word[3] & 'h7F);
+    int         attempt = int'((word[3] >> 8) & 'hF);
     int         expect_status;
     int         expect_pass = 0;
     int         log_index;
@@ -1086,7 +1108,14 @@ module cfec_tb_harness
                       status_name(status), rnti_hit, rnti_idx, rnti, path, metric));
     if (ring == RING_BLIND_SEARCH) check(cand_pass == expect_pass, $sformatf("%s: CAND_PASS %0d, expected %0d", name, cand_pass, expect_pass));
     else check(cand_pass == 0, $sformatf("%s: CAND_PASS %0d on a non-blind job", name, cand_pass));
-    check((word[3] >> 7) == 0, $sformatf("%s: reserved bits of word 3 set", name));
+    check((word[3] & 32'hFFFF_F080) == 0, $sformatf("%s: reserved bits of word 3 set (%h)", name, word[3]));
+
+    // ATTEMPT and CYCLES
+    if (ring == RING_DECODE && status == expect_status && status inside {STATUS_OK, STATUS_CRC_FAIL, STATUS_WRITE_ERR})
+      check(attempt == job.expect_attempt, $sformatf("%s: ATTEMPT %0d, expected %0d", name, attempt, job.expect_attempt));
+    else check(attempt == 0, $sformatf("%s: ATTEMPT %0d for a job whose decision is not reported", name, attempt));
+    if (job.has_record_expect && status == expect_status)
+      check(cycles == job.expect_cycles, $sformatf("%s: CYCLES %0d, expected %0d", name, cycles, job.expect_cycles));
 
     // Memory effects
     if (ring == RING_BLIND_SEARCH && !blind_whole(job)) check_blind_entries(job, name);
@@ -1150,7 +1179,8 @@ module cfec_tb_harness
       latched_valid = 0;
       latched_moved = 0;
     end
-    if (verbose) $display("record %0d slot %0d: ring %0d index %0d tag %0d status %s cycles %0d", records, slot, ring, index, tag, status_name(status), cycles);
+    if (verbose) $display("record %0d slot %0d: ring %0d index %0d tag %0d status %s cycles %0d attempt %0d", records, slot, ring, index,
+                          tag, status_name(status), cycles, attempt);
   endtask
 
   task automatic collect_records(int total);
@@ -1528,6 +1558,9 @@ module cfec_tb_harness
     int expect_crc_fail = 0;
     int expect_errors = 0;
     int expect_job_err = 0;
+    int expect_retries = 0;
+    int expect_retry_ok = 0;
+    bit retry_case = 0;
     int cpl_faults = 0;
 
     // Nothing more arrives
@@ -1554,10 +1587,13 @@ module cfec_tb_harness
     foreach (jobs[i]) begin
       int status = record_status(jobs[i]);
       check(jobs[i].done || jobs[i].dropped, $sformatf("job %0d (ring %0d tag %0d) never completed", i, jobs[i].ring, jobs[i].tag));
+      if (jobs[i].retries != 0) retry_case = 1;
       if (!jobs[i].done) continue;
       if (status == STATUS_CRC_FAIL) expect_crc_fail++;
       else if (status != STATUS_OK) expect_errors++;
       if (jobs[i].has_fault("cpl_write")) cpl_faults++;
+      expect_retries += jobs[i].expect_retries_run;
+      if (jobs[i].ring == RING_DECODE && status == STATUS_OK && jobs[i].expect_attempt > 0) expect_retry_ok++;
     end
     check(halts == cpl_faults + extra_cpl_faults,
           $sformatf("%0d completion-ring halts for %0d record write faults", halts, cpl_faults + extra_cpl_faults));
@@ -1569,6 +1605,12 @@ module cfec_tb_harness
     reg_expect(REG_STAT_JOBS, 32'hFFFF_FFFF, records, "STAT_JOBS");
     reg_expect(REG_STAT_CRC_FAIL, 32'hFFFF_FFFF, expect_crc_fail, "STAT_CRC_FAIL");
     reg_expect(REG_STAT_ERRORS, 32'hFFFF_FFFF, expect_errors, "STAT_ERRORS");
+    // The retry counters are read only in a case with retries, so that every other case keeps its
+    // bus traffic and cycle counts.
+    if (retry_case) begin
+      reg_expect(REG_STAT_RETRIES, 32'hFFFF_FFFF, expect_retries, "STAT_RETRIES");
+      reg_expect(REG_STAT_RETRY_OK, 32'hFFFF_FFFF, expect_retry_ok, "STAT_RETRY_OK");
+    end
     reg_expect(ring_register(RING_COMPLETION, RING_PROD), 32'hFFF, (records - cpl_origin) % (1 << ring_log2[RING_COMPLETION]),
                "CPL_PROD");
     for (int r = 0; r < 3; r++)

@@ -147,6 +147,10 @@ package cfec_tb_pkg;
     bit                has_blind_expect;  // descriptor result of a blind search
     int                expect_blind_status;
     int                expect_cand_pass;
+    bit                has_record_expect;  // ATTEMPT, CYCLES and retry decodes from the model
+    int                expect_attempt;
+    int                expect_cycles;
+    int                expect_retries_run;
 
     cfec_tb_job        candidates[$];
     int                source_tag;       // encode job whose codeword this decode job carries
@@ -160,6 +164,9 @@ package cfec_tb_pkg;
 
     int                number;           // position in the case file
     int                position;         // position in its ring
+    int                batch = -1;       // posted together, after the records of the batch before
+    int                batch_reference = -1;  // batch of the same jobs that the test compares with
+    bit                batch_hold;       // posted with CPL_EN clear
     int                slot;
     longint unsigned   desc_addr;
     longint unsigned   in_addr;

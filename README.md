@@ -11,6 +11,9 @@ arrive on a 16-lane AXI4-Stream port. One clock, targeted at 320 MHz on
 ASAP7.
 
 This is release 1.0. The ID register reads 0xCFEC0100 (major 1, minor 0).
+Bit-flip retries of decode jobs are built and tested on top of it, and the
+release line moves once their layout, equivalence and gate-level runs have
+passed (see the known issues).
 
 ```
       AXI4-Lite                                       AXI4-Stream LLRs
@@ -59,6 +62,12 @@ This is release 1.0. The ID register reads 0xCFEC0100 (major 1, minor 0).
   indices and a fork cap for the S leaves, and one-cycle tail leaves.
 - Decision unit that checks CRC, parity checks and RNTIs on every path,
   selects the best passing path and never returns an unchecked payload.
+- Bit-flip retries of decode jobs: up to 8 retries a code block after a
+  failed decision (RETRIES in the descriptor), each with shifted pruning at
+  one step of a flip list of 8 steps built in the first attempt, through the
+  unchanged sorter. A retry stops the next block within 64 cycles and
+  restarts it afterwards, completions stay in ring order, and the record
+  reports the attempt that passed.
 - Blind DCI search: up to 64 candidates per descriptor, one result entry each.
 - Encoder (parameter `ENCODER`) with CRC attach and RNTI scrambling, input
   interleaving, PC bits, polar transform, sub-block interleaving, bit
@@ -86,9 +95,20 @@ item with its reason and best figure. In short:
 - Segmented jobs: the second code block is decoded even when the first has
   failed, which costs one block's decode cycles.
 - Whole-top synthesis margin: with the constraints of the layout, the
-  decoder-only build misses 3,125 ps by 2.6 ps in `make synth`, while the
-  other two meet it by 67 ps and more. Runs of one design differ by 100 ps
-  and more.
+  decoder-only build of release 1.0 misses 3,125 ps by 2.6 ps in `make
+  synth`, while the other two meet it by 67 ps and more. Runs of one design
+  differ by 100 ps and more.
+- Bit-flip retries are built after release 1.0 and have not yet been
+  synthesized, laid out, proved equivalent or run at gate level, so the
+  release line and the ID register stay at 1.0.
+- The RTL frame run with RETRIES = 8 covers the DCI only; the UCI run was
+  started and stopped unfinished.
+- Retries raise the UCI false-alarm rate tenfold at RETRIES = 8 (model), and
+  the DCI count at RETRIES = 8 is above the rate predicted from its paths.
+- Mutants M04, M22, M47 and M48 no longer apply, because the retry changes
+  moved their lines and left their text ambiguous or in another file.
+- Later features not built: early termination of blind candidates, PBCH
+  soft combining, a second decode pipeline and a run-time list size of 16.
 - Independent check of puncturing, shortening, channel interleaving and PC
   bits: partly open, sionna has no PC bits and no segmentation.
 - Blind descriptor word 3 and the odd trailing codeword bit are not specified.
@@ -118,15 +138,21 @@ At L = 8 with tail mode off, unless stated.
 | RTL frame-error loss of tail mode at FER 1e-2, configured entries | 0.06 dB | 0.06 dB | 0.1 dB | `make fer-rtl` (outside CI) |
 | Tail-mode saving, mean over the configured code set | 13.5% (RTL and model) | | 10% | `make test` (`top_tail_saving`), `make budget` |
 | Blind search, cycles per DCI candidate | 452 (445 decode) | | | `make test` (`top_blind_throughput`) |
-| Whole top at 3,125 ps, ASAP7 slow corner, default / decoder-only / no tail mode | 701,717 cells, +189 ps / 615,437 cells, -2.6 ps / 667,036 cells, +67 ps | | no negative slack | `make synth` |
-| Top-level tests on the synthesized netlist of the default build (netlist before the port clock, 702,312 cells) | 14 of 14 runs pass, the 12 case and register runs cycle for cycle with the RTL | | a top-level test passes | `make gls` (outside CI) |
+| Latency of a job failing all 8 retries, last LLR to record | 4,627 cycles | 11,770 cycles | 6,160 / 14,860 | `make test` (`top_retry_latency_dci`, `top_retry_latency_uci`) |
+| Extra latency of the job queued behind it | 4,104 cycles | 10,408 cycles | 5,080 / 11,560 | `make test` (`top_retry_latency_dci`, `top_retry_latency_uci`) |
+| Decode cycles of a DCI retry (first attempt 445) | 448 | | 3 above the first attempt | `make test` (`unit_core_retry_l8`) |
+| RTL frames with RETRIES = 8 equal to the model (status, payload, ATTEMPT, CYCLES, counters) | 32,000 of 32,000 (4 points, tail off and on) | not run in full | every frame | `make fer-rtl` (outside CI) |
+| FER 1e-2 gain of RETRIES = 8 over RETRIES = 0, model fixed point | 0.10 dB | 0.03 dB | | `make fer` (model only) |
+| False alarms on noise-only input, RETRIES 0 and 8, model | 0 and 8e-5 (8 RNTIs, 100,000 frames) | 3.9e-3 and 3.4e-2 (CRC11, 30,000 frames) | | `make fer` (model only) |
+| Whole top at 3,125 ps, ASAP7 slow corner, default / decoder-only / no tail mode of release 1.0 | 701,717 cells, +189 ps / 615,437 cells, -2.6 ps / 667,036 cells, +67 ps | | no negative slack | `make synth` |
+| Top-level tests on the synthesized netlist of the default build of release 1.0 (netlist before the port clock, 702,312 cells) | 14 of 14 runs pass, the 12 case and register runs cycle for cycle with the RTL | | a top-level test passes | `make gls` (outside CI) |
 | Control outputs known after a reset from unknown state, RTL and netlist | 14 of 14 | | all 14 | `make test` (`top_reset_from_x`), `make gls` (`gls_top_reset_from_x`) |
-| Layout of the whole top at 3,125 ps, default build (netlist before the port clock), WC and BC | setup +567 ps (WC) and +887 ps (BC), hold +71 ps (WC) and +5.6 ps (BC), 0 router DRC violations, 842,218 nets all with wires, opens not checked, 558 x 558 um at 43.4% (two runs, the same layout) | | no negative slack at either corner, no DRC violation, no open | `make pnr` (outside CI) |
-| Netlists proved equal to the RTL, default build | 17 units alone; the whole top ran out of time or memory without an answer | | | `make eqcheck-units`, `make eqcheck` (outside CI) |
-| Whole-top netlist with its units kept, default build, proved against the RTL in pieces | the glue of `cfec_top` and `cfec_dec_core` and 16 of 17 units pass; `cfec_metric` had 486 points open after 30 minutes | | | `make eqcheck-top` (outside CI) |
+| Layout of the whole top at 3,125 ps, default build of release 1.0 (netlist before the port clock), WC and BC | setup +567 ps (WC) and +887 ps (BC), hold +71 ps (WC) and +5.6 ps (BC), 0 router DRC violations, 842,218 nets all with wires, opens not checked, 558 x 558 um at 43.4% (two runs, the same layout) | | no negative slack at either corner, no DRC violation, no open | `make pnr` (outside CI) |
+| Netlists proved equal to the RTL, default build of release 1.0 | 17 units alone; the whole top ran out of time or memory without an answer | | | `make eqcheck-units`, `make eqcheck` (outside CI) |
+| Whole-top netlist with its units kept, default build of release 1.0, proved against the RTL in pieces | the glue of `cfec_top` and `cfec_dec_core` and 16 of 17 units pass; `cfec_metric` had 486 points open after 30 minutes | | | `make eqcheck-top` (outside CI) |
 | Routed netlist against the netlist its layout started from | equal, 214,032 points in 15 s (layout with a 60 ps hold margin) | | | `make eqcheck` (outside CI) |
 | Line and branch coverage of `rtl/`, all builds | 99.3% lines, 98.4% branches | | 90% each | `make coverage` |
-| Mutants | 55 rows: 46 killed, 7 proved equivalent, 2 waived | | every row killed or proved, at most 2 waived | `make mutants` |
+| Mutants | 73 rows. Release 1.0 (55 rows, RTL before the retries): 46 killed, 7 proved equivalent, 2 waived. Retry rows (18, run alone): 16 killed, 2 proved equivalent. M04, M22, M47 and M48 no longer apply | | every row killed or proved, at most 2 waived | `make mutants` |
 | Proofs | sorter selection (L = 4), memory ownership (L = 4) and job rings (default build, four entries a ring) unbounded | | | `make formal` |
 
 ## Repository layout
