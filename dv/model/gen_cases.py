@@ -2637,6 +2637,7 @@ RETRY_UCI = (LINK_UL, 200, 1024)
 RETRY_SHORT = (LINK_UL, 19, 30)          # N = 32, where retries often pass
 RETRY_SEGMENTED = (LINK_UL, 360, 1088)   # two blocks of one code, A = 180 and E = 544 each
 RETRY_SMALL = (LINK_UL, 16, 40)          # a quick job ahead of the others
+RETRY_LONG = (LINK_UL, 200, 8192)        # 512 beats of LLRs, a load longer than a decode
 RETRY_DCI_SNR = -9.0                     # about 40% of DCI first attempts fail
 # Every leaf of the DCI in tail mode except the SPC leaf at 440, whose forks give four entries
 RETRY_TAIL_SHORT = TailEntry(t=2047, s=(440,))
@@ -3074,6 +3075,37 @@ def add_error_retry(case, rng, rntis, kind):
     job.note += ", RETRIES 8"
 
 
+def retry_hold_case(case, rng, paths, code):
+    """A job of code passing on its first attempt, with RETRIES 0 and then 8, each time followed
+    by a quick job and a job of 8,192 LLRs. The quick job takes the other channel-buffer half and
+    decodes briefly, so the long job waits for the first job's half and its load is on the
+    critical path."""
+    rnti = dl_table(case, rng, 1)[0] if code[0] == LINK_DL else 0
+    case.registers.scale_shift = 2
+    case.records = True
+    full_list = lambda result, job: (result.status == ST_OK and result.attempt == 0
+                                     and len(result.blocks[0]["block_flip_list"]) == RETRIES_MAX)
+    snr = -6.0 if code == RETRY_DCI else -4.0
+    job, payload, draws = find_frame(case, rng, paths, code, full_list, 40, rnti=rnti, snr=snr)
+    quick, quick_payload = build_job(rng, *RETRY_SMALL)
+    long_job, long_payload = build_job(rng, *RETRY_LONG)
+    for retries in (0, RETRIES_MAX):
+        add_batch(case, 1 if retries else 0, 0 if retries else -1, (
+            lambda: add_retry_job(case, job, payload, retries, "Es/N0 %.1f dB" % snr),
+            lambda: add_retry_job(case, quick, quick_payload, 0, "noiseless, queued"),
+            lambda: add_retry_job(case, long_job, long_payload, 0, "noiseless, queued")))
+    case.notes.append("batch 0 holds the first job with RETRIES 0 and batch 1 the same job with "
+                      "RETRIES 8, each followed by the same quick and long jobs")
+
+
+def case_retry_hold_dci(case, rng, paths):
+    retry_hold_case(case, rng, paths, RETRY_DCI)
+
+
+def case_retry_hold_uci(case, rng, paths):
+    retry_hold_case(case, rng, paths, RETRY_UCI)
+
+
 RETRY_CASES = {
     "retry_attempts": case_retry_attempts,
     "retry_stop": case_retry_stop,
@@ -3082,6 +3114,12 @@ RETRY_CASES = {
     "retry_events": case_retry_events,
     "retry_param": case_retry_param,
     "retry_mixed": case_retry_mixed,
+}
+
+# Kept apart from RETRY_CASES, whose seeds follow the sorted names
+RETRY_HOLD_CASES = {
+    "retry_hold_dci": case_retry_hold_dci,
+    "retry_hold_uci": case_retry_hold_uci,
 }
 
 
@@ -3172,7 +3210,7 @@ LATENCY_CASES = {
 
 ALL_CASES = {**CASES, **FAST_CASES, **BLIND_CASES, **SEGMENTATION_CASES, **ENCODER_CASES,
              **LATENCY_CASES, **TAIL_CASES, **TAIL_TABLE_CASES, **RING_CASES, **MIXED_CASES,
-             **RETRY_CASES}
+             **RETRY_CASES, **RETRY_HOLD_CASES}
 
 CHECKS = {
     "dci_noiseless": lambda r: all(x.status == ST_OK for x in r),
@@ -3241,6 +3279,10 @@ CHECKS = {
     "retry_param": lambda r: [x.status for x in r] == [
         ST_PARAM_ERR, ST_PARAM_ERR, ST_OK, ST_OK, ST_PARAM_ERR, ST_OK, ST_PARAM_ERR, ST_PARAM_ERR,
         ST_PARAM_ERR, ST_OK, ST_PARAM_ERR, ST_OK, ST_PARAM_ERR, ST_OK],
+    "retry_hold_dci": lambda r: [(x.status, x.attempt, x.retries_run) for x in r] == [
+        (ST_OK, 0, 0)] * 6,
+    "retry_hold_uci": lambda r: [(x.status, x.attempt, x.retries_run) for x in r] == [
+        (ST_OK, 0, 0)] * 6,
     "retry_mixed": lambda r: (any(x.status == ST_OK and x.attempt for x in r)
                               and any(x.status == ST_CRC_FAIL and x.attempt for x in r)
                               and {ST_DESC_READ_ERR, ST_LLR_READ_ERR, ST_WRITE_ERR} <= {
@@ -3264,6 +3306,8 @@ def entry_statuses(result):
 def default_seed(name):
     if name in RETRY_CASES:
         return 9000 + sorted(RETRY_CASES).index(name)
+    if name in RETRY_HOLD_CASES:
+        return 9100 + sorted(RETRY_HOLD_CASES).index(name)
     if name in TAIL_TABLE_CASES:
         return 7000 + sorted(TAIL_TABLE_CASES).index(name)
     if name in RING_CASES:
