@@ -16,8 +16,8 @@ from cfec_model.encoder import codeword_llrs, encode
 from cfec_model.job import (RING_BLIND, RING_ENCODE, ST_CAND_ERR, ST_CRC_FAIL,
                             ST_DESC_READ_ERR, ST_LLR_READ_ERR, ST_OK, ST_PARAM_ERR,
                             ST_TABLE_ERR, ST_WRITE_ERR, Job, Registers, Result, TailEntry,
-                            blind_search, block_decoder, decode_block, decode_blocks,
-                            decode_frames, decode_job, decode_jobs, encode_job, job_precheck)
+                            blind_search, block_decoder, decode_block, decode_frames,
+                            decode_job, decode_jobs, decode_retries, encode_job, job_precheck)
 from cfec_model.ratematch import recover, scale_llrs
 from cfec_model.schedule import (LEAF_INFO, LEAF_NAMES, LEAF_PC, LEAF_RATE0, LEAF_RATE1, LEAF_REP,
                                  LEAF_SPC, build_schedule)
@@ -2674,12 +2674,24 @@ def find_frame(case, rng, paths, code, condition, limit, probe=RETRIES_MAX, **st
     with RETRIES probe, and the number of frames drawn. A frame that first passes on retry r does
     so for any RETRIES of r or more, so the search decodes no more attempts than it needs."""
     link, a, e = code
-    for draws in range(1, limit + 1):
-        job, payload = build_job(rng, link, a, e, retries=probe, **stimulus)
-        result = decode_job(job, case.registers, paths, fast=case.fast)
-        if condition(result, job):
-            return job, payload, draws
-    raise RuntimeError("%s: no frame of %s in %d draws" % (case.name, code_text(code), limit))
+    found = []
+
+    def draw(number):
+        return (number + 1,) + build_job(rng, link, a, e, retries=probe, **stimulus)
+
+    def judge(frames):
+        return decode_jobs([job for _, job, _ in frames], case.registers, paths, fast=case.fast)
+
+    def take(frame, result):
+        if condition(result, frame[1]):
+            found.append(frame)
+        return bool(found)
+
+    search_draws(rng, limit, draw, judge, take)
+    if not found:
+        raise RuntimeError("%s: no frame of %s in %d draws" % (case.name, code_text(code), limit))
+    draws, job, payload = found[0]
+    return job, payload, draws
 
 
 def add_retry_job(case, job, payload, retries, note, **fields):
@@ -2714,26 +2726,41 @@ def block_pool(case, rng, paths, wanted, limit, snr):
     take either place in a job. The search stops once wanted(pool) holds."""
     params = code_params(*RETRY_SEGMENTED)
     assert params.blocks == 2 and params.filler == 0 and params.e == 2 * params.e_block
-    decoder = block_decoder(construct(params), paths, fast=case.fast)
     half = params.a_block
     pool = []
-    for draws in range(1, limit + 1):
-        job, payload = build_job(rng, *RETRY_SEGMENTED, snr=snr)
-        channel = scale_llrs(job.llrs, case.registers.scale_factor, case.registers.scale_shift)
-        for block, first in enumerate(decode_blocks(params, channel, paths, None, fast=case.fast)):
-            passed = 0 if first["choice"] >= 0 else None
-            steps = [step for step, _ in first["flip_list"]][:RETRIES_MAX]
-            for attempt, step in enumerate(steps if passed is None else (), start=1):
-                outcome = decode_block(decoder, first["channel"], None, block, attempt, step)
-                if outcome["choice"] >= 0:
-                    passed = attempt
-                    break
+    found = []
+
+    def draw(number):
+        return (number + 1,) + build_job(rng, *RETRY_SEGMENTED, snr=snr)
+
+    def judge(frames):
+        channels = [scale_llrs(job.llrs, case.registers.scale_factor, case.registers.scale_shift)
+                    for _, job, _ in frames]
+        # every block retried on its own, as a job of one block
+        blocks = [[outcome] for outcomes in decode_frames(params, channels, paths, None,
+                                                          fast=case.fast)
+                  for outcome in outcomes]
+        finals = [outcomes[0] for outcomes, _ in decode_retries(
+            blocks, [RETRIES_MAX] * len(blocks), None, paths, fast=case.fast)]
+        verdicts = [(final["attempt"] if final["choice"] >= 0 else None,
+                     len(final["block_flip_list"])) for final in finals]
+        return [verdicts[frame * params.blocks:(frame + 1) * params.blocks]
+                for frame in range(len(frames))]
+
+    def take(frame, verdict):
+        number, job, payload = frame
+        for block, (passed, listed) in enumerate(verdict):
             piece = slice(block * params.e_block, (block + 1) * params.e_block)
             pool.append((job.llrs[piece].copy(), payload[block * half:(block + 1) * half],
-                         passed, len(steps)))
+                         passed, listed))
         if wanted(pool):
-            return pool, draws
-    raise RuntimeError("%s: code blocks not found in %d frames" % (case.name, limit))
+            found.append(number)
+        return bool(found)
+
+    search_draws(rng, limit, draw, judge, take)
+    if not found:
+        raise RuntimeError("%s: code blocks not found in %d frames" % (case.name, limit))
+    return pool, found[0]
 
 
 def segmented_job(case, first, second, note):
