@@ -183,7 +183,7 @@ decision up to its request, one cycle to raise the stop, the core's stop
 start, the five cycles that every decode spends between its start handshake
 and its first step and between its last update and its end capture, and two
 cycles from the end capture to the next decision start. The decision times
-are from ``unit_decision_l8``.
+are from ``unit_decision_retry_l8``.
 
 ===================================== ======== ======== ==================
 Code at L = 8                         Decision Total    Total without stop

@@ -419,7 +419,7 @@ that this showed, each confirmed in simulation before the fix.
      - low
      - ATTEMPT holds the passing attempt for OK and WRITE_ERR, the last
        attempt for CRC_FAIL and 0 otherwise.
-     - ``unit_jobq`` (ATTEMPT in OK, CRC_FAIL and WRITE_ERR records).
+     - ``unit_jobq_retries`` (ATTEMPT in OK, CRC_FAIL and WRITE_ERR records).
    * - B11
      - "Decode cycles do not depend on the LLRs" no longer holds with
        retries, and the tail saving did not fix RETRIES.

@@ -119,6 +119,24 @@ Bench          What it checks
                cycles of memory latency
 ============== ==============================================================
 
+The retry parts of three benches run only in test entries of their own, so
+the entries of release 1.0 keep their stimulus, their random draws and their
+cycle counts with RETRIES = 0:
+
+* ``+expect_flip``: the core bench compares the attempt and the flip list of
+  every decode with the model, on the release case files
+  (``unit_core_flip*``) and on the retry case files (``unit_core_retry*`` and
+  ``unit_core_stop*``);
+* ``+retries``: the job-queue bench gives decode descriptors RETRIES of 0 to
+  15 and the decision model answers on retries (``unit_jobq_retries*``);
+* ``+retries``: the decision bench runs its retry jobs after the others
+  (``unit_decision_retry*``).
+
+The simulator seeds every process of a bench from those declared before it.
+A process that a bench gains for retries is therefore declared after the
+stimulus, because ahead of it the process would change every draw of the
+stimulus.
+
 Top-level cases
 ~~~~~~~~~~~~~~~
 
@@ -802,21 +820,23 @@ M72   retry_restart  ``cfec_dec_ctl.sv`` 261           restart issue ``&&`` to `
 M73   retry_restart  ``cfec_dec_ctl.sv`` 342           restart flag kept set             unit_dec_ctl         killed, verdict watchdog
 M74   retry_hold     ``cfec_dec_ctl.sv`` 401           ``hold_due[0]`` ``&&`` to ``||``  unit_dec_ctl         killed, retry due check
 M75   retry_hold     ``cfec_dec_ctl_release.sv`` 253   held half never released          unit_dec_ctl         killed, start watchdog
-M76   retry_decision ``cfec_decision_ctl.sv`` 157      retry request set in reset        unit_decision        killed, ``retry_quiet_a``
-M77   retry_decision ``cfec_decision_ctl.sv`` 271      retry cycles subtracted           unit_decision        killed, CYCLES check
-M78   retry_jobq     ``cfec_jobq_fetch.sv`` 314        RETRIES of 0 reserved             unit_jobq            killed, encode record check
+M76   retry_decision ``cfec_decision_ctl.sv`` 157      retry request set in reset        unit_decision_retry  killed, ``retry_quiet_a``
+M77   retry_decision ``cfec_decision_ctl.sv`` 271      retry cycles subtracted           unit_decision_retry  killed, CYCLES check
+M78   retry_jobq     ``cfec_jobq_fetch.sv`` 314        RETRIES of 0 reserved             unit_jobq_retries    killed, encode record check
 M79   retry_jobq     ``cfec_jobq_table.sv`` 109        table RETRIES of 0 bad            unit_blind           killed, candidate status check
 M80   retry_regs     ``cfec_regs.sv`` 481              STAT_RETRY_OK counts down         unit_regs            killed, register read check
 M81   retry_regs     ``cfec_regs.sv`` 480              STAT_RETRIES counts down          unit_regs            killed, register read check
 ===== ============== ================================= ================================= ==================== ================================
 
-M79 was drawn against ``unit_jobq``, which runs no blind jobs, and survived
-there. Its row now names ``unit_blind``, where every candidate then completes
-with PARAM_ERR. M72 and M73 first reached the wall-clock limit. Both fail the
-start and retry checks of ``unit_dec_ctl`` early, but blocks keep starting,
-so the start watchdog never fired and the run did not end. The bench now also
-fails a run that has not ended after 1,000,000 cycles, about ten times a whole
-run, and that watchdog kills both.
+M76 to M78 name the retry entries of their benches. M77 survives
+``unit_decision``, which runs no retry. M79 was drawn against ``unit_jobq``,
+which runs no blind jobs, and survived there. Its row now names
+``unit_blind``, where every candidate then completes with PARAM_ERR. M72
+and M73 first reached the wall-clock limit. Both fail the start and retry
+checks of ``unit_dec_ctl`` early, but blocks keep starting, so the start
+watchdog never fired and the run did not end. The bench now also fails a run
+that has not ended after 1,000,000 cycles, about ten times a whole run, and
+that watchdog kills both.
 
 Rows leave the table only when their line is gone or the mutant does not
 build, and eight have. The lines of M11, M18, M28, M29, M41 and M42 are gone.

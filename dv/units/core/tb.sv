@@ -120,7 +120,7 @@ module tb
   int                  exp_flip_count[CASES_MAX];
   int                  exp_flip_step[CASES_MAX] [FLIP_LIST];
   string               case_title [CASES_MAX];
-  bit                  expect_flip;  // every first attempt carries its flip list
+  bit                  expect_flip;  // flip list and attempt of every decode compared
 
   task automatic load_cases(input string file_name);
     int    fd;
@@ -338,12 +338,14 @@ module tb
         end
       end
       schedule_wait = 1'b0;
-      checks++;
-      if (int'(end_attempt) != case_attempt[index]) begin
-        $error("case %0d: attempt %0d, started as %0d", index, end_attempt, case_attempt[index]);
-        errors++;
+      if (expect_flip) begin
+        checks++;
+        if (int'(end_attempt) != case_attempt[index]) begin
+          $error("case %0d: attempt %0d, started as %0d", index, end_attempt, case_attempt[index]);
+          errors++;
+        end
       end
-      if ((case_attempt[index] == 0) && has_flip[index]) begin
+      if (expect_flip && (case_attempt[index] == 0) && has_flip[index]) begin
         flip_checks++;
         checks++;
         if (int'(end_flip.count) != exp_flip_count[index]) begin
@@ -493,14 +495,6 @@ module tb
   int stops_idle;
   int stop_latency_max;
   int interlopers;
-
-  // the core takes no start while a stop is requested
-  always @(posedge clk) begin
-    if (rst_n && stop && start_ready) begin
-      $error("start ready during a stop request");
-      errors++;
-    end
-  end
 
   task automatic request_stop(output bit aborted);
     int waited;
@@ -672,10 +666,12 @@ module tb
     end
     wait fork;
 
-    $display("flip lists compared with the model on %0d cases", flip_checks);
-    if (expect_flip && (flip_checks == 0)) begin
-      $error("no flip list compared");
-      errors++;
+    if (expect_flip) begin
+      $display("flip lists compared with the model on %0d cases", flip_checks);
+      if (flip_checks == 0) begin
+        $error("no flip list compared");
+        errors++;
+      end
     end
     if (stop_percent > 0) begin
       $display("stops: %0d requested, %0d abandoned a decode, %0d after the decode ended",
@@ -701,6 +697,16 @@ module tb
     end
     $display("TEST PASSED: %0d cases, %0d checks", case_count, checks);
     $finish;
+  end
+
+  // STOP CHECK
+  // This block stays below the stimulus. The simulator seeds every process from those declared
+  // before it, so a process added ahead of the stimulus would change all of its random draws.
+  always @(posedge clk) begin
+    if (rst_n && stop && start_ready) begin
+      $error("start ready during a stop request");
+      errors++;
+    end
   end
 
 endmodule

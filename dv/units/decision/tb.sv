@@ -1176,10 +1176,7 @@ module tb;
   int retry_verdict_split;
   int retry_verdict_large;
   int stat_retries;
-
-  always @(posedge clk) begin
-    if (rst_n && stat_retry) stat_retries++;
-  end
+  bit retries;  // +retries: the retry jobs after the others
 
   task automatic encode_paths(input int slot, input int ctx, input code_t code);
     logic [15:0] scramble;
@@ -1691,6 +1688,7 @@ module tb;
     end
     program_rnti();
     if (!$value$plusargs("segmented=%s", segmented_file)) segmented_file = "";
+    retries = $test$plusargs("retries");
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
@@ -1944,7 +1942,7 @@ module tb;
         job_mask = 8'hFF;
       end
 
-      run_retries();
+      if (retries) run_retries();
     end else begin
       run_segmented_file(segmented_file);
     end
@@ -1956,6 +1954,8 @@ module tb;
                dl_done);
       $display("decision L=%0d: UCI result after %0d cycles, last beat by %0d", L, ul_cycles_worst,
                ul_done);
+    end
+    if ((segmented_file == "") && retries) begin
       $display("decision L=%0d: retry request %0d cycles after the start (DCI), %0d (UCI)", L,
                retry_verdict_dci, retry_verdict_uci);
       $display("decision L=%0d: retry request of block 1 of a segmented job (A = 1706) after %0d",
@@ -1970,6 +1970,13 @@ module tb;
       $display("TEST PASSED");
     end
     $finish;
+  end
+
+  // RETRY COUNT
+  // This block stays below the stimulus. The simulator seeds every process from those declared
+  // before it, so a process added ahead of the stimulus would change all of its random draws.
+  always @(posedge clk) begin
+    if (rst_n && stat_retry) stat_retries++;
   end
 
 endmodule

@@ -115,6 +115,9 @@ module tb
   int unsigned stream_tag_next = 0;
   int unsigned retries_next = 0;  // RETRIES values 1 to 8 in turn
   int unsigned retries_over_next = 0;  // RETRIES values 9 to 15 in turn
+  // With +retries, decode descriptors carry RETRIES and the decision model answers on a retry.
+  // Without it every RETRIES is 0 and the random draws are those of the bench before retries.
+  bit retry_jobs = $test$plusargs("retries");
 
   function automatic int unsigned block_key(int unsigned tag, int unsigned block);
     return tag * 2 + block;
@@ -251,7 +254,7 @@ module tb
     if (number == 4 || number == 50 || number == 10) pick = 99;
 
     // A failed and a passed decision on a retry
-    if (number == 5 || number == 6) pick = 99;
+    if (retry_jobs && (number == 5 || number == 6)) pick = 99;
     if (number == 10) p.src_stream = 1'b1;
 
     // Segmented jobs whose second block fails to load, and a run of segmented jobs back to back
@@ -285,7 +288,14 @@ module tb
     end else if (pick < 15) begin
       w3 = 32'h1 << $urandom_range(0, 31);
     end else if (pick < 16) begin
-      w1_extra = ($urandom_range(0, 1) == 0) ? 32'h0000_0800 : (32'h1 << $urandom_range(30, 31));
+      // Bit 11 is the last reserved bit below E, since RETRIES took bits 15:12. Without retries
+      // the bit position is still drawn, as before RETRIES, to keep the random stream.
+      if ($urandom_range(0, 1) == 0) begin
+        if (!retry_jobs) void'($urandom_range(11, 15));
+        w1_extra = 32'h0000_0800;
+      end else begin
+        w1_extra = 32'h1 << $urandom_range(30, 31);
+      end
     end else if (pick < 17) begin
       w2_extra = 32'h1 << $urandom_range(20, 31);
     end else if (pick < 18) begin
@@ -345,8 +355,9 @@ module tb
     // the two decisions on a retry.
     fixed = number inside {3, 10, 20, 21, 30, 31, 32, 40, 60, 61, 62, 63, 70};
     p.retries = 0;
-    retries_pick = $urandom_range(0, 99);
-    if (!p.desc_fault && (model_param(p, tail_en, reserved, addr_bad) != ST_PARAM_ERR)) begin
+    retries_pick = retry_jobs ? $urandom_range(0, 99) : 100;
+    if (retry_jobs && !p.desc_fault &&
+        (model_param(p, tail_en, reserved, addr_bad) != ST_PARAM_ERR)) begin
       if ((number == 4) || (number == 50) || (number == 5) || (number == 6)) begin
         p.retries = 1 + (retries_next++ % 8);
       end else if (fixed) begin
@@ -385,8 +396,8 @@ module tb
     p.slow_decision = (number >= 60 && number <= 63) || ($urandom_range(0, 3) == 0);
     p.blocks = (p.full && p.segmented) ? 2 : 1;
     p.load_status = ST_OK;
-    if (p.full && !(number >= 60 && number <= 63) && (number != 5) && (number != 6) &&
-        ($urandom_range(0, 99) < 10)) begin
+    if (p.full && !(number >= 60 && number <= 63) &&
+        !(retry_jobs && (number == 5 || number == 6)) && ($urandom_range(0, 99) < 10)) begin
       if (!p.src_stream) begin
         p.load_status = ST_LLR_READ_ERR;
       end else begin
@@ -425,12 +436,13 @@ module tb
         p.crc_fail  = 1'b0;
         p.pay_fault = 1'b1;
       end
-      if (number == 5 || number == 6) begin
+      if (retry_jobs && (number == 5 || number == 6)) begin
         p.crc_fail  = (number == 5);
         p.pay_fault = 1'b0;
       end
       p.exp_status = p.crc_fail ? ST_CRC_FAIL : (p.pay_fault ? ST_WRITE_ERR : ST_OK);
-      p.attempt = $urandom_range(0, p.retries);
+      p.attempt = 0;
+      if (retry_jobs) p.attempt = $urandom_range(0, p.retries);
       if (number inside {4, 5, 6, 50}) p.attempt = p.retries;
     end
     p.path = $urandom_range(0, 7);
@@ -2154,13 +2166,15 @@ module tb
     if (split_decisions == 0) fail("no segmented job decided");
     if (split_second_failures == 0) fail("no segmented job with a failed second block");
     if (tail_rewrites == 0) fail("no tail-table rewrite");
-    for (int retries = 0; retries <= 8; retries++) begin
-      if (retries_loaded[retries] == 0) fail($sformatf("no job with RETRIES %0d loaded", retries));
-    end
-    if (retries_rejected == 0) fail("no decode descriptor rejected for RETRIES above 8");
-    if (count_retry_ok == 0 || retry_crc_fail == 0 || retry_write_err == 0) begin
-      fail($sformatf("records with ATTEMPT above 0: %0d OK, %0d CRC_FAIL, %0d WRITE_ERR",
-                     count_retry_ok, retry_crc_fail, retry_write_err));
+    if (retry_jobs) begin
+      for (int retries = 0; retries <= 8; retries++) begin
+        if (retries_loaded[retries] == 0) fail($sformatf("no job with RETRIES %0d loaded", retries));
+      end
+      if (retries_rejected == 0) fail("no decode descriptor rejected for RETRIES above 8");
+      if (count_retry_ok == 0 || retry_crc_fail == 0 || retry_write_err == 0) begin
+        fail($sformatf("records with ATTEMPT above 0: %0d OK, %0d CRC_FAIL, %0d WRITE_ERR",
+                       count_retry_ok, retry_crc_fail, retry_write_err));
+      end
     end
     if (TAIL && (tail_builds == 0)) fail("no build in tail mode");
     if (TAIL && (tail_builds_stale == 0)) fail("no tail build after its entry was rewritten");
@@ -2192,8 +2206,10 @@ module tb
              window_checked[WINDOW_AFTER]);
     $display("jobq: %0d encode jobs, %0d encode records after their done", enc_jobs_seen,
              enc_records_checked);
-    $display("jobq: ATTEMPT above 0 in %0d OK, %0d CRC_FAIL and %0d WRITE_ERR records, %0d descriptors rejected for RETRIES",
-             count_retry_ok, retry_crc_fail, retry_write_err, retries_rejected);
+    if (retry_jobs) begin
+      $display("jobq: ATTEMPT above 0 in %0d OK, %0d CRC_FAIL and %0d WRITE_ERR records, %0d descriptors rejected for RETRIES",
+               count_retry_ok, retry_crc_fail, retry_write_err, retries_rejected);
+    end
     $display(
         "jobq: status counts OK %0d CRC %0d DESC %0d LLR %0d WRITE %0d PARAM %0d LEN %0d TIMEOUT %0d UNSUP %0d MISSING %0d",
         status_seen[0], status_seen[1], status_seen[2], status_seen[3], status_seen[4],
