@@ -847,12 +847,20 @@ in their place with the same seed.
 Each row of the table gives the line, its old text, the new text and the test.
 On the RTL of release 1.0 its 55 rows gave 46 killed, 7 proved equivalent and
 2 waived in ``dv/mutants/waivers.txt`` with their reasons. On the RTL with
-retries the 18 retry rows were run alone, with 16 killed and 2 proved
-equivalent, and M23 and M24 are still waived. Four release rows (M04, M22,
-M47 and M48) no longer apply, because the retry changes moved their lines and
-the drawn text is now either in two places of the file or in another file.
-``run_one.sh`` fails them, see the known issues. The other rows of release
-1.0 have not been run again. The survivors are listed with their reasons in
+retries all 73 rows gave 62 killed, 9 proved equivalent and the same 2
+waived, the 55 release rows exactly as before.
+
+The retry changes moved the lines of four release rows, which were re-pointed
+with their fault unchanged. The text of M04 (``cfec_regs.sv``) and M22
+(``cfec_seq.sv``) stands on two lines of its file, so the row must name the
+right one, now line 538 (the CONS read) and line 207 (the reset branch). The
+line of M48 moved to ``cfec_dec_ctl_dispatch.sv`` line 91 as it was. The line
+of M47 moved to ``cfec_dec_ctl_release.sv`` line 167 and gained a term
+(``|| i_retry_drop``), so its old and new text are those of the new line with
+the same ``&&`` turned into ``||``. The retry drop is low in every run of
+``unit_jobq``, where the mutant therefore acts as it did in release 1.0.
+
+The survivors are listed with their reasons in
 ``dv/mutants/equivalent.txt``.
 ``dv/mutants/prove_equivalent.sh`` proves each of them equal to the original
 module every time the mutants run:
@@ -1753,14 +1761,6 @@ weaknesses found by review or probe.
      - The reset check of ``unit_decision`` does not read ``o_retry_valid``
        and ``o_stat_retry``. Mutant M76 was caught by the design's own
        assertions.
-   * - Mutant rows moved by the retries
-     - ``make mutants`` fails M04, M22, M47 and M48, because their drawn text
-       can no longer be placed. The text of M04 (``cfec_regs.sv``) and M22
-       (``cfec_seq.sv``) now stands on two lines and neither is at the drawn
-       line, and the text of M47 and M48 moved from ``cfec_dec_ctl.sv`` into
-       ``cfec_dec_ctl_release.sv`` (with ``i_retry_drop`` added) and
-       ``cfec_dec_ctl_dispatch.sv``. The rows stay as drawn until they are
-       drawn again or moved to the new lines (538, 207, 167 and 91).
    * - Log size of a hung mutant
      - A mutant that runs to the wall-clock limit can fill its log with one
        assertion message a cycle. One run wrote 10.6 GB in 15 minutes before
