@@ -366,7 +366,7 @@ that this showed, each confirmed in simulation before the fix.
      - Retries apply to decode jobs only. RETRIES stays reserved in blind
        descriptors.
      - ``top_retry_param`` (a blind descriptor with RETRIES set completes with
-       PARAM_ERR and reads no table), ``unit_blind``,
+       PARAM_ERR and reads no table), ``unit_blind_retries``,
        ``top_blind_throughput`` unchanged.
    * - B5
      - Keeping ranks L to 2L - 1 at the flipped step breaks the invariant that

@@ -119,7 +119,7 @@ Bench          What it checks
                cycles of memory latency
 ============== ==============================================================
 
-The retry parts of three benches run only in test entries of their own, so
+The retry parts of six benches run only in test entries of their own, so
 the entries of release 1.0 keep their stimulus, their random draws and their
 cycle counts with RETRIES = 0:
 
@@ -130,12 +130,29 @@ cycle counts with RETRIES = 0:
 * ``+retries``: the job-queue bench gives decode descriptors RETRIES of 0 to
   15 and the decision model answers on retries (``unit_jobq_retries*``);
 * ``+retries``: the decision bench runs its retry jobs after the others
-  (``unit_decision_retry*``).
+  (``unit_decision_retry*``);
+* ``+retries``: the blind bench gives random decode descriptors RETRIES and
+  ATTEMPT, and after the random traffic it posts decode descriptors with
+  RETRIES of 0 to 15 and blind descriptors and table entries with RETRIES
+  set (``unit_blind_retries*``);
+* ``+retries``: the register bench pulses STAT_RETRIES and STAT_RETRY_OK,
+  reads them back and writes them as read-only registers
+  (``unit_regs_retries*``);
+* ``+stops``: the ownership bench stops the decodes of both path memories
+  in mid-decode and restarts them (``unit_ownership_sva_stops*``).
+
+Without ``+retries`` the register bench still draws its addresses as if
+0x070 and 0x074 were unmapped, as release 1.0 did, and checks only the OKAY
+response there. The release entries expected SLVERR at these two addresses,
+which the register map of the retries now assigns to the two counters.
 
 The simulator seeds every process of a bench from those declared before it.
 A process that a bench gains for retries is therefore declared after the
 stimulus, because ahead of it the process would change every draw of the
-stimulus.
+stimulus. The initial values of a module's variables count as one more
+process ahead of all others, so the first variable declared with an initial
+value in a bench changes every draw as well. The register bench has none and
+reads ``+retries`` in its sequence.
 
 Top-level cases
 ~~~~~~~~~~~~~~~
@@ -760,7 +777,8 @@ macros of stages 7 to 9 and the row memories of ``cfec_decmem`` are black
 boxes, which leaves their data to the unit benches (``unit_array``,
 ``unit_decmem`` and ``unit_core``).
 Each property is also written as concurrent SVA and run in
-``unit_ownership_sva``. An assertion at the end of ``cfec_decmem`` also
+``unit_ownership_sva``, and with stopped and restarted decodes in
+``unit_ownership_sva_stops``. An assertion at the end of ``cfec_decmem`` also
 checks that a decode never starts while a decision row write is pending.
 
 Mutants
@@ -824,12 +842,13 @@ M76   retry_decision ``cfec_decision_ctl.sv`` 157      retry request set in rese
 M77   retry_decision ``cfec_decision_ctl.sv`` 271      retry cycles subtracted           unit_decision_retry  killed, CYCLES check
 M78   retry_jobq     ``cfec_jobq_fetch.sv`` 314        RETRIES of 0 reserved             unit_jobq_retries    killed, encode record check
 M79   retry_jobq     ``cfec_jobq_table.sv`` 109        table RETRIES of 0 bad            unit_blind           killed, candidate status check
-M80   retry_regs     ``cfec_regs.sv`` 481              STAT_RETRY_OK counts down         unit_regs            killed, register read check
-M81   retry_regs     ``cfec_regs.sv`` 480              STAT_RETRIES counts down          unit_regs            killed, register read check
+M80   retry_regs     ``cfec_regs.sv`` 481              STAT_RETRY_OK counts down         unit_regs_retries    killed, register read check
+M81   retry_regs     ``cfec_regs.sv`` 480              STAT_RETRIES counts down          unit_regs_retries    killed, register read check
 ===== ============== ================================= ================================= ==================== ================================
 
-M76 to M78 name the retry entries of their benches. M77 survives
-``unit_decision``, which runs no retry. M79 was drawn against ``unit_jobq``,
+M76 to M78, M80 and M81 name the retry entries of their benches. M77
+survives ``unit_decision``, which runs no retry, and M80 and M81 survive
+``unit_regs``, which pulses no retry counter. M79 was drawn against ``unit_jobq``,
 which runs no blind jobs, and survived there. Its row now names
 ``unit_blind``, where every candidate then completes with PARAM_ERR. M72
 and M73 first reached the wall-clock limit. Both fail the start and retry

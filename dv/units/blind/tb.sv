@@ -138,6 +138,9 @@ module tb
   logic [3:0] cfg_shift;
   int unsigned desc_number = 0;
   int unsigned retries_next = 0;  // RETRIES values 1 to 8 in turn
+  // With +retries, random decode descriptors carry RETRIES and ATTEMPT, and the retry phase runs.
+  // Without it every RETRIES is 0 and the random draws are those of the bench before retries.
+  bit retry_jobs = $test$plusargs("retries");
 
   function automatic void fill_result(work_plan w);
     w.crc_fail = ($urandom_range(0, 99) < 25);
@@ -191,7 +194,7 @@ module tb
     fill_result(w);
 
     // RETRIES above 8 is out of range
-    retries_pick = $urandom_range(0, 99);
+    retries_pick = retry_jobs ? $urandom_range(0, 99) : 100;
     if (retries >= 0) begin
       w.retries = retries;
     end else if (w.status == ST_OK) begin
@@ -199,7 +202,7 @@ module tb
       else if (retries_pick < 50) w.retries = 1 + (retries_next++ % 8);
     end
     if ((w.status == ST_OK) && (w.retries > 8)) w.status = ST_PARAM_ERR;
-    if (w.decoded()) w.attempt = $urandom_range(0, w.retries);
+    if (retry_jobs && w.decoded()) w.attempt = $urandom_range(0, w.retries);
 
     // A chosen RETRIES reports its last attempt, passed for even values and failed for odd ones
     if ((retries >= 0) && w.decoded()) begin
@@ -1601,14 +1604,16 @@ module tb
     candidate_jobs = dispatched_blind;
 
     // RETRIES 0 to 15 in decode descriptors, and set in blind descriptors and table entries
-    for (int retries = 0; retries < 16; retries++) begin
-      to_post[RING_DEC].push_back(make_decode(1, retries));
-      if (retries != 0) begin
-        to_post[RING_BLIND].push_back(make_blind(3, $urandom_range(1, 4), 0, 0, retries));
+    if (retry_jobs) begin
+      for (int retries = 0; retries < 16; retries++) begin
+        to_post[RING_DEC].push_back(make_decode(1, retries));
+        if (retries != 0) begin
+          to_post[RING_BLIND].push_back(make_blind(3, $urandom_range(1, 4), 0, 0, retries));
+        end
       end
+      to_post[RING_BLIND].push_back(make_blind(4, 15, 0, 0));
+      wait_drained("retries");
     end
-    to_post[RING_BLIND].push_back(make_blind(4, 15, 0, 0));
-    wait_drained("retries");
 
     // Back-to-back DCI candidates at fixed latencies
     nominal = 1'b1;
@@ -1704,16 +1709,18 @@ module tb
       end
     end
     if (records_checked_late == 0) fail("no blind record write was checked against its entries");
-    for (int retries = 0; retries <= 8; retries++) begin
-      if (retries_dispatched[retries] == 0) fail($sformatf("no decode job with RETRIES %0d", retries));
-    end
-    if (decode_retries_rejected < 7 || blind_retries_rejected < 15 || entry_retries_rejected < 15) begin
-      fail($sformatf("RETRIES rejected in %0d decode and %0d blind descriptors and %0d entries",
-                     decode_retries_rejected, blind_retries_rejected, entry_retries_rejected));
-    end
-    if (attempt_ok == 0 || attempt_crc_fail == 0) begin
-      fail($sformatf("decode records with ATTEMPT above 0: %0d OK, %0d CRC_FAIL", attempt_ok,
-                     attempt_crc_fail));
+    if (retry_jobs) begin
+      for (int retries = 0; retries <= 8; retries++) begin
+        if (retries_dispatched[retries] == 0) fail($sformatf("no decode job with RETRIES %0d", retries));
+      end
+      if (decode_retries_rejected < 7 || blind_retries_rejected < 15 || entry_retries_rejected < 15) begin
+        fail($sformatf("RETRIES rejected in %0d decode and %0d blind descriptors and %0d entries",
+                       decode_retries_rejected, blind_retries_rejected, entry_retries_rejected));
+      end
+      if (attempt_ok == 0 || attempt_crc_fail == 0) begin
+        fail($sformatf("decode records with ATTEMPT above 0: %0d OK, %0d CRC_FAIL", attempt_ok,
+                       attempt_crc_fail));
+      end
     end
 
     $display("blind: %0d records, %0d entries checked, %0d table reads, %0d contested boundaries",
@@ -1728,9 +1735,11 @@ module tb
     $display("blind: %0d tail builds, %0d after a rewrite, windows before/at/after %0d/%0d/%0d",
              tail_builds, tail_builds_stale, window_checked[WINDOW_BEFORE],
              window_checked[WINDOW_SAME], window_checked[WINDOW_AFTER]);
-    $display("blind: RETRIES rejected in %0d decode and %0d blind descriptors and %0d entries, ATTEMPT above 0 in %0d OK and %0d CRC_FAIL records",
-             decode_retries_rejected, blind_retries_rejected, entry_retries_rejected, attempt_ok,
-             attempt_crc_fail);
+    if (retry_jobs) begin
+      $display("blind: RETRIES rejected in %0d decode and %0d blind descriptors and %0d entries, ATTEMPT above 0 in %0d OK and %0d CRC_FAIL records",
+               decode_retries_rejected, blind_retries_rejected, entry_retries_rejected, attempt_ok,
+               attempt_crc_fail);
+    end
     $display("blind: %0d DCI candidates at fixed latencies, decoder idle mean %0.2f max %0d cycles, %0.1f cycles per candidate",
              MEASURE_CANDIDATES, measure_idle_mean, measure_idle_max, measure_period);
     if (errors == 0) $display("TEST PASSED");

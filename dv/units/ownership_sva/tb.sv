@@ -100,6 +100,9 @@ module tb;
     return 4'(1 << (stage - 6));
   endfunction
 
+  // With +stops both memories see stops. Without it the draws are those of the bench before them.
+  bit stops = $test$plusargs("stops");
+
   // A stop lets the step in flight write and the leaf in flight update, keeps the memory quiet
   // for a while and then restarts the decode with an init, as the core does.
   int llr_quiet = 0;  // cycles left before the restart of a stopped decode
@@ -124,7 +127,7 @@ module tb;
         llr_quiet--;
         llr_upd_valid = drain && llr_upd_valid;
       end
-    end else if (rst_n && !llr_init && chance(1)) begin
+    end else if (stops && rst_n && !llr_init && chance(1)) begin
       llr_stopping = 1'b1;
       llr_quiet = 8 + $urandom_range(2, 12);
       llr_stops++;
@@ -290,7 +293,7 @@ module tb;
           if (!u_dm.write_r && chance(1)) begin
             dm_init = 1'b1;
             dm_next = 0;
-          end else if (!resume_pending && (dm_next > 0) && chance(2)) begin
+          end else if (stops && !resume_pending && (dm_next > 0) && chance(2)) begin
             dm_state = DM_STOP;
             stopped_slot = dm_slot;
             dm_stops++;
@@ -381,9 +384,9 @@ module tb;
     end
     if (borrowed_rows < MIN_CHECKS)
       fail($sformatf("only %0d inherited rows checked", borrowed_rows));
-    if (llr_forked_stops < MIN_CHECKS / 20)
+    if (stops && (llr_forked_stops < MIN_CHECKS / 20))
       fail($sformatf("only %0d LLR memory stops with forked paths", llr_forked_stops));
-    if ((dm_rows_at_stop < MIN_CHECKS / 20) || (dm_others < MIN_CHECKS / 40))
+    if (stops && ((dm_rows_at_stop < MIN_CHECKS / 20) || (dm_others < MIN_CHECKS / 40)))
       fail($sformatf(
            "only %0d decision memory stops after a row write, %0d other decodes",
            dm_rows_at_stop,
@@ -397,9 +400,11 @@ module tb;
              writes_with_update);
     $display("decision memory: %0d captures, %0d row reads checked, %0d from inherited banks",
              captures, row_checks, borrowed_rows);
-    $display("stops: LLR memory %0d (%0d with forked paths), decision memory %0d (%0d after a row",
-             llr_stops, llr_forked_stops, dm_stops, dm_rows_at_stop);
-    $display("       write), %0d restarts, %0d other decodes in between", dm_resumes, dm_others);
+    if (stops) begin
+      $display("stops: LLR memory %0d (%0d with forked paths), decision memory %0d (%0d after a row",
+               llr_stops, llr_forked_stops, dm_stops, dm_rows_at_stop);
+      $display("       write), %0d restarts, %0d other decodes in between", dm_resumes, dm_others);
+    end
     if (u_llr.u_sva.restarts == 0) fail("no LLR memory restart checked");
     if (u_dm.u_sva.restarts == 0) fail("no decision memory restart checked");
 

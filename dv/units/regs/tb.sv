@@ -184,6 +184,7 @@ module tb;
 
   int          seen_ring_clears                                           [ 4];
   int          seen_err_acks;
+  bit          retry_stats;  // +retries: retry counters pulsed and read
 
   function automatic bit is_mapped(logic [11:0] addr);
     logic [11:0] a;
@@ -199,6 +200,16 @@ module tb;
     if (a >= 12'h200 && a < 12'h220) return 1'b1;
     if (a >= 12'h300 && a < 12'h500) return (a[4:2] <= 3'd4);
     return 1'b0;
+  endfunction
+
+  // Without +retries the stimulus takes STAT_RETRIES and STAT_RETRY_OK for unmapped words, as it
+  // did before they existed, so that it draws the same addresses and data. Their responses are
+  // still checked against the real map.
+  function automatic bit stimulus_mapped(logic [11:0] addr);
+    logic [11:0] a;
+    a = {addr[11:2], 2'b00};
+    if (!retry_stats && (a == 12'h070 || a == 12'h074)) return 1'b0;
+    return is_mapped(addr);
   endfunction
 
   function automatic logic [31:0] strobe_mask(logic [3:0] strb);
@@ -466,7 +477,7 @@ module tb;
     axil_read(addr, data, resp);
     expect_equal($sformatf("read response at %h", addr), 32'(resp), 32'(is_mapped(addr
                  ) ? OKAY : SLVERR));
-    if (is_mapped(addr)) expect_equal($sformatf("read at %h", addr), data, model_read(addr));
+    if (stimulus_mapped(addr)) expect_equal($sformatf("read at %h", addr), data, model_read(addr));
   endtask
 
   task automatic read_all();
@@ -514,6 +525,7 @@ module tb;
     for (int n = 0; n < count; n++) begin
       logic [5:0] pick;
       pick = 6'(rand32());
+      if (!retry_stats) pick[5:4] = 2'b00;
       hw.stat_job <= pick[0];
       hw.stat_crc_fail <= pick[1];
       hw.stat_stream_drop <= pick[2];
@@ -704,6 +716,7 @@ module tb;
     if (seed == 0) seed = 1;
     rng_state = seed;
     $display("regs bench seed %0d", seed);
+    retry_stats = $test$plusargs("retries");
 
     errors = 0;
     checks = 0;
@@ -742,29 +755,31 @@ module tb;
     // Hardware state and statistics
     random_hw();
     stat_pulses(50);
-    for (int word = 0; word < 30; word++) read_check(12'(4 * word));
+    for (int word = 0; word < (retry_stats ? 30 : 28); word++) read_check(12'(4 * word));
 
     // Retry counters alone, then written as read-only registers
-    for (int n = 0; n < 3; n++) begin
-      hw.stat_retry <= 1'b1;
+    if (retry_stats) begin
+      for (int n = 0; n < 3; n++) begin
+        hw.stat_retry <= 1'b1;
+        @(posedge clk);
+      end
+      hw.stat_retry <= 1'b0;
+      hw.stat_retry_ok <= 1'b1;
       @(posedge clk);
+      hw.stat_retry_ok <= 1'b0;
+      repeat (2) @(posedge clk);
+      m_stat[4] += 3;
+      m_stat[5] += 1;
+      for (int word = 24; word < 30; word++) read_check(12'(4 * word));
+      write_reg(12'h070, 32'hFFFF_FFFF);
+      write_reg(12'h074, 32'h0000_0000);
+      write_reg(12'h074, 32'h5A5A_5A5A, 4'h5);
+      for (int word = 24; word < 30; word++) read_check(12'(4 * word));
     end
-    hw.stat_retry <= 1'b0;
-    hw.stat_retry_ok <= 1'b1;
-    @(posedge clk);
-    hw.stat_retry_ok <= 1'b0;
-    repeat (2) @(posedge clk);
-    m_stat[4] += 3;
-    m_stat[5] += 1;
-    for (int word = 24; word < 30; word++) read_check(12'(4 * word));
-    write_reg(12'h070, 32'hFFFF_FFFF);
-    write_reg(12'h074, 32'h0000_0000);
-    write_reg(12'h074, 32'h5A5A_5A5A, 4'h5);
-    for (int word = 24; word < 30; word++) read_check(12'(4 * word));
 
     // Unmapped writes answer SLVERR and change nothing
     for (int word = 0; word < 1024; word++) begin
-      if (!is_mapped(12'(4 * word))) write_reg(12'(4 * word), rand32(), 4'hF);
+      if (!stimulus_mapped(12'(4 * word))) write_reg(12'(4 * word), rand32(), 4'hF);
     end
     read_all();
     check_cfg();
@@ -773,7 +788,7 @@ module tb;
     for (int n = 0; n < 3000; n++) begin
       do
       addr = 12'(4 * rand_range(0, 255) + ((rand32() % 4 == 0) ? 12'h100 : 12'h000));
-      while (!is_mapped(
+      while (!stimulus_mapped(
           addr
       ) && !chance(
           5
