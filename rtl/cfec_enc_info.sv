@@ -51,6 +51,9 @@ module cfec_enc_info
   logic [K_W-1:0] left_r;  // bits still to push
   logic [11:0] position_r;
   logic [23:0] crc_r;
+  // The block's CRC kind has its own register, so that the row step starts at a flop of this
+  // unit and not at the encoder's code register, which has a large fan-out.
+  crc_e crc_kind_r;
 
   logic push;
   logic [COUNT_W-1:0] push_count;
@@ -76,6 +79,7 @@ module cfec_enc_info
       left_r <= '0;
       position_r <= '0;
       crc_r <= '0;
+      crc_kind_r <= CRC_24C;
     end else begin
       unique case (state_r)
         IF_IDLE: begin
@@ -84,6 +88,7 @@ module cfec_enc_info
             left_r <= (i_link == LINK_DL) ? i_k : K_W'(i_block_bits);
             position_r <= i_first;
             crc_r <= '0;
+            crc_kind_r <= i_crc;
           end
         end
 
@@ -167,7 +172,7 @@ module cfec_enc_info
   logic [4:0] crc_len;
 
   always_comb begin
-    unique case (i_crc)
+    unique case (crc_kind_r)
       CRC_11:  crc_len = 5'd11;
       CRC_6:   crc_len = 5'd6;
       default: crc_len = 5'd24;
@@ -194,7 +199,7 @@ module cfec_enc_info
       .INDEX_W(IL_W),
       .BLOCK_W(DL_BLOCK_W)
   ) u_crc (
-      .i_kind  (i_crc),
+      .i_kind  (crc_kind_r),
       .i_value (crc_r),
       .i_count (crc_count),
       .i_bits  (crc_bits_high),
@@ -211,7 +216,7 @@ module cfec_enc_info
 
   always_comb begin
     parity = '0;
-    unique case (i_crc)
+    unique case (crc_kind_r)
       CRC_11: begin
         for (int i = 0; i < 11; i++) parity[i] = crc_r[10-i];
       end
