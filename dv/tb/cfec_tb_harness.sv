@@ -239,6 +239,7 @@ module cfec_tb_harness
   int     latency_queued_count;
   int     hold_at = -1;  // decode-ring position that waits until cleared
   int     manual_ring = -1;  // request ring that the test posts itself
+  bit     manual_all;  // the test posts on every ring
   int     halt_clear;  // on the first halt: 0 ERR_ACK, 1 clear the completion ring, 2 clear it and ERR_ACK
   int     halt_clear_field;  // the clear writes 0 BASE_LO and BASE_HI, 1 BASE_LO, 2 SIZE
   int     cons_expect[3] = '{-1, -1, -1};  // final CONS of each ring, -1 for the count of its jobs
@@ -772,7 +773,7 @@ module cfec_tb_harness
         int size = 1 << ring_log2[r];
         int batch = $urandom_range(batch_max, 1);
         int posted = 0;
-        if (r == manual_ring) continue;
+        if (r == manual_ring || manual_all) continue;
         if (serial) batch = serial_batch;
         while (posted < batch && next[r] < ring_jobs[r].size() && !abort) begin
           cfec_tb_job job = ring_jobs[r][next[r]];

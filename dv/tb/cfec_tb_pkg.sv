@@ -44,6 +44,8 @@ package cfec_tb_pkg;
   localparam int STATUS_CPL_HALTED = 32'h4;
   localparam int STATUS_IDLE = 32'h8;
 
+  localparam int CAP_RETRY = 32'h40;
+
   localparam int IRQ_STATUS_CPL = 32'h1;
   localparam int IRQ_STATUS_CPL_WRITE_ERR = 32'h2;
   localparam int IRQ_STATUS_STREAM_DROP = 32'h4;

@@ -21,6 +21,7 @@ static int failures;
 static int build_l;
 static int build_encoder;
 static int build_tail;
+static int program;
 static int request_ready;
 
 /* BUS ACCESS */
@@ -125,7 +126,7 @@ static void software_main(void) {
   expect("ID magic", CFEC_ID, CFEC_ID_MAGIC_MASK, CFEC_FIELD(CFEC_ID_MAGIC, CFEC_ID_MAGIC));
   cap = reg_read(CFEC_CAP);
   if (!(cap & CFEC_CAP_DECODER) || !(cap & CFEC_CAP_BLIND) || !(cap & CFEC_CAP_SEGMENTATION) ||
-      !(cap & CFEC_CAP_FAST_NODES) || !(cap & CFEC_CAP_RETRY) || !(cap & CFEC_CAP_TAIL) != !build_tail ||
+      !(cap & CFEC_CAP_FAST_NODES) || !(cap & CFEC_CAP_TAIL) != !build_tail ||
       !(cap & CFEC_CAP_ENCODER) != !build_encoder ||
       CFEC_GET(CFEC_CAP_L, cap) != (uint32_t)build_l || CFEC_GET(CFEC_CAP_LOG2_N, cap) != 10 ||
       CFEC_GET(CFEC_CAP_LOG2_RING, cap) != CFEC_RING_SIZE_MAX) {
@@ -144,8 +145,6 @@ static void software_main(void) {
   expect("STAT_CRC_FAIL", CFEC_STAT_CRC_FAIL, 0xFFFFFFFFu, 0);
   expect("STAT_STREAM_DROP", CFEC_STAT_STREAM_DROP, 0xFFFFFFFFu, 0);
   expect("STAT_ERRORS", CFEC_STAT_ERRORS, 0xFFFFFFFFu, 0);
-  expect("STAT_RETRIES", CFEC_STAT_RETRIES, 0xFFFFFFFFu, 0);
-  expect("STAT_RETRY_OK", CFEC_STAT_RETRY_OK, 0xFFFFFFFFu, 0);
   for (ring = 0; ring < CFEC_RING_COUNT; ring++) {
     expect("SIZE", CFEC_RING_REG(ring, CFEC_RING_SIZE), 0xFFFFFFFFu, 0);
     expect("PROD", CFEC_RING_REG(ring, CFEC_RING_PROD), 0xFFFFFFFFu, 0);
@@ -186,8 +185,7 @@ static void software_main(void) {
   reg_write(CFEC_CTRL, 0);
   if (CFEC_FIELD(CFEC_DESC_E, 432) != (432u << 16) || CFEC_GET(CFEC_CPL_METRIC, 0x03FF0000u) != 1023u ||
       CFEC_FIELD(CFEC_DESC_TAIL_IDX, 15) != 0xF0000000u || CFEC_FIELD(CFEC_TAIL_FORKS, 15) != 0xF000u ||
-      CFEC_TAIL_S67(1) != 0x330u || CFEC_FIELD(CFEC_DESC_RETRIES, CFEC_DESC_RETRIES_MAX) != 0x8000u ||
-      CFEC_GET(CFEC_CPL_ATTEMPT, 0x00000F00u) != 15u) {
+      CFEC_TAIL_S67(1) != 0x330u) {
     printf("software: field macros inconsistent\n");
     failures++;
   }
@@ -204,18 +202,52 @@ static void software_main(void) {
   expect_slverr(CFEC_TAIL_T(15) + 0x1C);
   expect_slverr(0x500);
   expect_slverr(CFEC_REG_WINDOW - 4);
-
-  bus(OP_DONE, 0, 0, NULL);
 }
 
-static void software_entry(void) { software_main(); }
+/* RETRY REGISTERS */
+static void retry_main(void) {
+  const uint32_t counters[] = {CFEC_STAT_RETRIES, CFEC_STAT_RETRY_OK};
+  const char *names[] = {"STAT_RETRIES", "STAT_RETRY_OK"};
+  uint32_t cap;
+  unsigned i;
+
+  cap = reg_read(CFEC_CAP);
+  if (!(cap & CFEC_CAP_RETRY)) {
+    printf("software: CAP 0x%08x without RETRY\n", cap);
+    failures++;
+  }
+
+  /* Read-only counters, zero after reset */
+  for (i = 0; i < 2; i++) {
+    expect(names[i], counters[i], 0xFFFFFFFFu, 0);
+    reg_write(counters[i], 0xFFFFFFFFu);
+    expect(names[i], counters[i], 0xFFFFFFFFu, 0);
+  }
+
+  if (CFEC_FIELD(CFEC_DESC_RETRIES, CFEC_DESC_RETRIES_MAX) != 0x8000u ||
+      CFEC_GET(CFEC_DESC_RETRIES, 0x0000F000u) != 15u || CFEC_GET(CFEC_CPL_ATTEMPT, 0x00000F00u) != 15u ||
+      CFEC_FIELD(CFEC_CPL_ATTEMPT, 1) != 0x100u) {
+    printf("software: retry field macros inconsistent\n");
+    failures++;
+  }
+
+  expect_slverr(CFEC_STAT_RETRY_OK + 4);
+  expect_slverr(CFEC_STAT_RETRY_OK + 8);
+}
+
+static void software_entry(void) {
+  if (program == 1) retry_main();
+  else software_main();
+  bus(OP_DONE, 0, 0, NULL);
+}
 
 /* DPI ENTRY POINTS */
 #ifdef __cplusplus
 extern "C" {
 #endif
 
-void cfec_sw_start(int l, int encoder, int tail) {
+void cfec_sw_start(int l, int encoder, int tail, int which) {
+  program = which;
   build_l = l;
   build_encoder = encoder;
   build_tail = tail;

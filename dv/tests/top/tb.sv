@@ -13,7 +13,7 @@ module tb
       .TAIL   (TAIL)
   ) harness ();
 
-  import "DPI-C" context function void cfec_sw_start(input int l, input int encoder, input int tail);
+  import "DPI-C" context function void cfec_sw_start(input int l, input int encoder, input int tail, input int which);
   import "DPI-C" context function int cfec_sw_step(input int read_data, input int resp,
                                                    output int op, output int offset, output int data);
   import "DPI-C" context function int cfec_sw_failures();
@@ -58,20 +58,29 @@ module tb
 
   register_t registers[$];
 
-  function automatic void add_register(int offset, int unsigned mask, int unsigned reset,
-                                       int unsigned reset_mask, string name);
+  // The retry counters have a table of their own, which the retry tests read. The register and
+  // reset tests read only the table above, to keep their bus traffic.
+  register_t retry_registers[$];
+
+  function automatic register_t register_entry(int offset, int unsigned mask, int unsigned reset,
+                                               int unsigned reset_mask, string name);
     register_t entry;
     entry.offset = offset;
     entry.mask = mask;
     entry.reset = reset;
     entry.reset_mask = reset_mask;
     entry.name = name;
-    registers.push_back(entry);
+    return entry;
+  endfunction
+
+  function automatic void add_register(int offset, int unsigned mask, int unsigned reset,
+                                       int unsigned reset_mask, string name);
+    registers.push_back(register_entry(offset, mask, reset, reset_mask, name));
   endfunction
 
   function automatic void build_register_table();
     int unsigned cap_mask = 32'hFFFF_FFFF;
-    int unsigned cap_value = 32'h73 | (int'(ENCODER) << 2) | (int'(TAIL) << 3) | (L << 8) | (10 << 12) | (12 << 16);
+    int unsigned cap_value = 32'h33 | CAP_RETRY | (int'(ENCODER) << 2) | (int'(TAIL) << 3) | (L << 8) | (10 << 12) | (12 << 16);
     string ring_names[4] = '{"DEC", "BLIND", "ENC", "CPL"};
     registers.delete();
     add_register(REG_ID, 0, 32'hCFEC_0100, 32'hFFFF_FFFF, "ID");
@@ -90,8 +99,6 @@ module tb
     add_register(REG_STAT_CRC_FAIL, 0, 0, 32'hFFFF_FFFF, "STAT_CRC_FAIL");
     add_register(REG_STAT_STREAM_DROP, 0, 0, 32'hFFFF_FFFF, "STAT_STREAM_DROP");
     add_register(REG_STAT_ERRORS, 0, 0, 32'hFFFF_FFFF, "STAT_ERRORS");
-    add_register(REG_STAT_RETRIES, 0, 0, 32'hFFFF_FFFF, "STAT_RETRIES");
-    add_register(REG_STAT_RETRY_OK, 0, 0, 32'hFFFF_FFFF, "STAT_RETRY_OK");
     for (int r = 0; r < 4; r++) begin
       add_register(ring_register(r, RING_BASE_LO), 32'hFFFF_FFF0, 0, 32'hFFFF_FFFF, {ring_names[r], "_BASE_LO"});
       add_register(ring_register(r, RING_BASE_HI), 32'hFF, 0, 32'hFFFF_FFFF, {ring_names[r], "_BASE_HI"});
@@ -106,6 +113,10 @@ module tb
         add_register(REG_TAIL_T0 + REG_TAIL_STRIDE * i + 4 * (word + 1), 32'h83FF_83FF, 0, 32'hFFFF_FFFF,
                      $sformatf("TAIL_S%0d%0d_%0d", 2 * word, 2 * word + 1, i));
     end
+
+    retry_registers.delete();
+    retry_registers.push_back(register_entry(REG_STAT_RETRIES, 0, 0, 32'hFFFF_FFFF, "STAT_RETRIES"));
+    retry_registers.push_back(register_entry(REG_STAT_RETRY_OK, 0, 0, 32'hFFFF_FFFF, "STAT_RETRY_OK"));
   endfunction
 
   function automatic int tail_offset(int entry, int word);
@@ -118,20 +129,27 @@ module tb
     return 0;
   endfunction
 
+  function automatic bit is_retry_register(int offset);
+    foreach (retry_registers[i]) if (retry_registers[i].offset == offset) return 1;
+    return 0;
+  endfunction
+
+  task automatic check_reset_values(string when);
+    foreach (registers[i])
+      harness.reg_expect(registers[i].offset, registers[i].reset_mask, registers[i].reset,
+                         {registers[i].name, " reset value ", when});
+  endtask
+
+  task automatic check_retry_reset_values(string when);
+    foreach (retry_registers[i])
+      harness.reg_expect(retry_registers[i].offset, retry_registers[i].reset_mask, retry_registers[i].reset,
+                         {retry_registers[i].name, " reset value ", when});
+  endtask
+
   function automatic bit case_has_retries();
     foreach (harness.jobs[i]) if (harness.jobs[i].retries != 0) return 1;
     return 0;
   endfunction
-
-  // A reset in mid-traffic reads the retry counters only in a case with retries, so that every
-  // other case keeps its bus traffic and cycle counts.
-  task automatic check_reset_values(string when, bit retry_counters = 1);
-    foreach (registers[i]) begin
-      if (!retry_counters && (registers[i].offset inside {REG_STAT_RETRIES, REG_STAT_RETRY_OK})) continue;
-      harness.reg_expect(registers[i].offset, registers[i].reset_mask, registers[i].reset,
-                         {registers[i].name, " reset value ", when});
-    end
-  endtask
 
   // ---------------------------------------------------------------------------
   // TEST: REGISTERS
@@ -184,9 +202,12 @@ module tb
     // Unmapped offsets answer SLVERR and change nothing
     foreach (registers[i]) if (registers[i].mask != 0) harness.reg_write(registers[i].offset, 0);
     for (int offset = 0; offset < 'h1000; offset += 4) if (!is_mapped(offset)) unmapped.push_back(offset);
+    // The retry counters took two offsets of the gap after STAT_ERRORS. They stay in the sweep, so
+    // that the test keeps its accesses, and answer OKAY as read-only registers.
     foreach (unmapped[i]) begin
-      harness.axil.read_expect_resp(unmapped[i], RESP_SLVERR);
-      harness.axil.write_expect(unmapped[i], 32'hFFFF_FFFF, RESP_SLVERR);
+      logic [1:0] answer = is_retry_register(unmapped[i]) ? RESP_OKAY : RESP_SLVERR;
+      harness.axil.read_expect_resp(unmapped[i], answer);
+      harness.axil.write_expect(unmapped[i], 32'hFFFF_FFFF, answer);
     end
     foreach (registers[i])
       if (registers[i].mask != 0)
@@ -257,15 +278,15 @@ module tb
   // ---------------------------------------------------------------------------
   // TEST: REGISTERS THROUGH THE C HEADER
   // ---------------------------------------------------------------------------
-  task automatic test_software_header();
+  // Program 0 is the register test, 1 the retry registers
+  task automatic run_register_software(int which, output int accesses, output int failures);
     int op;
     int offset;
     int data;
     int unsigned read_data = 0;
     logic [1:0] resp = 0;
-    int accesses = 0;
-    int failures;
-    cfec_sw_start(int'(L), int'(ENCODER), int'(TAIL));
+    accesses = 0;
+    cfec_sw_start(int'(L), int'(ENCODER), int'(TAIL), which);
     while (cfec_sw_step(int'(read_data), int'(resp), op, offset, data) != 0) begin
       accesses++;
       if (op == 1) begin
@@ -276,9 +297,50 @@ module tb
       end
     end
     failures = cfec_sw_failures();
+  endtask
+
+  task automatic test_software_header();
+    int accesses;
+    int failures;
+    run_register_software(0, accesses, failures);
     check(accesses > 100, $sformatf("C register test made only %0d accesses", accesses));
     check(failures == 0, $sformatf("C register test: %0d failures", failures));
     $display("C register test: %0d accesses, %0d failures", accesses, failures);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TEST: RETRY REGISTERS
+  // ---------------------------------------------------------------------------
+  task automatic test_retry_registers();
+    logic [1:0] resp;
+    int accesses;
+    int failures;
+    int probed = 0;
+
+    check_retry_reset_values("after reset");
+    harness.reg_expect(REG_CAP, CAP_RETRY, CAP_RETRY, "CAP.RETRY");
+
+    // Read-only counters
+    foreach (retry_registers[i]) begin
+      harness.axil.write_strobe(retry_registers[i].offset, 32'hFFFF_FFFF, 4'hF, resp);
+      check(resp == RESP_OKAY, $sformatf("%s: write answered %0d", retry_registers[i].name, resp));
+      harness.reg_expect(retry_registers[i].offset, 32'hFFFF_FFFF, 0, {retry_registers[i].name, " after a write"});
+    end
+
+    // Unmapped from the counters to the ring registers
+    for (int offset = REG_STAT_RETRY_OK + 4; offset < REG_RING_BASE; offset += 4) begin
+      harness.axil.read_expect_resp(offset, RESP_SLVERR);
+      harness.axil.write_expect(offset, 32'hFFFF_FFFF, RESP_SLVERR);
+      probed++;
+    end
+    check_retry_reset_values("after the unmapped writes");
+
+    // Through the C header
+    run_register_software(1, accesses, failures);
+    check(accesses >= 10, $sformatf("C retry register test made only %0d accesses", accesses));
+    check(failures == 0, $sformatf("C retry register test: %0d failures", failures));
+    $display("retry registers: %0d unmapped offsets probed, C test with %0d accesses and %0d failures", probed,
+             accesses, failures);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -329,12 +391,46 @@ module tb
       if (first_stream < 0 && harness.jobs[i].ring == RING_DECODE && harness.jobs[i].src_stream) first_stream = i;
     if (first_stream >= 0 && harness.jobs[first_stream].fault_kind.size() != 0)
       fail("reset test: the first stream job carries a fault");
+
+    // The test posts the jobs itself and resets while the first decode job retries
+    if ($test$plusargs("reset_in_retry")) begin
+      if (!retried_head_ok(harness.ring_jobs[RING_DECODE].size() > 0 ? harness.ring_jobs[RING_DECODE][0] : null)) begin
+        fail("reset test: the first decode job must fail four or more retries, and +latency_limit must be given");
+        test_ended = 1;
+      end
+      harness.manual_all = 1;
+    end
+  endtask
+
+  task automatic enter_reset();
+    harness.abort = 1;
+    @(posedge harness.clk);
+    harness.rst_n <= 1'b0;
+    repeat (first_low) @(posedge harness.clk);
+  endtask
+
+  // The first decode job goes alone, so that it finds the decoder idle, and the others follow once
+  // it is loaded
+  task automatic retry_reset_traffic();
+    cfec_tb_job first = harness.ring_jobs[RING_DECODE][0];
+    int producer[3] = '{0, 0, 0};
+    longint first_loaded;
+    longint reset_cycle;
+    post_decode_head(1, producer);
+    wait_loaded(first);
+    post_rest(1, producer);
+    wait_for_retry(first, first_loaded, reset_cycle);
   endtask
 
   // Runs beside the software until a decode is under way with the bus busy
   task automatic reset_traffic();
     int waited = 0;
     bit busy;
+    if ($test$plusargs("reset_in_retry")) begin
+      retry_reset_traffic();
+      enter_reset();
+      return;
+    end
     while (harness.records < 1 && waited < 500_000) begin
       @(posedge harness.clk);
       waited++;
@@ -381,10 +477,7 @@ module tb
     if (!busy) fail("reset test: no decode with bus traffic to reset under");
     $display("reset at cycle %0d: %0d records, %0d reads in flight, %0d writes open, stream valid %b", harness.cycle,
              harness.records, harness.memory.reads_in_flight, harness.memory.write_queue.size(), harness.llr_tvalid);
-    harness.abort = 1;
-    @(posedge harness.clk);
-    harness.rst_n <= 1'b0;
-    repeat (first_low) @(posedge harness.clk);
+    enter_reset();
   endtask
 
   task automatic reset_restart();
@@ -435,7 +528,8 @@ module tb
     beats_before = harness.stream.beats_sent;
     reads_before = harness.memory.read_log.size();
     writes_before = harness.memory.write_log.size();
-    check_reset_values("after a reset in mid-traffic", case_has_retries());
+    check_reset_values("after a reset in mid-traffic");
+    if (case_has_retries()) check_retry_reset_values("after a reset in mid-traffic");
     repeat (500) @(posedge harness.clk);
     check(harness.memory.read_log.size() == reads_before && harness.memory.write_log.size() == writes_before,
           $sformatf("%0d reads and %0d writes issued after reset with every ring disabled",
@@ -456,6 +550,7 @@ module tb
     // The case runs again from scratch
     software_beside = 0;
     case_finished = 1;
+    harness.manual_all = 0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -489,6 +584,7 @@ module tb
           $sformatf("reset_from_x: ID reads %h with resp %0d, 0xCFEC0100 expected", id, resp));
 
     check_reset_values("after reset from unknown state");
+    if ($test$plusargs("retry_registers")) check_retry_reset_values("after reset from unknown state");
     repeat (1000) @(posedge harness.clk);
 
     check(harness.checked_cycles > 1000, $sformatf("reset_from_x: %0d cycles checked", harness.checked_cycles));
@@ -1968,6 +2064,491 @@ module tb
   endtask
 
   // ---------------------------------------------------------------------------
+  // BATCHES
+  // ---------------------------------------------------------------------------
+  // A case with batch lines goes out one batch at a time, each batch once every
+  // record of the one before is in, at nominal memory latency. Within a batch a
+  // job on another ring than the job before it is posted only once that job is
+  // loaded, so that the decoder takes them in file order. A hold batch is posted
+  // with CPL_EN clear, which is set again once the batch's stream frame is in.
+  localparam int HOLD_MARGIN = 100;  // cycles from the end of the held frame to CPL_EN
+
+  int     batch_total;
+  longint hold_release[int];  // batch: cycle of the CTRL write that set CPL_EN again
+  int     retry_cost;
+  int     retry_hold;
+
+  function automatic void batch_members(int number, ref cfec_tb_job members[$]);
+    members.delete();
+    foreach (harness.jobs[i]) if (harness.jobs[i].batch == number) members.push_back(harness.jobs[i]);
+  endfunction
+
+  // Last LLR of a decode job, or of the first candidate of a blind descriptor
+  function automatic longint loaded_cycle(cfec_tb_job job);
+    longint result = -1;
+    if (job.ring == RING_DECODE) return harness.last_llr_cycle(job);
+    if (job.ring != RING_BLIND_SEARCH) return -1;
+    for (int i = harness.first_read; i < harness.memory.read_log.size(); i++)
+      if (harness.memory.read_log[i].id == ID_RD_LLR && harness.memory.read_log[i].last_data_cycle >= 0 &&
+          read_covers(i, job.candidates[0].in_addr + job.candidates[0].e - 1, 1))
+        result = harness.memory.read_log[i].last_data_cycle;
+    return result;
+  endfunction
+
+  task automatic wait_loaded(cfec_tb_job job);
+    int waited = 0;
+    while (loaded_cycle(job) < 0 && waited < 50000 && !harness.abort) begin
+      @(posedge harness.clk);
+      waited++;
+    end
+    if (loaded_cycle(job) < 0) fail($sformatf("job %0d (ring %0d tag %0d) never loaded", job.number, job.ring, job.tag));
+  endtask
+
+  task automatic wait_drained();
+    int waited = 0;
+    while (harness.outstanding > 0 && waited < 500000 && !harness.abort) begin
+      @(posedge harness.clk);
+      waited++;
+    end
+    if (harness.outstanding > 0) fail($sformatf("%0d jobs without a record after %0d cycles", harness.outstanding, waited));
+  endtask
+
+  task automatic post_job(cfec_tb_job job, ref int producer[3]);
+    harness.write_descriptor(job, producer[job.ring]);
+    harness.arm_faults(job);
+    job.posted = 1;
+    job.queued = harness.outstanding > 0;
+    harness.outstanding++;
+    harness.posted_total++;
+    harness.push_frames(job);
+    producer[job.ring] = (producer[job.ring] + 1) % (1 << harness.ring_log2[job.ring]);
+  endtask
+
+  task automatic ring_doorbell(int ring, int producer, ref cfec_tb_job rung[$]);
+    if (rung.size() == 0) return;
+    harness.reg_write(ring_register(ring, RING_PROD), producer);
+    foreach (rung[i]) rung[i].doorbell_cycle = harness.axil.last_write_cycle;
+    rung.delete();
+  endtask
+
+  task automatic post_batch(int number, ref int producer[3]);
+    cfec_tb_job members[$];
+    cfec_tb_job rung[$];
+    cfec_tb_job streamed = null;
+    batch_members(number, members);
+    if (members.size() == 0) return;
+    if (members[0].batch_hold) harness.reg_write(REG_CTRL, CTRL_DEC_EN | CTRL_BLIND_EN | CTRL_ENC_EN);
+    foreach (members[k]) begin
+      if (k > 0 && members[k].ring != members[k - 1].ring) begin
+        ring_doorbell(members[k - 1].ring, producer[members[k - 1].ring], rung);
+        wait_loaded(members[k - 1]);
+      end
+      post_job(members[k], producer);
+      rung.push_back(members[k]);
+      if (members[k].src_stream) streamed = members[k];
+    end
+    ring_doorbell(members[$].ring, producer[members[$].ring], rung);
+    if (!members[0].batch_hold) return;
+    if (streamed == null) begin
+      fail($sformatf("batch %0d is held without a stream job", number));
+    end else begin
+      wait_loaded(streamed);
+      repeat (HOLD_MARGIN) @(posedge harness.clk);
+    end
+    harness.reg_write(REG_CTRL, CTRL_DEC_EN | CTRL_BLIND_EN | CTRL_ENC_EN | CTRL_CPL_EN);
+    hold_release[number] = harness.axil.last_write_cycle;
+  endtask
+
+  task automatic batches_setup();
+    batch_total = 0;
+    foreach (harness.jobs[i]) begin
+      if (harness.jobs[i].batch < 0) fail($sformatf("batches: job %0d has no batch line", i));
+      else if (harness.jobs[i].batch >= batch_total) batch_total = harness.jobs[i].batch + 1;
+    end
+    if (test_name == "retry_latency" &&
+        (!$value$plusargs("retry_cost=%d", retry_cost) || !$value$plusargs("retry_hold=%d", retry_hold)))
+      fail("retry_latency: +retry_cost and +retry_hold must be given");
+    if (harness.errors > 0) begin
+      test_ended = 1;
+      return;
+    end
+    harness.memory.nominal = 1;
+    harness.axil.gap_max = 0;
+    harness.stream.valid_percent = 100;
+    harness.manual_all = 1;
+  endtask
+
+  task automatic post_batches();
+    int producer[3] = '{0, 0, 0};
+    for (int b = 0; b < batch_total && !harness.abort; b++) begin
+      wait_drained();
+      post_batch(b, producer);
+    end
+  endtask
+
+  // Decode cycles of a job's first attempt, from its CYCLES and ATTEMPT. Every
+  // retry takes 3 cycles more.
+  function automatic int first_attempt_cycles(cfec_tb_job job);
+    return (job.expect_cycles - 3 * job.expect_attempt) / (job.expect_attempt + 1);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // TEST: A RETRY STOPS THE NEXT BLOCK
+  // ---------------------------------------------------------------------------
+  // Batches in pairs: a DCI without retries and the next job, then a DCI that
+  // passes on retry r (r below RETRIES, so that a further retry was still
+  // possible) and the same next job. The next job is loaded before the first
+  // attempt of the DCI can end, so it is ready when the first decision fails.
+  // Once the DCI's last retry has decoded, the next job starts again as it did
+  // behind the DCI without retries, so its record follows the DCI's record by
+  // the same number of cycles. A pipeline that held the next job until the
+  // decision was final would add a decision time, which the test bounds by half
+  // of the measured cost of a retry beyond its decode. A retry that let the
+  // next job run to its end instead of stopping it would leave that job only
+  // its decision after the DCI's record, so the spacing is bounded from below
+  // by the same margin.
+  //
+  // The hold batch holds the write-back of a quick job, so that the DCI's
+  // decision waits while block 0 of a segmented stream job decodes and block 1
+  // loads. Block 1 can load only once block 0 has decoded, and the decoder
+  // serves one block at a time, so a frame that ends within two DCI attempts
+  // and one block after the DCI's last LLR leaves no room for a retry before
+  // block 1 was loaded. With two or more retries, block 1 is decoding when a
+  // later decision of the DCI fails. A stopped block 1 decodes again after the
+  // last retry, so the segmented record must follow the DCI's by more than half
+  // a block decode. Left running, it would be decided right behind the DCI.
+  task automatic check_next_stop(int number, ref cfec_tb_job members[$], ref cfec_tb_job references[$]);
+    cfec_tb_job first;
+    cfec_tb_job next;
+    cfec_tb_job first_reference;
+    cfec_tb_job next_reference;
+    int tries;
+    int decode;
+    longint first_loaded;
+    longint next_loaded;
+    longint reference_loaded;
+    longint reference_next_loaded;
+    longint spacing;
+    longint reference_spacing;
+    real overhead;
+
+    if (members.size() != 2 || references.size() != 2) begin
+      fail($sformatf("retry_stop: batch %0d or its reference does not hold two jobs", number));
+      return;
+    end
+    first = members[0];
+    next = members[1];
+    first_reference = references[0];
+    next_reference = references[1];
+    tries = first.expect_attempt;
+    decode = first_attempt_cycles(first);
+    first_loaded = loaded_cycle(first);
+    next_loaded = loaded_cycle(next);
+    reference_loaded = loaded_cycle(first_reference);
+    reference_next_loaded = loaded_cycle(next_reference);
+    spacing = next.record_cycle - first.record_cycle;
+    reference_spacing = next_reference.record_cycle - first_reference.record_cycle;
+    overhead = tries > 0 ? real'((first.record_cycle - first_loaded) - (first_reference.record_cycle - reference_loaded) -
+                               tries * (decode + 3)) / tries : 0.0;
+    $display("CFEC_RETRY_STOP batch=%0d next_ring=%0d next_stream=%0d retries=%0d decode=%0d next_loaded=%0d spacing=%0d reference_spacing=%0d overhead_per_retry=%.1f",
+             number, next.ring, next.src_stream, tries, decode, next_loaded - first_loaded, spacing, reference_spacing, overhead);
+
+    check(first.expect_status == STATUS_OK && tries >= 1 && tries < first.retries,
+          $sformatf("retry_stop: batch %0d: the first job must pass on a retry before its last", number));
+    check(first_reference.retries == 0 && first_reference.expect_status == STATUS_OK,
+          $sformatf("retry_stop: batch %0d: the reference job must pass without retries", number));
+    check(first.done && next.done && first_reference.done && next_reference.done,
+          $sformatf("retry_stop: batch %0d: a record is missing", number));
+    check(first_loaded >= 0 && next_loaded >= 0 && next_loaded < first_loaded + decode,
+          $sformatf("retry_stop: batch %0d: next job loaded %0d cycles after the retried job, whose first attempt takes %0d",
+                    number, next_loaded - first_loaded, decode));
+    check(reference_loaded >= 0 && reference_next_loaded >= 0 && reference_next_loaded < reference_loaded + decode,
+          $sformatf("retry_stop: batch %0d: next job of the reference loaded %0d cycles after the job before it", number,
+                    reference_next_loaded - reference_loaded));
+    check(spacing > 0, $sformatf("retry_stop: batch %0d: the next job completed before the retried job", number));
+    check(overhead > 0.0, $sformatf("retry_stop: batch %0d: retries cost %.1f cycles each beyond their decode", number, overhead));
+    check(real'(spacing - reference_spacing) <= overhead / 2.0,
+          $sformatf("retry_stop: batch %0d: the next job completes %0d cycles after the retried job, %0d after a job without retries; it did not restart when the last retry ended (a retry costs %.1f beyond its decode)",
+                    number, spacing, reference_spacing, overhead));
+    check(real'(reference_spacing - spacing) <= overhead / 2.0,
+          $sformatf("retry_stop: batch %0d: the next job completes %0d cycles after the retried job, %0d after a job without retries; it was not decoded again after the last retry (a retry costs %.1f beyond its decode)",
+                    number, spacing, reference_spacing, overhead));
+  endtask
+
+  task automatic check_block_stop(int number, ref cfec_tb_job members[$]);
+    cfec_tb_job first;
+    cfec_tb_job segmented;
+    int tries;
+    int decode;
+    int block_decode;
+    longint first_loaded;
+    longint frame_end;
+
+    if (members.size() != 3 || !members[2].src_stream) begin
+      fail($sformatf("retry_stop: batch %0d must hold a quick job, the retried job and a segmented stream job", number));
+      return;
+    end
+    first = members[1];
+    segmented = members[2];
+    tries = first.expect_attempt;
+    decode = first_attempt_cycles(first);
+    block_decode = segmented.expect_cycles / 2;
+    first_loaded = loaded_cycle(first);
+    frame_end = loaded_cycle(segmented);
+    $display("CFEC_RETRY_STOP batch=%0d held retries=%0d decode=%0d block_decode=%0d frame_end=%0d room=%0d released=%0d spacing=%0d",
+             number, tries, decode, block_decode, frame_end - first_loaded, 2 * decode + block_decode + 3,
+             hold_release[number] - first_loaded, segmented.record_cycle - first.record_cycle);
+
+    check(first.expect_status == STATUS_OK && tries >= 2 && tries < first.retries,
+          $sformatf("retry_stop: batch %0d: the retried job must pass on retry 2 or later, before its last", number));
+    check(segmented.retries == 0 && segmented.expect_attempt == 0 && segmented.expect_status == STATUS_OK,
+          $sformatf("retry_stop: batch %0d: the segmented job must pass without retries", number));
+    check(first_loaded >= 0 && frame_end >= 0 && frame_end - first_loaded <= 2 * decode + block_decode + 3,
+          $sformatf("retry_stop: batch %0d: block 1 loaded %0d cycles after the retried job, room for a retry before it (%0d)",
+                    number, frame_end - first_loaded, 2 * decode + block_decode + 3));
+    check(hold_release.exists(number) && frame_end < hold_release[number] && first.record_cycle > hold_release[number],
+          $sformatf("retry_stop: batch %0d: CPL_EN set before block 1 was loaded", number));
+    check(segmented.done && first.done && segmented.record_cycle - first.record_cycle > block_decode / 2,
+          $sformatf("retry_stop: batch %0d: the segmented record follows the retried job's by %0d cycles, block 1 was not decoded again",
+                    number, segmented.record_cycle - first.record_cycle));
+  endtask
+
+  task automatic check_retry_stop();
+    int compared = 0;
+    int held = 0;
+    for (int b = 0; b < batch_total; b++) begin
+      cfec_tb_job members[$];
+      cfec_tb_job references[$];
+      batch_members(b, members);
+      if (members.size() == 0) continue;
+      if (members[0].batch_hold) begin
+        check_block_stop(b, members);
+        held++;
+      end else if (members[0].batch_reference >= 0) begin
+        batch_members(members[0].batch_reference, references);
+        check_next_stop(b, members, references);
+        compared++;
+      end
+    end
+    check(compared > 0 && held > 0, $sformatf("retry_stop: %0d compared and %0d held batches", compared, held));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TEST: LATENCY WITH RETRIES
+  // ---------------------------------------------------------------------------
+  // A failing job and a clean job queued behind it, first with RETRIES 0 and then
+  // with retries. Against the first pair, the job retried n times may complete at
+  // most n times +retry_cost cycles later, and the job behind it at most that
+  // plus +retry_hold, the retry cost and load hold of the code in the interface
+  // specification. The job with RETRIES 0 finds the decoder idle and must meet
+  // +latency_limit.
+  //
+  // A batch may hold more queued jobs, and a job with retries may pass at once
+  // (n = 0). Every queued job's record is also timed from the first job's last
+  // LLR, because a load that waits for a held half starts late and its own
+  // latency hides the wait.
+  task automatic check_retry_latency();
+    int compared = 0;
+    for (int b = 0; b < batch_total; b++) begin
+      cfec_tb_job members[$];
+      cfec_tb_job references[$];
+      cfec_tb_job failing;
+      cfec_tb_job queued;
+      cfec_tb_job failing_reference;
+      cfec_tb_job queued_reference;
+      longint latency;
+      longint queued_latency;
+      longint reference_latency;
+      longint reference_queued_latency;
+      int tries;
+      int decode;
+      int bound;
+      batch_members(b, members);
+      if (members.size() == 0 || members[0].batch_reference < 0) continue;
+      batch_members(members[0].batch_reference, references);
+      if (members.size() < 2 || references.size() != members.size()) begin
+        fail($sformatf("retry_latency: batch %0d or its reference does not hold two or more jobs", b));
+        continue;
+      end
+      failing = members[0];
+      queued = members[members.size() - 1];
+      failing_reference = references[0];
+      queued_reference = references[references.size() - 1];
+      tries = failing.expect_retries_run;
+      decode = failing_reference.expect_cycles;
+      bound = tries * retry_cost;
+      latency = failing.record_cycle - failing.last_llr_cycle;
+      queued_latency = queued.record_cycle - queued.last_llr_cycle;
+      reference_latency = failing_reference.record_cycle - failing_reference.last_llr_cycle;
+      reference_queued_latency = queued_reference.record_cycle - queued_reference.last_llr_cycle;
+      $display("CFEC_RETRY_LATENCY batch=%0d status=%s retries=%0d decode=%0d latency=%0d reference=%0d queued=%0d queued_reference=%0d bound=%0d",
+               b, status_name(failing.expect_status), tries, decode, latency, reference_latency, queued_latency,
+               reference_queued_latency, bound);
+      check(failing.retries > 0 && failing_reference.retries == 0 && failing_reference.a == failing.a && failing_reference.e == failing.e,
+            $sformatf("retry_latency: batch %0d must give RETRIES to the job of batch %0d", b, members[0].batch_reference));
+      check(failing.last_llr_cycle >= 0 && queued.last_llr_cycle >= 0 && failing_reference.last_llr_cycle >= 0 &&
+            queued_reference.last_llr_cycle >= 0, $sformatf("retry_latency: batch %0d: a latency was not measured", b));
+      check(latency - reference_latency <= bound,
+            $sformatf("retry_latency: batch %0d: %0d retries add %0d cycles, bound %0d", b, tries, latency - reference_latency, bound));
+      check(queued_latency - reference_queued_latency <= bound + retry_hold,
+            $sformatf("retry_latency: batch %0d: the queued job waits %0d cycles more, bound %0d", b,
+                      queued_latency - reference_queued_latency, bound + retry_hold));
+
+      // Queued records from the first job's last LLR
+      for (int k = 1; k < members.size(); k++) begin
+        longint delay = (members[k].record_cycle - failing.last_llr_cycle) -
+                        (references[k].record_cycle - failing_reference.last_llr_cycle);
+        $display("CFEC_RETRY_QUEUED batch=%0d job=%0d delay=%0d bound=%0d", b, members[k].number, delay, bound + retry_hold);
+        check(members[k].done && references[k].done && delay <= bound + retry_hold,
+              $sformatf("retry_latency: batch %0d: queued job %0d completes %0d cycles later from the first job's last LLR, bound %0d",
+                        b, members[k].number, delay, bound + retry_hold));
+      end
+
+      if (harness.latency_limit > 0) begin
+        check(reference_latency <= harness.latency_limit,
+              $sformatf("retry_latency: batch %0d: latency %0d with RETRIES 0, limit %0d", b, reference_latency, harness.latency_limit));
+        check(latency <= harness.latency_limit + bound,
+              $sformatf("retry_latency: batch %0d: latency %0d, limit %0d and %0d for the retries", b, latency,
+                        harness.latency_limit, bound));
+      end
+      compared++;
+    end
+    check(compared > 0, "retry_latency: no batch with a reference");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TEST: RING CLEAR OR BUS ERRORS WHILE A RETRY RUNS
+  // ---------------------------------------------------------------------------
+  // The first decode job of the case fails every one of four or more retries.
+  // It is posted alone (with the job after it for a clear), and the event comes
+  // +latency_limit to +latency_limit + D cycles after its last LLR: its first
+  // decision is then made, and its last retry cannot have ended, because the
+  // decoder needs D + n (D + 3) cycles for its attempts. A clear disables and
+  // moves the decode ring, and every other job goes to the new ring. For bus
+  // errors every other job is posted at the event, so that their descriptor and
+  // LLR read errors come while the retries run.
+  function automatic bit retried_head_ok(cfec_tb_job first);
+    return first != null && first.retries != 0 && first.expect_status == STATUS_CRC_FAIL && first.expect_attempt >= 4 &&
+        harness.latency_limit > 0;
+  endfunction
+
+  function automatic int retries_end(cfec_tb_job job);
+    int decode = first_attempt_cycles(job);
+    return decode + job.expect_attempt * (decode + 3);
+  endfunction
+
+  task automatic wait_for_retry(cfec_tb_job first, output longint first_loaded, output longint event_cycle);
+    int decode = first_attempt_cycles(first);
+    longint target;
+    wait_loaded(first);
+    first_loaded = loaded_cycle(first);
+    target = first_loaded + harness.latency_limit + $urandom_range(decode, 0);
+    while (harness.cycle < target && !harness.abort) @(posedge harness.clk);
+    event_cycle = harness.cycle;
+    check(!first.done, $sformatf("retry event: job %0d completed before the event", first.number));
+    check(event_cycle - first_loaded < retries_end(first) - decode,
+          $sformatf("retry event: %0d cycles after the last LLR, the retries may have ended", event_cycle - first_loaded));
+    $display("retry event at cycle %0d, %0d cycles after the last LLR of job %0d, whose attempts need %0d", event_cycle,
+             event_cycle - first_loaded, first.number, retries_end(first));
+  endtask
+
+  // The first count decode jobs in one doorbell
+  task automatic post_decode_head(int count, ref int producer[3]);
+    cfec_tb_job rung[$];
+    for (int k = 0; k < count; k++) begin
+      post_job(harness.ring_jobs[RING_DECODE][k], producer);
+      rung.push_back(harness.ring_jobs[RING_DECODE][k]);
+    end
+    ring_doorbell(RING_DECODE, producer[RING_DECODE], rung);
+  endtask
+
+  // Every other job, one doorbell a ring
+  task automatic post_rest(int decode_from, ref int producer[3]);
+    cfec_tb_job rung[$];
+    for (int r = 0; r < 3; r++) begin
+      for (int k = r == RING_DECODE ? decode_from : 0; k < harness.ring_jobs[r].size(); k++) begin
+        post_job(harness.ring_jobs[r][k], producer);
+        rung.push_back(harness.ring_jobs[r][k]);
+      end
+      ring_doorbell(r, producer[r], rung);
+    end
+  endtask
+
+  string           event_kind = "";
+  int              event_old_jobs;
+  longint          event_first_loaded = -1;
+  longint          event_cycle = -1;
+  longint unsigned event_old_base;
+
+  task automatic retry_event_setup();
+    void'($value$plusargs("retry_event=%s", event_kind));
+    if (event_kind != "clear" && event_kind != "bus_error") fail($sformatf("retry_event: +retry_event=%s", event_kind));
+    if (!retried_head_ok(harness.ring_jobs[RING_DECODE].size() > 0 ? harness.ring_jobs[RING_DECODE][0] : null))
+      fail("retry_event: the first decode job must fail four or more retries, and +latency_limit must be given");
+    if (harness.errors > 0) begin
+      test_ended = 1;
+      return;
+    end
+    event_old_jobs = event_kind == "clear" ? 2 : 1;
+    harness.manual_all = 1;
+  endtask
+
+  task automatic retry_event_branch();
+    cfec_tb_job first = harness.ring_jobs[RING_DECODE][0];
+    int producer[3] = '{0, 0, 0};
+    int unsigned control;
+    int unsigned value;
+
+    post_decode_head(event_old_jobs, producer);
+    wait_for_retry(first, event_first_loaded, event_cycle);
+
+    if (event_kind == "clear") begin
+      read_ring_index(RING_DECODE, RING_CONS, value);
+      check(value == event_old_jobs, $sformatf("retry_event: CONS %0d before the clear, expected %0d", value, event_old_jobs));
+      harness.reg_read(REG_CTRL, control);
+      harness.reg_write(REG_CTRL, control & ~CTRL_DEC_EN);
+      harness.retired_base[RING_DECODE].push_back(event_old_base);
+      harness.retired_bytes[RING_DECODE].push_back(32 << harness.ring_log2[RING_DECODE]);
+      harness.ring_base[RING_DECODE] = event_old_base ^ 40'h00_0040_0000;
+      harness.reg_write(ring_register(RING_DECODE, RING_BASE_LO), int'(harness.ring_base[RING_DECODE]) & 32'hFFFF_FFF0);
+      read_ring_index(RING_DECODE, RING_CONS, value);
+      check(value == 0, $sformatf("retry_event: CONS %0d after the clear", value));
+      read_ring_index(RING_DECODE, RING_PROD, value);
+      check(value == 0, $sformatf("retry_event: PROD %0d after the clear", value));
+      check(!first.done, "retry_event: the retried job completed during the clear");
+      harness.reg_write(REG_CTRL, control);
+      producer[RING_DECODE] = 0;
+      harness.cons_expect[RING_DECODE] =
+          (harness.ring_jobs[RING_DECODE].size() - event_old_jobs) % (1 << harness.ring_log2[RING_DECODE]);
+    end
+
+    post_rest(event_old_jobs, producer);
+  endtask
+
+  // Decode-ring read errors behind the retried job, while its retries still ran
+  task automatic check_retry_event();
+    cfec_tb_job first = harness.ring_jobs[RING_DECODE][0];
+    int faults_seen = 0;
+    if (event_kind != "bus_error") return;
+    for (int i = harness.first_read; i < harness.memory.read_log.size(); i++) begin
+      longint at = harness.memory.read_log[i].last_data_cycle;
+      if (harness.memory.read_log[i].resp == RESP_OKAY) continue;
+      $display("retry event: read error at %h, ID %0d, %0d cycles after the last LLR of job %0d", harness.memory.read_log[i].address,
+               harness.memory.read_log[i].id, at - event_first_loaded, first.number);
+      foreach (harness.ring_jobs[RING_DECODE][k]) begin
+        cfec_tb_job job = harness.ring_jobs[RING_DECODE][k];
+        if (read_covers(i, job.desc_addr, 32) || (!job.src_stream && read_covers(i, job.in_addr, job.e))) begin
+          faults_seen++;
+          check(at >= event_cycle && at - event_first_loaded < retries_end(first),
+                $sformatf("retry_event: read error of job %0d at %0d cycles after the last LLR of job %0d, outside its retries",
+                          k, at - event_first_loaded, first.number));
+        end
+      end
+    end
+    check(faults_seen >= 2, $sformatf("retry_event: %0d decode-ring read errors seen, expected 2", faults_seen));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // CASE RUN
   // ---------------------------------------------------------------------------
   // A Verilator build copies a task into each of its calls, and the harness
@@ -2003,6 +2584,7 @@ module tb
       "rnti_toggle": rnti_toggle_start();
       "ring_move": ring_move_start();
       "completion_clear": completion_clear_start();
+      "retry_event": event_old_base = harness.ring_base[RING_DECODE];
       default: ;
     endcase
   endtask
@@ -2020,6 +2602,8 @@ module tb
       "scale_rewrite": scale_rewrite_branch();
       "completion_clear": completion_clear_branch();
       "payload_pause": payload_pause_branch();
+      "retry_stop", "retry_latency": post_batches();
+      "retry_event": retry_event_branch();
       default: ;
     endcase
   endtask
@@ -2061,7 +2645,7 @@ module tb
     repeat (3) @(posedge harness.clk);
 
     // Case files, with a second file read between two loads of the case
-    if (test_name != "registers" && test_name != "software_header" && test_name != "tail_registers") begin
+    if (!(test_name inside {"registers", "software_header", "tail_registers", "retry_registers"})) begin
       if (!$value$plusargs("case=%s", case_path)) fail("no +case=PATH given");
       else load_path = case_path;
     end
@@ -2231,6 +2815,22 @@ module tb
           software_beside = 1;
         end
 
+        "retry_registers": begin
+          test_retry_registers();
+          case_passes = 0;
+        end
+
+        // One batch at a time, posted by the test
+        "retry_stop", "retry_latency": begin
+          batches_setup();
+          software_beside = 1;
+        end
+
+        "retry_event": begin
+          retry_event_setup();
+          software_beside = 1;
+        end
+
         default: begin
           fail($sformatf("unknown test %s", test_name));
           case_passes = 0;
@@ -2322,6 +2922,12 @@ module tb
         "completion_clear": check_completion_clear();
 
         "payload_pause": check_payload_pause();
+
+        "retry_stop": check_retry_stop();
+
+        "retry_latency": check_retry_latency();
+
+        "retry_event": check_retry_event();
 
         default: ;
       endcase
