@@ -853,56 +853,60 @@ at a unit input are pessimistic there.
 ============================== ======== ========= ========== ===========================
 Run                            Cells    Registers Slack      Measured by
 ============================== ======== ========= ========== ===========================
-whole top, default, L = 8      701,717  103,908   +189 ps    ``make synth``
-whole top, decoder-only, L = 8 615,437  91,750    -2.6 ps    ``make synth``
-whole top, no tail mode, L = 8 667,036  99,529    +67 ps     ``make synth``
+whole top, default, L = 8      705,448  104,786   +94 ps     ``make synth``
+whole top, decoder-only, L = 8 622,499  92,637    +23 ps     ``make synth``
+whole top, no tail mode, L = 8 670,774  100,411   +1.6 ps    ``make synth``
 whole top, units kept, L = 8   727,375  104,664   +87 ps     ``make synth-hierarchical``
-``cfec_dec_core``, L = 8       387,344  43,397    +77 ps     ``make synth-units``
-``cfec_metric``, L = 8         174,439  14,448    -75 ps     ``make synth-units``
+``cfec_dec_core``, L = 8       389,545  43,661    +89 ps     ``make synth-units``
+``cfec_metric``, L = 8         174,939  14,458    +124 ps    ``make synth-units``
 ``cfec_sorter``, L = 8         3,677    362       +1,118 ps  ``make synth-units``
-``cfec_seq``, L = 8            761      153       +1,059 ps  ``make synth-units``
+``cfec_seq``, L = 8            769      156       +1,002 ps  ``make synth-units``
 ``cfec_array``, L = 8          40,678   2,066     +331 ps    ``make synth-units``
-``cfec_llr_mem``, L = 8        54,034   8,408     -25 ps     ``make synth-units``
+``cfec_llr_mem``, L = 8        53,751   8,408     -33 ps     ``make synth-units``
 ``cfec_psum``, L = 8           52,643   10,480    +358 ps    ``make synth-units``
 ``cfec_tail``, L = 8           37,474   2,511     +498 ps    ``make synth-units``
-``cfec_decmem``, L = 8         18,040   2,552     +767 ps    ``make synth-units``
-``cfec_dec_ctl``, L = 8        9,531    2,793     +892 ps    ``make synth-units``
+``cfec_decmem``, L = 8         18,042   2,552     +674 ps    ``make synth-units``
+``cfec_dec_ctl``, L = 8        11,686   3,300     +846 ps    ``make synth-units``
 ``cfec_irq``                   171      30        +981 ps    ``make synth-units``
-``cfec_decision``, L = 8       39,908   7,900     +412 ps    ``make synth-units``
+``cfec_decision``, L = 8       40,312   7,938     +631 ps    ``make synth-units``
 ``cfec_ingress``               98,956   18,104    +367 ps    ``make synth-units``
 ``cfec_codecon``               41,927   9,198     -126 ps    ``make synth-units``
 ``cfec_dma``                   37,766   9,929     +728 ps    ``make synth-units``
-``cfec_encoder``               62,076   6,154     +460 ps    ``make synth-units``
-``cfec_regs``                  11,378   2,301     +849 ps    ``make synth-units``
-``cfec_jobq``                  18,177   4,839     +355 ps    ``make synth-units``
+``cfec_encoder``               62,203   6,155     +291 ps    ``make synth-units``
+``cfec_regs``                  11,790   2,365     +798 ps    ``make synth-units``
+``cfec_jobq``                  18,225   4,872     +437 ps    ``make synth-units``
 ============================== ======== ========= ========== ===========================
 
-Every row comes from the RTL of release 1.0, before the bit-flip retries,
-which have not been synthesized yet. The units-kept row is the default build
-with the 18 units of the table kept as modules of the netlist for the
-equivalence proof in pieces, and the layout estimate of that run meets the
-clock by 5 ps. The whole-top rows and the ``cfec_jobq`` and ``cfec_dma`` rows
-come from the final RTL of release 1.0, and the other unit rows from the RTL
-before the ring fixes of the job queues and the WLAST gate of the DMA, which
-change no other unit's logic. The whole-top rows were synthesized with the
-constraints of the layout (the port clock and the hold uncertainty described
-below), on 2 threads. Synthesis spends every picosecond that its own layout
-estimate leaves on area, while the verdict also takes the slack of its
+The three whole-top rows come from the RTL with bit-flip retries, on one
+thread (synthesis gives the same netlist at any thread count). The units
+that the retries changed (``cfec_dec_core``, ``cfec_metric``, ``cfec_seq``,
+``cfec_llr_mem``, ``cfec_decmem``, ``cfec_dec_ctl``, ``cfec_decision``,
+``cfec_regs``, ``cfec_jobq``) and ``cfec_encoder`` were synthesized alone on
+that RTL as well, and the other unit rows and the units-kept row are of
+release 1.0. The units-kept row is the default build with the 18 units of
+the table kept as modules of the netlist for the equivalence proof in pieces.
+
+Every run uses the constraints of the layout (the port clock and the hold
+uncertainty described below). Synthesis spends every picosecond that its own
+layout estimate leaves on area, while the verdict also takes the slack of its
 timing with an ideal clock, and the two differ by a few picoseconds, so a
-build can miss by a hair where the estimate calls the clock met. With these
-constraints the default build at first missed by 29.6 ps on a path from the
-shift register of the ingress scaling through the rounding decode and the
-rounding adders, so the rounding constant is now decoded a stage earlier
-(``cfec_ingress_pipe``), which changes no cycle. The worst path then runs
-through the metric unit in the default build and through the ingress
-pipeline in the build without tail mode. The decoder-only build misses by
-2.6 ps on a path from the context register of the sequencer into the leaf
-outputs of the code constructor, and is listed as a known issue.
-The three negative unit rows start at a unit input (``i_sort_valid`` of
-``cfec_metric``, ``i_leaf_slot`` of ``cfec_codecon`` and ``i_exec_stage`` of
-``cfec_llr_mem``, which ends at an output), and a unit run puts 30% of the
-period as port delay on each input and output. Every one of the 200 worst
-endpoints of ``cfec_metric`` starts at an input, the worst register-to-register
+build can miss by a hair where the estimate calls the clock met. Two paths
+that missed were fixed in the RTL without changing a cycle. In the default
+build of release 1.0 the shift register of the ingress scaling ran through
+the rounding decode into the rounding adders (-29.6 ps), so the rounding
+constant is now decoded a stage earlier (``cfec_ingress_pipe``). In the build
+without tail mode the CRC kind of the encoder fanned out from the encoder's
+code register into the CRC step (-129.6 ps), so the information stage now
+latches it at the start of a block (``cfec_enc_info``). The worst paths now
+run from the ingress pipeline into the channel buffer (default, +94 ps), from
+the sorter into the decision memory (decoder-only, +23 ps) and from the
+sorter into the new flip list (no tail mode, +1.6 ps). Before the retries,
+with the same constraints, the decoder-only build missed by 2.6 ps from the
+context register of the sequencer into the code constructor.
+The two negative unit rows start at a unit input (``i_leaf_slot`` of
+``cfec_codecon`` and ``i_exec_stage`` of ``cfec_llr_mem``, which ends at an
+output), and a unit run puts 30% of the
+period as port delay on each input and output. The worst register-to-register
 path of ``cfec_codecon`` has +810 ps, and inside the whole top these paths
 meet the clock. The default build holds 18 ``fakeram7_64x256`` (16 for the
 path LLRs, 2 for the DMA's LLR read buffer) and 8 ``fakeregfile_128x64``.
@@ -1034,6 +1038,27 @@ Run time, 4 threads            27.4 and 26.5 min, peak memory 9.8 GB (routing)
 
 The flow's floorplan step removes logic without loads, so the routed netlist
 has fewer registers than the synthesized one (102,457 against 103,893).
+
+A third run laid out the netlist that ``make synth`` gives with the port
+clock and the rounding change of the ingress scaling (701,717 cells), with
+the wiring check in the flow (``make pnr``, 2 threads on a loaded machine,
+98 minutes, peak 10.4 GB). The router's wiring check counted no open, dead
+end, ring or joint, all 843,404 nets of two or more pins have wires, and the
+router left no DRC violation. Setup holds +516.7 ps at WC and +900.6 ps at
+BC, and hold +67.0 ps at WC. Hold at BC misses by 0.1 ps at one endpoint,
+again the decision-memory write data of a register-file macro
+(``open_r[0][1]`` into ``g_bank[0]``), so this run fails the BC hold check.
+The die is again 558.1 x 558.1 um at 43% utilization.
+
+A fourth run laid out the netlist of the RTL with bit-flip retries (705,448
+cells, ``make pnr``, 2 threads on a loaded machine, 65 minutes, peak
+10.0 GB). Setup holds +323.6 ps at WC and +764.7 ps at BC, and hold +45.8 ps
+at WC and +11.8 ps at BC. The wiring check counted no fault, and all 855,447
+nets of two or more pins have wires. The router left 6 DRC violations (end of
+line and metal spacing on M4) at one write-data pin each of the register-file
+macros ``g_bank[2]`` and ``g_bank[5]`` of the decision memory, the pattern
+that the macro hook avoids elsewhere, so this run fails the DRC check. The
+die is 559.7 x 559.7 um at 44% utilization.
 
 The routed results for the equivalence check and gate-level simulation are in
 ``build/pnr/default_L8/results/asap7/default_L8/base``:

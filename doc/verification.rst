@@ -1010,15 +1010,17 @@ no-tail tests and the extra run without tail mode.
 =========================== ==================== ======
 Figure (``make coverage``)  Measured             Target
 =========================== ==================== ======
-Lines of ``rtl/``           99.3% (4,769/4,801)  90%
-Branches of ``rtl/``        98.4% (1,649/1,675)  90%
+Lines of ``rtl/``           99.4% (5,063/5,095)  90%
+Branches of ``rtl/``        98.5% (1,753/1,780)  90%
 Test-plan cover points      17 of 17 items       all
 =========================== ==================== ======
 
-The figures come from the ``make coverage`` of the final ``.ci/run`` (see CI
-run), which took 1,287 s beside the other targets. It had 164 passing runs:
-25 unit-bench runs, 138 top-level tests and the extra run without tail
-mode. Every item of the cover-point list of the test plan has cover
+The figures come from the ``make coverage`` of the first ``.ci/run`` of the
+RTL with bit-flip retries (see CI run), which took 2,311 s beside the other
+targets on a loaded machine. It had 201 passing runs: 39 unit-bench runs,
+161 top-level tests and the extra run without tail mode. Release 1.0 gave
+99.3% of lines (4,769 of 4,801) and 98.4% of branches (1,649 of 1,675) on
+164 runs. Every item of the cover-point list of the test plan has cover
 properties, and each property was hit in these runs:
 
 .. list-table::
@@ -1168,6 +1170,20 @@ checks in 1,071 s of wall time with 8,410 s of CPU time (140 minutes),
 spread over the targets in the same proportions, with no other work on the
 machine. The CPU time of one tree thus varies by a fifth from run to run.
 
+Two further runs on 8 cores shared the machine with synthesis, layout and
+frame-error jobs, so their CPU time is not comparable with the quiet runs.
+The run of release 1.0 with the opens check and the rounding change of the
+ingress scaling took 8,187 s of CPU time in 2,869 s and failed one check of
+438: the prove task of ``formal/llr_mem`` stopped in sby with "no such
+table", because the prove and cover tasks of one proof file shared a work
+prefix and created their status database at once. Every task now has a
+prefix of its own (``formal/run.sh``), and no later run failed there. The run
+of the RTL with bit-flip retries passed all 551 checks in 2,431 s, with
+10,300 s of CPU time (172 minutes): ``make test`` 3,324 s, ``make coverage``
+5,469 s (builds 3,919 s, runs 1,534 s), ``make formal`` 832 s, ``make
+mutants`` 303 s, ``make cases`` 186 s, ``make lint`` 111 s, ``make model``
+65 s and ``make elab`` 10 s.
+
 The ring proof took 458 to 557 s of its 900 s time-out in these runs, and
 the coverage report of every run was the same as that of the first column.
 In the 2-core run the coverage target spent 1,658 s on the four top-level
@@ -1258,6 +1274,29 @@ the model did.
 The UCI entry was stepped back from T = 62 with S = 962, 964, which lost
 0.16 dB on the same frames (-5.89 dB in tail mode). Its crossing loss in the
 model is in the model document (``make fer``).
+
+The second run of ``make fer-rtl`` sets RETRIES = 8 on every descriptor and
+also compares ATTEMPT, CYCLES and the two retry counters with the model, in
+chunks of 250 frames. It starts 0.25 dB lower on each code and stops by the
+same rule. Both codes ran in full, 4,000 frames a point in each mode. The
+DCI ran on the RTL as it is, and the UCI on the RTL with retries before two
+later timing changes (the rounding decode of the ingress scaling and the CRC
+kind register of the encoder), neither of which changes a decision or a cycle
+of a decode:
+
+====== =================================== ========= ========= ================
+Code   Points (Es/N0)                      Tail off  Tail on   Frames equal
+====== =================================== ========= ========= ================
+DCI    -8.00, -7.75, -7.50, -7.25 dB       -7.38 dB  -7.31 dB  32,000 of 32,000
+UCI    -6.75, -6.50, -6.25, -6.00 dB       -6.09 dB  -6.03 dB  32,000 of 32,000
+====== =================================== ========= ========= ================
+
+The crossings of FER 1e-2 are those of the RTL, and they equal the model's in
+both modes. Against the RETRIES = 0 run above, the gain is 0.12 dB (tail
+off) and 0.11 dB (tail on) on the DCI and 0.04 dB on the UCI in both modes,
+the UCI figure within the error of one crossing at 4,000 frames. The DCI run
+took 27 minutes and the UCI run 81 minutes, each on two processes on a
+loaded machine.
 
 Stream input, blind search, encoding, bus backpressure and error paths are
 not part of this measurement and are covered by ``make test``. A run of
@@ -1677,12 +1716,15 @@ weaknesses found by review or probe.
      - Reason
    * - CPU time of a CI run
      - The target is 120 minutes of CPU time for one ``.ci/run``. After two
-       rounds of cuts the five runs of CI run took 7,028 s to 8,410 s (117
-       to 140 minutes), so the target was met in one run only. The 2-core
-       run took the most, and passed in 66 minutes of wall time, within the
-       80 minutes asked of a 2-core machine. The test target takes about 2,430 s of it, two
-       thirds of which is the simulator's code builder, and the coverage
-       target 3,900 to 4,300 s.
+       rounds of cuts the five runs of release 1.0 took 7,028 s to 8,410 s
+       (117 to 140 minutes), so the target was met in one run only. The
+       retries add 23 top-level and 35 unit test entries, 37 coverage runs
+       and 18 mutant rows, and the first run with them took 10,300 s (172
+       minutes) on a loaded machine, so the target is missed by more than
+       before. The 2-core run of release 1.0 passed in 66 minutes of wall
+       time, and one with retries has not been made. The test target takes
+       about 3,300 s of a run, two thirds of which is the simulator's code
+       builder, and the coverage target about 5,500 s.
    * - Margin of the ring proof
      - The prove task of ``formal/rings`` takes 631 s alone on one core and
        715 s with the other core of a pair loaded, against its 900 s time-out
@@ -1706,16 +1748,15 @@ weaknesses found by review or probe.
        at most that, less the decision time of the first block. The design
        notes give the reason it is kept.
    * - Whole-top synthesis margin
-     - With the constraints of the layout (port clock and hold uncertainty),
-       ``make synth`` on 2 threads meets 3,125 ps in the default build by
-       189 ps and in the build without tail mode by 67 ps, and misses in the
-       decoder-only build by 2.6 ps, from the context register of the
-       sequencer into the leaf outputs of the code constructor, where the
-       layout estimate of synthesis calls the clock met by 7 ps. The default
-       build first missed by 29.6 ps in the ingress scaling, which a stage
-       earlier decode of the rounding constant fixed. Before the port clock the
-       three builds met by 82, 159 and 114 ps, so runs of one design can
-       differ by 100 ps and more. The reset is left untimed in synthesis
+     - With retries and the constraints of the layout, ``make synth`` meets
+       3,125 ps in the default build by 94 ps, in the decoder-only build by
+       23 ps and in the build without tail mode by only 1.6 ps, on a path
+       from the sorter into the flip list. Two misses on the way were fixed
+       in the RTL without changing a cycle (the rounding decode of the
+       ingress scaling, -29.6 ps, and the CRC kind of the encoder,
+       -129.6 ps), and the decoder-only build of release 1.0 missed by
+       2.6 ps with these constraints. Runs of one design can differ by
+       100 ps and more. The reset is left untimed in synthesis
        (``syn/cfec.sdc``) until its buffer tree is built at placement, and the
        layout times it from clock tree synthesis on.
    * - Equivalence of the whole top
@@ -1733,29 +1774,24 @@ weaknesses found by review or probe.
        proved. The routed netlist of ``make synth`` passes against the
        synthesized one. The proofs against the RTL let registers merge and
        let an x of the RTL take any value.
-   * - Opens after layout
-     - The two layouts of the release netlist were made before the opens
-       check could run, so their opens are not known. ``make pnr`` now runs
-       the router's wiring check at the end of the flow (``6_wiring.rpt``).
-       It counted no fault on a layout of ``cfec_regs`` alone, and one open
-       once the wire of a net was removed from that layout, but the whole top
-       has not yet been laid out with it. Hold at BC, which missed by 2.0 ps
-       in the three earlier runs, holds +5.6 ps since the port delays count
-       from a virtual clock with 200 ps of latency and hold has 20 ps of
-       uncertainty of its own (50 ps at the macro clock pins). The design
-       notes give both runs.
+   * - Layout of the RTL with retries
+     - The layout of the netlist with retries (``make pnr``) meets setup and
+       hold at both corners (hold +11.8 ps at BC) and has no open, but the
+       router left 6 DRC violations on M4 at one write-data pin each of two
+       register-file macros of the decision memory. The layout before the
+       retries (the release netlist with the rounding change) had no DRC
+       violation but missed hold at BC by 0.1 ps at the same kind of pin,
+       where the two layouts of the release netlist met it by +5.6 ps. The
+       design notes give all four runs.
    * - Release of the bit-flip retries
-     - The retries are built and tested (``make test``), but synthesis,
-       layout, the equivalence proofs and the gate-level runs (``make synth``,
-       ``make pnr``, ``make eqcheck`` and ``make gls``) have not been run on
-       the RTL with retries. The README's release line and
-       the ID register stay at 1.0 until they have passed.
-   * - RTL frames with retries
-     - ``make fer-rtl`` with RETRIES = 8 ran the DCI (A = 40, E = 432) at
-       -8.00, -7.75, -7.50 and -7.25 dB, 4,000 frames a point with tail mode
-       off and on, and all 32,000 frames and every counter equalled the
-       model. The UCI (A = 200, E = 1,024) run was started and stopped before
-       its first point ended, so the UCI has no RTL frame count with retries.
+     - The retries are built, tested (``make test``) and synthesized in all
+       three builds (``make synth``). The nine units that they changed and
+       the encoder pass ``make eqcheck-units`` alone, but for
+       ``cfec_dec_core``, whose proof stopped at its memory budget without an
+       answer, as on release 1.0. Layout (``make pnr``), the whole-top proof
+       in pieces and the gate-level runs (``make gls``) have not passed on
+       the RTL with retries, so the README's release line and the ID register
+       stay at 1.0.
    * - Later hardware features
      - Not built: early termination of hopeless blind candidates by a metric
        threshold, PBCH soft combining across bursts, a second decode pipeline
@@ -1795,7 +1831,7 @@ weaknesses found by review or probe.
        held by a full ring, the one-block points, the stream-frame points).
    * - Layout checks left out
      - The router's own DRC is the only rule check. KLayout's DRC of the GDS
-       is not run, opens are checked only by the router's wiring check, and the macro hook
+       is not run, opens are checked by the router's wiring check alone, and the macro hook
        rests on the pin patterns seen in these runs rather than on a rule.
    * - Independent check of puncturing, shortening, channel interleaving and
        PC bits

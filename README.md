@@ -82,9 +82,10 @@ The known-issues list of the verification notes
 ([doc/verification.rst](doc/verification.rst), "Known issues") gives each
 item with its reason and best figure. In short:
 
-- Layout: the whole top has not yet been laid out with the opens check that
-  `make pnr` now runs (the router's wiring check), so its opens are not
-  known. Hold at BC, which missed by 2.0 ps before, now passes in both runs.
+- Layout: the layout of the RTL with retries meets setup and hold at both
+  corners and has no open, but the router left 6 DRC violations at two
+  register-file write-data pins of the decision memory. The layout before the
+  retries had none but missed hold at BC by 0.1 ps at such a pin.
 - Equivalence: the netlist of `make synth` is proved against the RTL only
   unit by unit. A second whole-top netlist with its units kept passes in 18
   of 19 pieces (`cfec_metric` had 486 points open after 30 minutes), and its
@@ -94,15 +95,12 @@ item with its reason and best figure. In short:
   150 for the UCI code at the top, against 13.5 and 32 cycles of transform.
 - Segmented jobs: the second code block is decoded even when the first has
   failed, which costs one block's decode cycles.
-- Whole-top synthesis margin: with the constraints of the layout, the
-  decoder-only build of release 1.0 misses 3,125 ps by 2.6 ps in `make
-  synth`, while the other two meet it by 67 ps and more. Runs of one design
-  differ by 100 ps and more.
-- Bit-flip retries are built after release 1.0 and have not yet been
-  synthesized, laid out, proved equivalent or run at gate level, so the
+- Whole-top synthesis margin: every build meets 3,125 ps in `make synth`,
+  the build without tail mode by only 1.6 ps (sorter into the flip list), and
+  runs of one design differ by 100 ps and more.
+- Bit-flip retries are built after release 1.0 and synthesized, but their
+  layout, whole-top equivalence and gate-level runs have not passed, so the
   release line and the ID register stay at 1.0.
-- The RTL frame run with RETRIES = 8 covers the DCI only; the UCI run was
-  started and stopped unfinished.
 - Retries raise the UCI false-alarm rate tenfold at RETRIES = 8 (model), and
   the DCI count at RETRIES = 8 is above the rate predicted from its paths.
 - Later features not built: early termination of blind candidates, PBCH
@@ -112,10 +110,11 @@ item with its reason and best figure. In short:
 - Blind descriptor word 3 and the odd trailing codeword bit are not specified.
 - Margin of the tail entries: DL 60/864 loses 0.098 dB on one seed in the
   model, against the 0.1 dB limit.
-- CI: one `.ci/run` took 117 to 140 minutes of CPU time in five runs against
-  a target of 120, mostly the test list and the coverage builds and runs. On
-  2 cores it passed in 66 minutes. The ring proof takes 458 to 719 s of its
-  900 s time-out.
+- CI: one `.ci/run` took 117 to 140 minutes of CPU time in five runs of
+  release 1.0 and 172 minutes in the first run with retries, against a
+  target of 120, mostly the test list and the coverage builds and runs. On
+  2 cores release 1.0 passed in 66 minutes. The ring proof takes 458 to 719 s
+  of its 900 s time-out.
 - Checks left out or limited: KLayout DRC of the GDS, the scope of the ring
   and memory ownership proofs, fork caps of 2 and 3 at the top level, the
   tail entry of block 0 in segmented jobs, encoder output against py3gpp at
@@ -139,17 +138,18 @@ At L = 8 with tail mode off, unless stated.
 | Latency of a job failing all 8 retries, last LLR to record | 4,627 cycles | 11,770 cycles | 6,160 / 14,860 | `make test` (`top_retry_latency_dci`, `top_retry_latency_uci`) |
 | Extra latency of the job queued behind it | 4,104 cycles | 10,408 cycles | 5,080 / 11,560 | `make test` (`top_retry_latency_dci`, `top_retry_latency_uci`) |
 | Decode cycles of a DCI retry (first attempt 445) | 448 | | 3 above the first attempt | `make test` (`unit_core_retry_l8`) |
-| RTL frames with RETRIES = 8 equal to the model (status, payload, ATTEMPT, CYCLES, counters) | 32,000 of 32,000 (4 points, tail off and on) | not run in full | every frame | `make fer-rtl` (outside CI) |
+| RTL frames with RETRIES = 8 equal to the model (status, payload, ATTEMPT, CYCLES, counters) | 32,000 of 32,000 (4 points, tail off and on) | 32,000 of 32,000 (4 points, tail off and on) | every frame | `make fer-rtl` (outside CI) |
 | FER 1e-2 gain of RETRIES = 8 over RETRIES = 0, model fixed point | 0.10 dB | 0.03 dB | | `make fer` (model only) |
 | False alarms on noise-only input, RETRIES 0 and 8, model | 0 and 8e-5 (8 RNTIs, 100,000 frames) | 3.9e-3 and 3.4e-2 (CRC11, 30,000 frames) | | `make fer` (model only) |
-| Whole top at 3,125 ps, ASAP7 slow corner, default / decoder-only / no tail mode of release 1.0 | 701,717 cells, +189 ps / 615,437 cells, -2.6 ps / 667,036 cells, +67 ps | | no negative slack | `make synth` |
+| Whole top at 3,125 ps, ASAP7 slow corner, default / decoder-only / no tail mode, with retries | 705,448 cells, +94 ps / 622,499 cells, +23 ps / 670,774 cells, +1.6 ps | | no negative slack | `make synth` |
 | Top-level tests on the synthesized netlist of the default build of release 1.0 (netlist before the port clock, 702,312 cells) | 14 of 14 runs pass, the 12 case and register runs cycle for cycle with the RTL | | a top-level test passes | `make gls` (outside CI) |
 | Control outputs known after a reset from unknown state, RTL and netlist | 14 of 14 | | all 14 | `make test` (`top_reset_from_x`), `make gls` (`gls_top_reset_from_x`) |
-| Layout of the whole top at 3,125 ps, default build of release 1.0 (netlist before the port clock), WC and BC | setup +567 ps (WC) and +887 ps (BC), hold +71 ps (WC) and +5.6 ps (BC), 0 router DRC violations, 842,218 nets all with wires, opens not checked, 558 x 558 um at 43.4% (two runs, the same layout) | | no negative slack at either corner, no DRC violation, no open | `make pnr` (outside CI) |
+| Layout of the whole top at 3,125 ps, default build of release 1.0 with the rounding change, WC and BC | setup +516.7 ps (WC) and +900.6 ps (BC), hold +67.0 ps (WC) and -0.1 ps (BC, one endpoint), 0 router DRC violations, 843,404 nets all with wires, 0 wiring faults (opens), 558 x 558 um at 43% | | no negative slack at either corner, no DRC violation, no open | `make pnr` (outside CI) |
+| Layout of the whole top at 3,125 ps, default build with retries, WC and BC | setup +323.6 ps (WC) and +764.7 ps (BC), hold +45.8 ps (WC) and +11.8 ps (BC), 6 router DRC violations (two register-file pins), 855,447 nets all with wires, 0 wiring faults (opens), 560 x 560 um at 44% | | no negative slack at either corner, no DRC violation, no open | `make pnr` (outside CI) |
 | Netlists proved equal to the RTL, default build of release 1.0 | 17 units alone; the whole top ran out of time or memory without an answer | | | `make eqcheck-units`, `make eqcheck` (outside CI) |
 | Whole-top netlist with its units kept, default build of release 1.0, proved against the RTL in pieces | the glue of `cfec_top` and `cfec_dec_core` and 16 of 17 units pass; `cfec_metric` had 486 points open after 30 minutes | | | `make eqcheck-top` (outside CI) |
 | Routed netlist against the netlist its layout started from | equal, 214,032 points in 15 s (layout with a 60 ps hold margin) | | | `make eqcheck` (outside CI) |
-| Line and branch coverage of `rtl/`, all builds | 99.3% lines, 98.4% branches | | 90% each | `make coverage` |
+| Line and branch coverage of `rtl/`, all builds, with retries | 99.4% lines (5,063 of 5,095), 98.5% branches (1,753 of 1,780) | | 90% each | `make coverage` |
 | Mutants | 73 rows on the RTL with retries: 62 killed, 9 proved equivalent, 2 waived (the 55 rows of release 1.0 as before: 46, 7 and 2) | | every row killed or proved, at most 2 waived | `make mutants` |
 | Proofs | sorter selection (L = 4), memory ownership (L = 4) and job rings (default build, four entries a ring) unbounded | | | `make formal` |
 
