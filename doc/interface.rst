@@ -25,8 +25,10 @@ Parameter    Default Meaning
 A feature that a build leaves out reads as 0 in ``CAP``, and a descriptor
 that needs it completes with status ``UNSUPPORTED``: an encode descriptor when
 ``ENCODER`` is 0, and a decode or blind-search descriptor with TAIL_EN when
-``TAIL`` is 0. The tail-table registers stay mapped in a build without tail mode,
-read back what was written and have no effect.
+``TAIL`` is 0. The tail-table registers stay mapped in a build without tail mode
+and read back what was written. TAIL_ET keeps its effect there, because early
+termination is part of every build, and the other tail-table registers have no
+effect.
 
 Ports
 -----
@@ -219,12 +221,15 @@ An error met by one candidate affects only that candidate's result entry,
 and the block goes on with the next candidate. After an error on the table
 read itself, every candidate not yet read gets an entry with status
 ``TABLE_ERR``. Every candidate therefore always gets an entry. The
-descriptor's completion status is ``OK`` when every entry holds ``OK`` or
-``CRC_FAIL``, and ``CAND_ERR`` otherwise. CAND_PASS in the completion record
-counts the entries with ``OK``.
+descriptor's completion status is ``OK`` when every entry holds ``OK``,
+``CRC_FAIL`` or ``EARLY_TERM``, and ``CAND_ERR`` otherwise. CAND_PASS in the
+completion record counts the entries with ``OK``.
 
-Word 1 bits [31:7] are reserved, RETRIES among them, because blind
-candidates are never retried. A count of 0 or above 64 is a parameter
+Word 1 bit 11 (ET_EN) turns on early termination of the descriptor's
+candidates with the P and THETA of tail-table entry TAIL_IDX, whether TAIL_EN
+is set or not (see Early termination). The other bits of word 1 from bit 7 up
+are reserved, RETRIES among them, because blind candidates are never retried.
+A count of 0 or above 64 is a parameter
 error, and so is an address bit above bit 39 or a misaligned table or result
 address. TAIL_EN applies the tail entry to every candidate, and makes the
 descriptor ``UNSUPPORTED`` in a build without tail mode. A
@@ -240,7 +245,8 @@ payload, and every other field of the entry is written as 0.
 
 When a result write fails, the descriptor completes with ``WRITE_ERR``, and
 CAND_PASS still counts the entries that hold ``OK``. CYCLES of a blind-search
-record is the sum of its candidates' decode cycles, saturating at 65,535.
+record is the sum of its candidates' decode cycles, those of a candidate
+stopped by early termination included, saturating at 65,535.
 
 The decoder takes jobs from the decode and blind rings in turn. A blind
 descriptor counts as one job, so its candidates are dispatched back to back
@@ -314,6 +320,7 @@ Code   Name              Meaning
 0x09   MISSING_FRAME     a later job's frame arrived first
 0x0A   TABLE_ERR         the candidate-table read failed
 0x0B   CAND_ERR          blind search: an entry holds an error status
+0x0C   EARLY_TERM        blind search, result entries only: the candidate was stopped by its metric threshold
 ====== ================= =================================================
 
 When several errors apply to one descriptor, the status is the first of
@@ -366,6 +373,7 @@ Offset    Name               Type  Reset        Fields
 0x06C     STAT_ERRORS        RO    0            jobs completed with any other non-OK status
 0x070     STAT_RETRIES       RO    0            retry decodes run to their end
 0x074     STAT_RETRY_OK      RO    0            jobs completed with OK on a retry
+0x078     STAT_EARLY_TERM    RO    0            blind candidates stopped by early termination
 0x100     DEC_BASE_LO        RW    0            [31:4] ring base address bits [31:4]
 0x104     DEC_BASE_HI        RW    0            [7:0] ring base address bits [39:32]
 0x108     DEC_SIZE           RW    0            [3:0] log2 of the entries, 0 to 12
@@ -383,11 +391,12 @@ Offset    Name               Type  Reset        Fields
 0x308     TAIL_S23(i)        RW    0            [9:0] S2, [15] S2_VALID, [25:16] S3, [31] S3_VALID
 0x30C     TAIL_S45(i)        RW    0            [9:0] S4, [15] S4_VALID, [25:16] S5, [31] S5_VALID
 0x310     TAIL_S67(i)        RW    0            [9:0] S6, [15] S6_VALID, [25:16] S7, [31] S7_VALID
+0x314     TAIL_ET(i)         RW    0            [10:0] P, [31:16] THETA
 ========= ================== ===== ============ ==============================================
 
-Offsets 0x314 to 0x31C + 32 *i* are unmapped, so the tail table spans 0x300 to 0x4FF. ``SIZE`` values above 12 read back as 12.
+Offsets 0x318 and 0x31C + 32 *i* are unmapped, so the tail table spans 0x300 to 0x4FF. ``SIZE`` values above 12 read back as 12.
 ``CAP`` holds [0] DECODER, [1] BLIND, [2] ENCODER, [3] TAIL,
-[4] SEGMENTATION, [5] FAST_NODES, [6] RETRY, [11:8] L, [15:12] log2 of the largest
+[4] SEGMENTATION, [5] FAST_NODES, [6] RETRY, [7] EARLY_TERM, [11:8] L, [15:12] log2 of the largest
 mother code (10), [19:16] log2 of the largest ring (12).
 
 Rings
@@ -848,11 +857,11 @@ on a frozen bit keeps that bit's leaf in list mode, where a frozen leaf still
 updates the metrics but forms no candidates.
 
 The entry is read once per descriptor, when its fetch completes and before
-CONS moves past it. All five registers of the entry are read in one cycle,
+CONS moves past it. All six registers of the entry are read in one cycle,
 and the copy holds every TAIL_* write that took effect before CONS moved and
 none that took effect with it or later. A later rewrite does not affect the
 descriptor. The entry of a blind-search descriptor applies to every
-candidate, and that of a segmented job to both code blocks. Because the five
+candidate, and that of a segmented job to both code blocks. Because the six
 registers cannot be written at once, software must not rewrite an entry while
 a posted descriptor that names it has not yet been passed by CONS.
 
@@ -871,7 +880,8 @@ any saving was measured. The DCI rows are the DCI sizes at aggregation levels
 1, 2, 4 and 8 (108 coded bits per CCE), and the UCI rows are PUCCH format 2
 and 3 allocations with QPSK. K counts the CRC bits and not the
 parity-check bits. T, S and FORKS are the tail entry that software programs
-for the code. They were found by the reference model's greedy search
+for the code, and P and THETA its early-termination fields (see Early
+termination). They were found by the reference model's greedy search
 (Algorithm 2 of the tailored CA-SCL paper) and confirmed on frames that the
 search did not use. The loss of every entry was then measured as the Es/N0
 at FER 1e-2 with tail mode on minus that with tail mode off, and an entry
@@ -879,21 +889,74 @@ that lost more than 0.1 dB was stepped back to the next state of its search
 that did not. The entry of UL 100/576 leaves tail mode off, because no state
 of its search held the loss target on the confirmation frames.
 
-==== ===== ====== ====== ===== ======= ============================== ==== ================================= =====
-Link A     E      N      K     PC bits Configuration                  T    S                                 FORKS
-==== ===== ====== ====== ===== ======= ============================== ==== ================================= =====
-DL   40    108    128    64    0       aggregation level 1            60   69, 73, 81                        2
-DL   40    216    256    64    0       aggregation level 2            44   213, 217, 227, 232, 240           1
-DL   40    432    512    64    0       aggregation level 4, target    44   469, 473, 483, 485, 496           1
-DL   60    864    512    84    0       aggregation level 8            52   461, 467, 469, 472, 482, 484, 488 2
-UL   16    216    256    22    3       format 3, 1 PRB, 9 symbols     12   245                               1
-UL   64    256    256    75    0       format 2, 8 PRBs, 2 symbols    30   226, 228, 232                     1
-UL   100   576    512    111   0       format 3, 2 PRBs, 12 symbols   0    none                              0
-UL   200   1,024  1,024  211   0       target                         48   none                              1
-==== ===== ====== ====== ===== ======= ============================== ==== ================================= =====
+==== ===== ====== ====== ===== ======= ============================== ==== ================================= ===== ===== =====
+Link A     E      N      K     PC bits Configuration                  T    S                                 FORKS P     THETA
+==== ===== ====== ====== ===== ======= ============================== ==== ================================= ===== ===== =====
+DL   40    108    128    64    0       aggregation level 1            60   69, 73, 81                        2     0     0
+DL   40    216    256    64    0       aggregation level 2            44   213, 217, 227, 232, 240           1     0     0
+DL   40    432    512    64    0       aggregation level 4, target    44   469, 473, 483, 485, 496           1     0     0
+DL   60    864    512    84    0       aggregation level 8            52   461, 467, 469, 472, 482, 484, 488 2     0     0
+UL   16    216    256    22    3       format 3, 1 PRB, 9 symbols     12   245                               1     0     0
+UL   64    256    256    75    0       format 2, 8 PRBs, 2 symbols    30   226, 228, 232                     1     0     0
+UL   100   576    512    111   0       format 3, 2 PRBs, 12 symbols   0    none                              0     0     0
+UL   200   1,024  1,024  211   0       target                         48   none                              1     0     0
+==== ===== ====== ====== ===== ======= ============================== ==== ================================= ===== ===== =====
 
 Tail mode must cut the decode cycles of this set by at least 10% on average,
 with a frame-error loss of at most 0.1 dB at FER 1e-2 on every code.
+
+Early termination
+~~~~~~~~~~~~~~~~~
+
+A blind-search candidate whose LLRs hold no DCI gathers path metric much
+faster than one that does, so it can be stopped before its last leaf. Early
+termination is part of every build (``CAP.EARLY_TERM`` reads 1), and it
+applies only to the candidates of a blind-search descriptor with ET_EN set. A
+decode job is never stopped by it, and bit 11 of word 1 stays reserved in
+decode and encode descriptors.
+
+Every decode of a code block keeps a 16-bit accumulator, which is 0 when the
+decode starts. The normalization after each step (see List decoding) adds
+the value it subtracts, the smallest metric over the live paths, to the
+accumulator, which saturates at 65,535. Below saturation it therefore holds
+all that normalization has taken off the path metrics so far.
+
+The candidates of a descriptor take P and THETA from TAIL_ET of tail-table
+entry TAIL_IDX. The entry is copied once per descriptor as stated under Tail
+mode, whether TAIL_EN is set or not, and in a build without tail mode as well.
+THETA at 0, its reset value, turns the check off. For any other THETA the
+accumulator is compared with THETA after the normalization of every step of
+every leaf whose first index is at least P, and the candidate is stopped when
+the accumulator is greater than THETA. A leaf that starts below P is not
+checked, even when it holds index P. Leaves decided in tail mode take no
+step, so they are not checked either, and a P of N or more turns the check
+off.
+
+A stopped candidate ends with the update of the leaf that holds the step,
+and the sequencer issues nothing after that leaf. The update comes at most 64
+cycles after the check, the bound of a stop under Retries. A check that fires
+in the last leaf also stops its candidate. The decode cycles of a stopped
+candidate run from its first F or G step to that update. Its decision reads
+no rows, and its result entry holds EARLY_TERM with every other field at 0.
+The descriptor's status counts that entry like CRC_FAIL, CAND_PASS does not
+count it, and STAT_EARLY_TERM counts every stopped candidate once.
+
+The accumulator belongs to one decode of one code block. A candidate that is
+stopped for the retry of a decode job decodes again from its first leaf with
+the accumulator at 0, and only that last start counts (see Retries), so its
+entry and its cycles are those of a candidate that was never stopped. With
+ET_EN clear or THETA at 0, a candidate decodes, completes and is counted
+exactly as in a build without early termination.
+
+P and THETA are found per code, and a descriptor applies its one entry to
+candidates of every A and E, so software that searches candidates of several
+codes with early termination splits them into one descriptor per code, as for
+tail mode. The P and THETA of a downlink code of the configured set are the
+pair that saves the most decode cycles on noise-only candidates while the
+real DCIs that it stops cost at most 0.1 dB at FER 1e-2. The search for these
+pairs has not been run in full, so every row of the set holds P and THETA at
+0, which leaves early termination off. The uplink rows keep 0, because
+blind-search candidates are downlink DCIs.
 
 Measurement
 -----------
@@ -903,10 +966,15 @@ stream port, or the R beat that carries the job's last LLR byte for a job
 read from memory) to the last W beat of its completion record, for a job that finds the decoder idle when
 its last LLR arrives, with the memory model at its fixed nominal latency.
 Decode cycles, as reported in CYCLES, run from the first F or G step of a
-code block to the update of its last leaf, summed over the job's code blocks
-and over every attempt that ran to its end.
+code block to the update of its last leaf, or of the leaf where early
+termination stopped it, summed over the job's code blocks and over every
+attempt that ran to its end.
 Both blocks of a segmented job are decoded, and counted, even when the first
 fails its checks. The decode cycles of one attempt do not depend on the LLRs, because every
-leaf takes a fixed number of steps. The tail-mode saving of a code is one minus the ratio of its decode
+leaf takes a fixed number of steps, unless early termination stops it. The tail-mode saving of a code is one minus the ratio of its decode
 cycles with and without tail mode, and the saving of the configured code set
-is the mean of the per-code savings, with RETRIES at 0.
+is the mean of the per-code savings, with RETRIES at 0. The saving of early
+termination on a code is given as the mean cycles per candidate of a blind
+search of 44 candidates of that code, of which a stated number carry a DCI and
+the rest carry noise only, with the noise variance and LLR scaling of the
+real ones, with and without early termination.

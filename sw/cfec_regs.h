@@ -23,6 +23,7 @@
 #define CFEC_STAT_ERRORS        0x06Cu
 #define CFEC_STAT_RETRIES       0x070u
 #define CFEC_STAT_RETRY_OK      0x074u
+#define CFEC_STAT_EARLY_TERM    0x078u
 #define CFEC_RNTI(i)            (0x200u + 4u * (i))
 #define CFEC_TAIL_STRIDE        32u
 #define CFEC_TAIL_T(i)          (0x300u + CFEC_TAIL_STRIDE * (i))
@@ -30,6 +31,7 @@
 #define CFEC_TAIL_S23(i)        (0x308u + CFEC_TAIL_STRIDE * (i))
 #define CFEC_TAIL_S45(i)        (0x30Cu + CFEC_TAIL_STRIDE * (i))
 #define CFEC_TAIL_S67(i)        (0x310u + CFEC_TAIL_STRIDE * (i))
+#define CFEC_TAIL_ET(i)         (0x314u + CFEC_TAIL_STRIDE * (i))
 
 /* Ring registers: CFEC_RING_DEC, _BLIND, _ENC or _CPL with one of the fields below */
 #define CFEC_RING_DEC           0u
@@ -89,6 +91,7 @@
 #define CFEC_CAP_SEGMENTATION   (1u << 4)
 #define CFEC_CAP_FAST_NODES     (1u << 5)
 #define CFEC_CAP_RETRY          (1u << 6)
+#define CFEC_CAP_EARLY_TERM     (1u << 7)
 #define CFEC_CAP_L_SHIFT        8
 #define CFEC_CAP_L_MASK         0x00000F00u
 #define CFEC_CAP_LOG2_N_SHIFT   12
@@ -177,6 +180,11 @@
 #define CFEC_TAIL_S7_MASK       CFEC_TAIL_S1_MASK
 #define CFEC_TAIL_S7_VALID      CFEC_TAIL_S1_VALID
 #define CFEC_TAIL_S_MASK        (CFEC_TAIL_S0_MASK | CFEC_TAIL_S0_VALID | CFEC_TAIL_S1_MASK | CFEC_TAIL_S1_VALID)
+#define CFEC_TAIL_ET_P_SHIFT    0
+#define CFEC_TAIL_ET_P_MASK     0x000007FFu
+#define CFEC_TAIL_ET_THETA_SHIFT 16
+#define CFEC_TAIL_ET_THETA_MASK 0xFFFF0000u
+#define CFEC_TAIL_ET_MASK       (CFEC_TAIL_ET_P_MASK | CFEC_TAIL_ET_THETA_MASK)
 
 /* STATUS CODES */
 #define CFEC_ST_OK              0x00u
@@ -191,6 +199,7 @@
 #define CFEC_ST_MISSING_FRAME   0x09u
 #define CFEC_ST_TABLE_ERR       0x0Au
 #define CFEC_ST_CAND_ERR        0x0Bu
+#define CFEC_ST_EARLY_TERM      0x0Cu   /* result entries only */
 
 /* DESCRIPTORS (32 bytes, little-endian words) */
 #define CFEC_DESC_BYTES         32u
@@ -211,6 +220,7 @@
 /* Word 1 */
 #define CFEC_DESC_A_SHIFT           0
 #define CFEC_DESC_A_MASK            0x000007FFu
+#define CFEC_DESC_ET_EN             (1u << 11)      /* blind search only */
 #define CFEC_DESC_RETRIES_SHIFT     12
 #define CFEC_DESC_RETRIES_MASK      0x0000F000u
 #define CFEC_DESC_RETRIES_MAX       8u
