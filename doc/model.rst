@@ -27,11 +27,12 @@ Module                      Contents
                             and shorten fill, saturating repetition combining
 ``cfec_model/schedule.py``  node classification and the depth-first leaf schedule
 ``cfec_model/decoder.py``   fixed-point list decoder, batched over frames and paths, with
-                            shifted pruning and the flip list
+                            shifted pruning, the flip list and the early-termination
+                            accumulator
 ``cfec_model/decision.py``  CRC, RNTI and PC checks per path, path selection
 ``cfec_model/job.py``       job-level result: status, path, metric, RNTI fields, payload,
-                            ATTEMPT, CYCLES, retries, blind-search entries, encode
-                            completions
+                            ATTEMPT, CYCLES, retries, blind-search entries, early
+                            termination, encode completions
 ``cfec_model/stream.py``    stream-tag rules: which frame each stream job loads
 ``cfec_model/float_scl.py`` floating-point CA-SCL reference at any L
 =========================== =============================================================
@@ -139,6 +140,42 @@ decode descriptor, or any RETRIES on a blind-search or encode descriptor, is
 a PARAM_ERR. The specification names the field only for the decode
 descriptor, so we take the encode descriptor's bits [15:12] as reserved.
 
+Early termination
+~~~~~~~~~~~~~~~~~
+
+Every decode keeps the accumulator of the specification per frame
+(``accumulated``). Each normalization adds the minimum it subtracts, and the
+sum saturates at 65,535. ``FixedDecoder`` takes P and THETA as
+``stop_position`` and ``stop_threshold``. After each normalization in a leaf
+whose first index is at least P, a frame whose accumulator is above a THETA
+other than 0 is marked in ``stopped`` with the number of the leaf in the
+schedule. The batch is still decoded to the end, because its frames are
+decoded side by side, and the job level discards what a stopped frame decodes
+after its leaf. With ``keep_accumulated`` set, the decoder also returns the
+accumulator after every leaf (``accumulated_by_leaf``), from which the stop
+of any P and THETA can be read without decoding again.
+
+``blind_search`` takes P and THETA from the entry of TAIL_IDX when
+``Job.early_term`` (ET_EN, word 1 bit 11) is set, with or without TAIL_EN and
+also when ``supported_tail`` is off, and hands them to ``decode_jobs`` as
+``stop``. Decode jobs never get a stop, and ``job_precheck`` makes ET_EN on a
+decode or encode descriptor a PARAM_ERR. A stopped candidate has no path
+chosen, and its entry is EARLY_TERM with the decode cycles up to the update of
+its last leaf. These come from ``leaf_update_cycles``, the sequencer replay
+that gives the cycles of a full decode, read at every leaf update.
+``Result.early_terms`` counts the entries for STAT_EARLY_TERM, and
+``TailEntry`` holds P and THETA as ``position`` and ``threshold``.
+
+``test_early_term.py`` checks the accumulator after every leaf against the
+metric of the best path, summed from that path's own decisions. It also
+checks the stop leaf for THETA of 0 and 1, for P at and past the last leaf and
+around a middle leaf, and with tail leaves in the checked range, and
+saturation from an accumulator preset near the top. At the job level it
+covers a decoder reused for a second decode, decode jobs beside a stopping
+entry, ET_EN clear, the descriptor status, and a blind search in the build
+without tail mode and with an entry that was never written. The case
+generator has no early-termination cases yet.
+
 Descriptors
 ~~~~~~~~~~~
 
@@ -155,8 +192,8 @@ returns one entry per candidate with the descriptor's status and CAND_PASS. A
 table read error is given as the first entry read with an error, and that
 entry and every later one get TABLE_ERR. A candidate out of range gets
 PARAM_ERR, a candidate whose LLR read fails gets LLR_READ_ERR, and the
-descriptor completes with CAND_ERR when any entry holds neither OK nor
-CRC_FAIL. A result write error makes the descriptor WRITE_ERR and leaves
+descriptor completes with CAND_ERR when any entry holds none of OK,
+CRC_FAIL and EARLY_TERM. A result write error makes the descriptor WRITE_ERR and leaves
 CAND_PASS counting the entries with OK.
 
 ``encode_job`` returns the codeword of an encode descriptor as its payload,

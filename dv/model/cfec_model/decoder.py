@@ -12,6 +12,8 @@ KEY_NONE = np.iinfo(np.int64).max
 ROTATE_ONCE = np.roll(np.arange(PC_REGISTER), -1)
 FLIP_LIST = 8               # entries of a code block's flip list
 NO_FLIP = -1
+ACCUMULATED_MAX = 65535     # 16-bit sum of the minima that normalization subtracts
+NOT_STOPPED = -1
 
 
 class InvariantError(AssertionError):
@@ -104,7 +106,8 @@ class FixedDecoder:
     """Fixed-point list decoder, batched over frames and paths."""
 
     def __init__(self, construction, paths, fast=False, tail_t=0, tail_s=(), check=True,
-                 schedule=None, tail_rule=TAIL_RULE, fork_cap=0):
+                 schedule=None, tail_rule=TAIL_RULE, fork_cap=0, stop_position=0,
+                 stop_threshold=0):
         self.construction = construction
         self.kinds = construction.kinds
         self.n = len(self.kinds)
@@ -116,8 +119,13 @@ class FixedDecoder:
                                       tail_rule=tail_rule, fork_cap=fork_cap)
         self.schedule = schedule
         self.leaf_at = {(leaf.first, leaf.log2size): leaf for leaf in schedule}
+        self.leaf_number = {(leaf.first, leaf.log2size): number
+                            for number, leaf in enumerate(schedule)}
+        self.stop_position = stop_position          # P
+        self.stop_threshold = stop_threshold        # THETA, 0 for no check
         self.stats = {"fork_steps": 0, "leaves": 0}
         self.trace = None
+        self.keep_accumulated = False               # accumulator after every leaf
 
     # PATH STATE
 
@@ -144,6 +152,11 @@ class FixedDecoder:
         self.flip_step = np.full(batch, NO_FLIP, dtype=np.int64)
         self.flip_at = set()             # fork steps flipped in some frame
         self.gaps = []
+        self.accumulated = np.zeros(batch, dtype=np.int64)
+        self.stopped = np.full(batch, NOT_STOPPED, dtype=np.int64)
+        self.accumulated_by_leaf = [] if self.keep_accumulated else None
+        self.checking = False
+        self.current_leaf = NOT_STOPPED
         if self.trace is not None:
             self.trace.clear()
 
@@ -167,6 +180,10 @@ class FixedDecoder:
     def _normalize(self):
         low = np.min(np.where(self.live, self.metric, METRIC_NONE), axis=1)
         self.metric = np.where(self.live, self.metric - low[:, None], 0)
+        self.accumulated = np.minimum(self.accumulated + low, ACCUMULATED_MAX)
+        if self.checking:
+            over = (self.accumulated > self.stop_threshold) & (self.stopped == NOT_STOPPED)
+            self.stopped[over] = self.current_leaf
         if self.check:
             live_metric = self.metric[self.live]
             if live_metric.size and (live_metric.min() < 0 or live_metric.max() > METRIC_MAX):
@@ -220,6 +237,8 @@ class FixedDecoder:
         kind = leaf.kind
         self.stats["leaves"] += 1
         self.forks = []
+        self.current_leaf = self.leaf_number.get((leaf.first, leaf.log2size), NOT_STOPPED)
+        self.checking = self.stop_threshold > 0 and leaf.first >= self.stop_position
         if self.trace is not None:
             self.leaf_entry = {"leaf": leaf, "llr": llr.copy(), "live_in": self.live.copy(),
                                "metric_in": self.metric.copy()}
@@ -347,6 +366,8 @@ class FixedDecoder:
 
     def _record(self, leaf, origin, u):
         self.history.append((leaf.first, leaf.size, origin, u.astype(np.uint8)))
+        if self.accumulated_by_leaf is not None:
+            self.accumulated_by_leaf.append(self.accumulated.copy())
         if self.trace is not None:
             entry = dict(self.leaf_entry)
             entry.update({"origin": origin, "u": u.astype(np.uint8), "forks": self.forks,
@@ -384,6 +405,10 @@ class FixedDecoder:
 
         flip_step is None, one fork step for every frame, or (B,) with NO_FLIP for a frame
         decoded without a flip. The flip step is pruned by shifted pruning.
+
+        With a stop threshold, "stopped" names the leaf at which a frame would have stopped, or
+        NOT_STOPPED. The batch is still decoded to the end, and the rest of a stopped frame's
+        result is of no use.
         """
         channel = np.asarray(channel)
         if channel.ndim == 1:
@@ -409,9 +434,13 @@ class FixedDecoder:
         gaps = (np.stack(self.gaps, axis=1) if self.gaps
                 else np.zeros((self.batch, 0), dtype=np.int64))
         flip_steps, flip_gaps, flip_count = flip_lists(gaps)
-        return {"u": u, "metric": self.metric.copy(), "live": self.live.copy(), "beta": root,
-                "fork_count": self.fork_index, "gaps": gaps, "flip_steps": flip_steps,
-                "flip_gaps": flip_gaps, "flip_count": flip_count}
+        result = {"u": u, "metric": self.metric.copy(), "live": self.live.copy(), "beta": root,
+                  "fork_count": self.fork_index, "gaps": gaps, "flip_steps": flip_steps,
+                  "flip_gaps": flip_gaps, "flip_count": flip_count,
+                  "accumulated": self.accumulated.copy(), "stopped": self.stopped.copy()}
+        if self.accumulated_by_leaf is not None:
+            result["accumulated_by_leaf"] = np.stack(self.accumulated_by_leaf, axis=1)
+        return result
 
 
 def path_leaves(trace, slot, frame=0):

@@ -4,10 +4,10 @@ import numpy as np
 
 from .code import LINK_DL, code_params, construct
 from .decision import STATUS_CRC_FAIL, STATUS_OK, check_paths, select_path
-from .decoder import NO_FLIP, FixedDecoder
+from .decoder import NO_FLIP, NOT_STOPPED, FixedDecoder
 from .encoder import encode
 from .ratematch import recover, scale_llrs
-from .timing import attempt_cycles, decode_timing
+from .timing import attempt_cycles, decode_timing, leaf_update_cycles
 
 ST_OK = 0x00
 ST_CRC_FAIL = 0x01
@@ -21,6 +21,7 @@ ST_UNSUPPORTED = 0x08
 ST_MISSING_FRAME = 0x09
 ST_TABLE_ERR = 0x0A
 ST_CAND_ERR = 0x0B
+ST_EARLY_TERM = 0x0C
 
 RING_DECODE = 0
 RING_BLIND = 1
@@ -40,6 +41,8 @@ class TailEntry:
     t: int = 0
     s: tuple = ()
     forks: int = 0
+    position: int = 0             # TAIL_ET: P
+    threshold: int = 0            # TAIL_ET: THETA
 
 
 @dataclass
@@ -79,6 +82,7 @@ class Job:
     source: int = 0               # decode: tag of the encode job whose codeword it carries
     sent_rnti: int = None         # decode: RNTI of the codeword the LLRs were made from
     retries: int = 0              # word 1 [15:12]; decode: RETRIES, other rings: reserved
+    early_term: int = 0           # word 1 [11]; blind: ET_EN, other rings: reserved
 
     def fault(self, kind):
         """Arguments of the first fault of this kind, or None."""
@@ -113,8 +117,14 @@ class Result:
         """The job counts in STAT_RETRY_OK."""
         return self.status == ST_OK and self.attempt > 0
 
+    @property
+    def early_terms(self):
+        """Candidates of a blind search that count in STAT_EARLY_TERM."""
+        return sum(entry.status == ST_EARLY_TERM for entry in self.entries)
+
 
 _cycle_cache = {}
+_stop_cache = {}
 
 
 def schedule_cycles(schedule, log2n, paths):
@@ -125,11 +135,22 @@ def schedule_cycles(schedule, log2n, paths):
     return _cycle_cache[key]
 
 
-def block_decoder(construction, paths, fast=False, tail=None, check=True):
+def stop_cycles(schedule, log2n, paths):
+    """Decode cycles of a block stopped at each leaf by early termination."""
+    key = (tuple(schedule), log2n, paths)
+    if key not in _stop_cache:
+        _stop_cache[key] = leaf_update_cycles(schedule, log2n, paths)
+    return _stop_cache[key]
+
+
+def block_decoder(construction, paths, fast=False, tail=None, check=True, stop=None):
+    """Decoder of one code, with stop as (P, THETA) for early termination."""
     tail_t, tail_s = (tail.t, tail.s) if tail is not None else (0, ())
     forks = tail.forks if tail is not None else 0
+    position, threshold = stop if stop is not None else (0, 0)
     return FixedDecoder(construction, paths, fast=fast, tail_t=tail_t, tail_s=tail_s,
-                        check=check, fork_cap=forks)
+                        check=check, fork_cap=forks, stop_position=position,
+                        stop_threshold=threshold)
 
 
 def decode_attempts(decoder, buffers, rnti_table, block=0, attempts=0, flip_steps=None,
@@ -138,7 +159,9 @@ def decode_attempts(decoder, buffers, rnti_table, block=0, attempts=0, flip_step
     LLRs (B, N).
 
     attempts and flip_steps hold one value for all frames or one per frame, with NO_FLIP for
-    attempt 0. Each outcome holds the flip list built by its attempt as (step, gap) pairs.
+    attempt 0. Each outcome holds the flip list built by its attempt as (step, gap) pairs. A
+    block stopped by early termination has the number of its last leaf in "stopped", no path
+    chosen, and the cycles up to that leaf's update.
     """
     construction = decoder.construction
     batch = len(buffers)
@@ -153,6 +176,8 @@ def decode_attempts(decoder, buffers, rnti_table, block=0, attempts=0, flip_step
     passed, rnti_index, rnti_value, payload = check_paths(construction, result["u"], rnti_table,
                                                           block)
     choice = select_path(passed, result["live"], result["metric"])
+    stopped = result["stopped"]
+    choice = np.where(stopped == NOT_STOPPED, choice, -1)
     stats = dict(decoder.stats)
     base = schedule_cycles(decoder.schedule, decoder.log2n, decoder.paths)
     outcomes = []
@@ -161,6 +186,11 @@ def decode_attempts(decoder, buffers, rnti_table, block=0, attempts=0, flip_step
         flip_list = [(int(step), int(gap)) for step, gap in
                      zip(result["flip_steps"][frame, :count], result["flip_gaps"][frame, :count])]
         attempt = int(attempts[frame])
+        leaf = int(stopped[frame])
+        if leaf == NOT_STOPPED:
+            cycles = attempt_cycles(base, attempt)
+        else:
+            cycles = stop_cycles(decoder.schedule, decoder.log2n, decoder.paths)[leaf]
         outcomes.append({"passed": passed[frame], "live": result["live"][frame],
                          "metric": result["metric"][frame], "choice": int(choice[frame]),
                          "rnti_index": rnti_index[frame], "rnti_value": rnti_value[frame],
@@ -170,7 +200,8 @@ def decode_attempts(decoder, buffers, rnti_table, block=0, attempts=0, flip_step
                          "trace": decoder.trace if frame == 0 else None, "block": block,
                          "attempt": attempt, "flip_step": int(steps[frame]),
                          "flip_list": flip_list, "fork_count": result["fork_count"],
-                         "cycles": attempt_cycles(base, attempt)})
+                         "cycles": cycles, "stopped": leaf,
+                         "accumulated": int(result["accumulated"][frame])})
     return outcomes
 
 
@@ -193,14 +224,15 @@ def decode_blocks(params, channel_llrs, paths, rnti_table, fast=False, tail=None
 
 
 def decode_frames(params, channels, paths, rnti_table, fast=False, tail=None, check=True,
-                  trace=False):
+                  trace=False, stop=None):
     """decode_blocks of several frames of one code, decoded side by side.
 
     Every frame is decoded as it would be alone, because the decoder keeps the
     frames of a batch apart. A trace covers the whole batch and is handed out
-    with the outcomes of the first frame only.
+    with the outcomes of the first frame only. stop is (P, THETA) of early
+    termination, for blind-search candidates only.
     """
-    decoder = block_decoder(construct(params), paths, fast, tail, check)
+    decoder = block_decoder(construct(params), paths, fast, tail, check, stop)
     frames = [[] for _ in channels]
     for block in range(params.blocks):
         buffers = np.stack([
@@ -215,7 +247,8 @@ def decode_frames(params, channels, paths, rnti_table, fast=False, tail=None, ch
 def retry_due(outcome, first, retries):
     """A failed block can take one more attempt."""
     attempt = outcome["attempt"]
-    return attempt < retries and attempt < len(first["flip_list"])
+    return (attempt < retries and attempt < len(first["flip_list"])
+            and outcome["stopped"] == NOT_STOPPED)
 
 
 def decode_retries(firsts, retries, rnti_table, paths, fast=False, tail=None, check=True,
@@ -303,6 +336,8 @@ def job_precheck(job, supported_tail=True, supported_segmentation=True, supporte
         return None
     if job.retries and (job.ring != RING_DECODE or job.retries > RETRIES_MAX):
         return ST_PARAM_ERR
+    if job.early_term:
+        return ST_PARAM_ERR
     params = code_params(job.link, job.a, job.e)
     if not params.valid:
         return ST_PARAM_ERR
@@ -348,9 +383,13 @@ def decode_job(job, registers, paths, fast=False, supported_tail=True,
     return job_result(job, params, outcomes, attempts)
 
 
-def decode_jobs(jobs, registers, paths, fast=False, check=True):
+def decode_jobs(jobs, registers, paths, fast=False, check=True, stop=None):
     """decode_job of every job, with the jobs of one code, tail entry and RNTI table decoded
-    side by side."""
+    side by side.
+
+    stop is (P, THETA) of early termination, which the candidates of a blind search take from
+    their descriptor, and None for decode jobs.
+    """
     results = [None] * len(jobs)
     groups = {}
     for number, job in enumerate(jobs):
@@ -364,7 +403,7 @@ def decode_jobs(jobs, registers, paths, fast=False, check=True):
         groups.setdefault(key, (params, tail, table, []))[3].append((number, channel))
     for params, tail, table, members in groups.values():
         frames = decode_frames(params, [channel for _, channel in members], paths, table,
-                               fast=fast, tail=tail, check=check)
+                               fast=fast, tail=tail, check=check, stop=stop)
         finals = decode_retries(frames, [jobs[number].retries for number, _ in members], table,
                                 paths, fast=fast, tail=tail, check=check)
         for (number, _), (outcomes, attempts) in zip(members, finals):
@@ -378,6 +417,8 @@ def job_result(job, params, outcomes, attempts):
     cycles = min(sum(outcome["cycles"] for outcome in attempts), CYCLES_MAX)
     attempt = max(outcome["attempt"] for outcome in outcomes)
     retries_run = sum(outcome["attempt"] > 0 for outcome in attempts)
+    if any(outcome["stopped"] != NOT_STOPPED for outcome in outcomes):
+        return Result(status=ST_EARLY_TERM, blocks=outcomes, cycles=cycles, attempts=attempts)
     if any(outcome["choice"] < 0 for outcome in outcomes):
         return Result(status=ST_CRC_FAIL, blocks=outcomes, attempt=attempt, cycles=cycles,
                       retries_run=retries_run, attempts=attempts)
@@ -410,15 +451,20 @@ def encode_job(job):
     return Result(status=ST_OK, payload=codeword.astype(np.uint8))
 
 
-def blind_search(job, registers, paths, fast=False, check=True):
+def blind_search(job, registers, paths, fast=False, check=True, supported_tail=True):
     """Descriptor result of a blind search with one entry per candidate.
 
     A table_read fault names the first entry read with an error. That entry
-    and every later one get TABLE_ERR.
+    and every later one get TABLE_ERR. With ET_EN the candidates take P and THETA
+    of entry TAIL_IDX, with or without TAIL_EN and in every build.
     """
-    status = job_precheck(job)
+    status = job_precheck(job, supported_tail)
     if status is not None:
         return Result(status=status)
+    stop = None
+    if job.early_term:
+        entry = registers.tail[job.tail_idx]
+        stop = (entry.position, entry.threshold)
     table_fault = job.fault("table_read")
     first_bad = int(table_fault[0]) if table_fault is not None else len(job.candidates)
     entries = []
@@ -437,14 +483,15 @@ def blind_search(job, registers, paths, fast=False, check=True):
         decodes[index] = Job(link=LINK_DL, a=candidate.a, e=candidate.e, rnti_mask=job.rnti_mask,
                              scale_ovr=job.scale_ovr, factor=job.factor, shift=job.shift,
                              tail_en=job.tail_en, tail_idx=job.tail_idx, llrs=candidate.llrs)
-    decoded = decode_jobs(list(decodes.values()), registers, paths, fast=fast, check=check)
+    decoded = decode_jobs(list(decodes.values()), registers, paths, fast=fast, check=check,
+                          stop=stop)
     for index, result in zip(decodes, decoded):
         entries[index] = result
 
     passed = sum(entry.status == ST_OK for entry in entries)
     cycles = min(sum(entry.cycles for entry in entries), CYCLES_MAX)
     status = ST_OK
-    if any(entry.status not in (ST_OK, ST_CRC_FAIL) for entry in entries):
+    if any(entry.status not in (ST_OK, ST_CRC_FAIL, ST_EARLY_TERM) for entry in entries):
         status = ST_CAND_ERR
     if job.has_fault("result_write"):
         status = ST_WRITE_ERR

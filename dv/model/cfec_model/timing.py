@@ -81,11 +81,12 @@ def leaf_phases(leaf, paths, timing=RTL):
     return []
 
 
-def decode_timing(schedule, log2n, paths=8, timing=RTL):
+def decode_timing(schedule, log2n, paths=8, timing=RTL, updates_at=None):
     """Cycle-by-cycle replay of the decoder sequencer over a leaf schedule.
 
     Returns the decode cycles (first step to the update of the last leaf) and the cycles per
-    category. Leaves above 64 bits are tail nodes read from their own stage vector.
+    category. Leaves above 64 bits are tail nodes read from their own stage vector. A list
+    given as updates_at receives the decode cycles up to the update of every leaf, in order.
     """
     leaves = list(schedule)
     code_length = 1 << log2n
@@ -205,6 +206,8 @@ def decode_timing(schedule, log2n, paths=8, timing=RTL):
         if first_issue or counting:
             cycles += 1
             counts[label] += 1
+        if upd_valid and updates_at is not None:
+            updates_at.append(cycles)
         if last_seen:
             break
 
@@ -237,6 +240,16 @@ def decode_timing(schedule, log2n, paths=8, timing=RTL):
             raise RuntimeError("sequencer replay does not end")
 
     return cycles, counts
+
+
+def leaf_update_cycles(schedule, log2n, paths=8, timing=RTL):
+    """Decode cycles of a block stopped at the update of each leaf of its schedule."""
+    updates_at = []
+    cycles = decode_timing(schedule, log2n, paths, timing, updates_at)[0]
+    if len(updates_at) != len(schedule) or updates_at[-1] != cycles:
+        raise RuntimeError("sequencer replay gives %d updates for %d leaves"
+                           % (len(updates_at), len(schedule)))
+    return updates_at
 
 
 def attempt_cycles(cycles, attempt):
