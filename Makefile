@@ -12,7 +12,7 @@ CASE_DIR    := build/cases
 CASE_L      := 8
 PYTHON      ?= python3
 
-.PHONY: all lint test elab model cases mutants coverage formal budget fer fer-rtl tailsearch tailcap crosscheck synth synth-units synth-hierarchical gls pnr eqcheck eqcheck-units eqcheck-top eqcheck-top-routed clean
+.PHONY: all lint test elab model cases mutants coverage formal budget fer fer-rtl tailsearch tailcap etsearch crosscheck synth synth-units synth-hierarchical gls pnr eqcheck eqcheck-units eqcheck-top eqcheck-top-routed clean
 
 all: lint test elab
 
@@ -72,6 +72,10 @@ tailcap:
 	  --seed 3 --workers 4 --out build/tailcap
 	$(PYTHON) dv/model/tailsearch.py --check --built --tail-timing d-lite --frames 60000 --seed 11 \
 	  --workers 4 --out build/tailcap/fresh
+
+etsearch:
+	$(PYTHON) dv/model/etsearch.py --frames 30000 --noise-frames 10000 --confirm-frames 60000 --seed 7 \
+	  --confirm-seed 3 --workers 4 --out build/etsearch
 
 # CROSS-CHECK WITH SIONNA, outside CI
 CROSSCHECK_VENV := build/crosscheck-venv

@@ -235,6 +235,9 @@ Command                                         Result
 ``python3 dv/model/tailsearch.py --crossing``   loss at the FER 1e-2 crossing of the
                                                 configured entries, stepped back where
                                                 above 0.1 dB
+``python3 dv/model/etsearch.py``                P and THETA of early termination per
+                                                downlink code of the set, confirmed on
+                                                frames of their own
 =============================================== ==========================================
 
 ``budget.py --cap C`` prices the tail tables with S leaves capped at C fork
@@ -663,3 +666,53 @@ The cap itself costs almost no frames. At the T and S of the pre-cap table,
 the frame errors with tail mode change by at most two in 40,000 between
 C = 0 and C = 1 on each code, so the losses above come from the tail leaves
 and not from the cap.
+
+Early-termination entries
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``etsearch.py`` (``make etsearch``) finds P and THETA for the downlink codes
+of the configured set, as ``tailsearch.py`` finds T and S. It decodes
+without tail mode unless ``--tail`` is given, which applies each code's
+configured tail entry.
+
+* The operating point is the Es/N0 on a 0.05 dB grid where the FER without
+  early termination crosses 1e-2, found as for the tail entries.
+* Real frames are the DCI frames of ``make fer``. Noise-only frames carry the
+  noise of the real frames at the operating point, with no codeword under it,
+  and the same LLR scaling (``round(4 llr)``, saturated to 6 bits).
+* Every frame is decoded once with the check off, keeping the accumulator
+  after every leaf. Because the accumulator never falls, the stop of any P
+  and THETA is the first list leaf that starts at P or later and ends with
+  the accumulator above THETA, so no frame is decoded again. ``test_early_term.py`` checks these
+  stops and their cycles against the decoder and the job model.
+* A state loses the real frames that it stops and that decode correctly
+  without it (b), and it saves no frame that was lost, so c of the paired
+  test is 0. It passes when the bound of the tail-entry search,
+  ``(b + 1.645 sqrt(b - b^2 / n)) / n``, is at most the allowed excess,
+  FER(Es/N0 - 0.1 dB) - FER(Es/N0) without early termination.
+* For every P that starts a list leaf, a bisection finds the lowest THETA
+  that passes, because a higher THETA stops a subset of the frames. The states
+  that save cycles are ranked by the mean decode cycles of the noise-only
+  frames, fewest first and the larger P first on a tie.
+* The confirmation checks the states in that order on frames of another seed
+  and keeps the first that passes, or leaves the code off.
+* The report gives the mean cycles per candidate of a blind search of 44
+  candidates with ``--real`` real DCIs (1 by default), with and without early
+  termination, each with the 7 cycles of the decoder's start and end. It
+  assumes that the next candidate is loaded and built by the time a stopped
+  one ends.
+
+The search has not been run in full, so the specification and
+``code_set.py`` keep P and THETA at 0 for every code. Only a small run was
+made, to check that the script runs end to end (1,000 real and 500
+noise-only frames per set, 1,000 frames per point of the operating-point
+finder, one worker, 27 s of CPU). Its figures are too few to set a table. The
+full run of ``make etsearch`` decodes about 215,000 frames per code. At the
+measured 0.6 ms (DL 40/108) to 1.2 ms (DL 60/864) of CPU per frame, it should
+take about 12 minutes of CPU for the four codes, or 3 to 4 minutes on its four
+workers.
+
+The paired test judges the loss at the operating point only, which was
+optimistic for some tail entries (see Crossing loss). The entries that a full
+search keeps therefore need their crossing loss measured as well before they
+go into the specification.

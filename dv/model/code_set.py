@@ -16,4 +16,8 @@ TAIL_TABLE = {
     (LINK_UL, 200, 1024): (48, (), 1),
 }
 
+# P and THETA of each code's early termination, as in the interface specification. THETA of 0
+# leaves it off, and every entry stays there until etsearch.py has been run in full.
+EARLY_TERM_TABLE = {code: (0, 0) for code in TAIL_TABLE}
+
 CODE_SET = list(TAIL_TABLE)

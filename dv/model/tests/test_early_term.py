@@ -1,8 +1,10 @@
 from dataclasses import replace
+from types import SimpleNamespace
 
 import numpy as np
 import pytest
 
+import etsearch
 import fer
 from cfec_model.code import LINK_DL, code_params, construct
 from cfec_model.decoder import ACCUMULATED_MAX, NOT_STOPPED, FixedDecoder, path_leaves
@@ -368,3 +370,44 @@ def test_descriptor_status_with_stopped_candidates():
     assert [entry.status for entry in result.entries][-1] == ST_PARAM_ERR
     retried = blind(DCI, real, early_term=1, tail_idx=1, retries=1)
     assert blind_search(retried, table, PATHS, fast=True).status == ST_PARAM_ERR
+
+
+# SEARCH
+
+def test_search_reads_the_stops_of_the_decoder():
+    # the search takes every stop from one decode per frame, which must agree with the
+    # decoder and the job model stopping on their own
+    options = SimpleNamespace(tail=False)
+    code = etsearch.Code(DCI, options)
+    params, construction, _, real, noise = frame_set(DCI, 4, DCI_POINT, 43)
+    raws = np.concatenate([real, noise])
+    _, plain = decode(construction, buffers(params, raws), keep=True)
+    thresholds = sorted(set(int(value) for value in plain["accumulated"]))
+    for position in (0, code.positions()[len(code.positions()) // 2]):
+        for threshold in (0, 1, thresholds[2], thresholds[-1]):
+            stops = code.stops(plain["accumulated_by_leaf"], position, threshold)
+            _, result = decode(construction, buffers(params, raws), stop=(position, threshold))
+            assert np.array_equal(stops, result["stopped"])
+            table = registers(e7=TailEntry(position=position, threshold=threshold))
+            search = blind_search(blind(DCI, raws, early_term=1, tail_idx=7), table, PATHS,
+                                  fast=True)
+            assert [entry.cycles for entry in search.entries] == list(code.frame_cycles(stops))
+
+
+def test_search_finds_the_lowest_passing_threshold():
+    code = etsearch.Code(SHORT_DCI, SimpleNamespace(tail=False))
+    rng = np.random.default_rng(44)
+    leaves = len(code.schedule)
+    real = np.cumsum(rng.integers(0, 6, (400, leaves)), axis=1)
+    noise = np.cumsum(rng.integers(0, 9, (100, leaves)), axis=1)
+    frame_set = SimpleNamespace(real=real, noise=noise, errors=rng.random(400) < 0.02,
+                                frames=400, allowed=0.01)
+    for position in code.positions():
+        found = etsearch.lowest_threshold(code, frame_set, position)
+        passing = [threshold for threshold in range(1, int(real.max()) + 1)
+                   if etsearch.judge(code, frame_set, position, threshold)["passed"]]
+        assert found == passing[0]
+        assert all(threshold in passing for threshold in range(found, int(real.max()) + 1))
+    states = etsearch.search(code, frame_set)
+    assert [state["noise_cycles"] for state in states] == sorted(
+        state["noise_cycles"] for state in states)
