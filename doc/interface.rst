@@ -915,6 +915,11 @@ applies only to the candidates of a blind-search descriptor with ET_EN set. A
 decode job is never stopped by it, and bit 11 of word 1 stays reserved in
 decode and encode descriptors.
 
+Early termination is specified and modelled, but not yet built in the RTL.
+Until it is, ``CAP.EARLY_TERM`` reads 0, TAIL_ET and STAT_EARLY_TERM answer
+as unmapped offsets, and ET_EN is a reserved bit of the blind-search
+descriptor, so a descriptor that sets it completes with PARAM_ERR.
+
 Every decode of a code block keeps a 16-bit accumulator, which is 0 when the
 decode starts. The normalization after each step (see List decoding) adds
 the value it subtracts, the smallest metric over the live paths, to the
@@ -953,10 +958,11 @@ candidates of every A and E, so software that searches candidates of several
 codes with early termination splits them into one descriptor per code, as for
 tail mode. The P and THETA of a downlink code of the configured set are the
 pair that saves the most decode cycles on noise-only candidates while the
-real DCIs that it stops cost at most 0.1 dB at FER 1e-2. The search for these
-pairs has not been run in full, so every row of the set holds P and THETA at
-0, which leaves early termination off. The uplink rows keep 0, because
-blind-search candidates are downlink DCIs.
+real DCIs that it stops cost at most 0.1 dB at FER 1e-2 (``make
+etsearch``). The search found such a pair for DL 40/216 only, which saves
+0.2 of 356 cycles a candidate, and its loss at the crossing has not been
+measured, so every row of the set holds THETA at 0, which leaves early
+termination off. The uplink rows keep 0, because blind-search candidates are downlink DCIs.
 
 Measurement
 -----------

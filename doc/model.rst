@@ -702,15 +702,32 @@ configured tail entry.
   assumes that the next candidate is loaded and built by the time a stopped
   one ends.
 
-The search has not been run in full, so the specification and
-``code_set.py`` keep P and THETA at 0 for every code. Only a small run was
-made, to check that the script runs end to end (1,000 real and 500
-noise-only frames per set, 1,000 frames per point of the operating-point
-finder, one worker, 27 s of CPU). Its figures are too few to set a table. The
-full run of ``make etsearch`` decodes about 215,000 frames per code. At the
-measured 0.6 ms (DL 40/108) to 1.2 ms (DL 60/864) of CPU per frame, it should
-take about 12 minutes of CPU for the four codes, or 3 to 4 minutes on its four
-workers.
+The full search (``make etsearch``, 30,000 real and 10,000 noise-only
+frames per code on seed 7, confirmed on 60,000 real frames of seed 3, tail
+mode off) took about 15 minutes on two workers of a loaded machine. Only
+DL 40/216 kept a state, P = 212 and THETA = 236, which stops 0.2% of the
+noise-only candidates. DL 40/108 found no state that saves cycles, and
+DL 40/432 and DL 60/864 stepped back through every state (29 and 36) without
+one passing the confirmation. At the Es/N0 of FER 1e-2 the noise-only
+candidates gather about as much metric as the real ones (for DL 40/432 at
+-7.25 dB, a median of 351 for real and 411 for noise-only frames in a probe
+of 400), so a threshold that spares the real DCIs stops almost no noise.
+
+Mean cycles per candidate of a blind search of 44 candidates with one real
+DCI, each with the 7 cycles of start and end:
+
+========== ======== ===== ===== ============= ============= =======
+Code       Es/N0    P     THETA Without       With          Saving
+========== ======== ===== ===== ============= ============= =======
+DL 40/108  0.05 dB  0     0     294.0         294.0         0.0%
+DL 40/216  -3.90 dB 212   236   356.0         355.8         0.0%
+DL 40/432  -7.20 dB 0     0     452.0         452.0         0.0%
+DL 60/864  -9.05 dB 0     0     558.0         558.0         0.0%
+========== ======== ===== ===== ============= ============= =======
+
+The specification and ``code_set.py`` keep THETA at 0 for every code,
+because the one state kept saves next to nothing and its crossing loss has
+not been measured.
 
 The paired test judges the loss at the operating point only, which was
 optimistic for some tail entries (see Crossing loss). The entries that a full
