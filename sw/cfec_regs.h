@@ -91,7 +91,7 @@
 #define CFEC_CAP_SEGMENTATION   (1u << 4)
 #define CFEC_CAP_FAST_NODES     (1u << 5)
 #define CFEC_CAP_RETRY          (1u << 6)
-#define CFEC_CAP_EARLY_TERM     (1u << 7)
+#define CFEC_CAP_EARLY_TERM     (1u << 7)       /* reads 0 until early termination is built */
 #define CFEC_CAP_L_SHIFT        8
 #define CFEC_CAP_L_MASK         0x00000F00u
 #define CFEC_CAP_LOG2_N_SHIFT   12
