@@ -343,10 +343,15 @@ that this showed, each confirmed in simulation before the fix.
        threshold kept in the tail entry would stop every blind candidate at
        its first penalty.
      - high
-     - Belongs to early termination, which is not built. The retry logic
-       keeps no field in the tail entry.
+     - The retry logic keeps no field in the tail entry. Early termination
+       keeps P and THETA outside the tail-mode blocks, THETA = 0 turns it
+       off, and it has a capability bit of its own (specified and modelled,
+       RTL not built).
      - ``top_retry_no_tail`` and ``top_retry_no_tail_attempts`` (retries in
-       the build without tail mode).
+       the build without tail mode). For early termination the model tests
+       of ``dv/model/tests/test_early_term.py`` (the model without tail mode
+       and an unwritten entry, every real DCI found); the top-level test
+       waits for the RTL.
    * - B3
      - A block stopped in its first attempt by another block's retry keeps the
        gaps it entered, so its restart enters them again and two list entries
