@@ -1793,9 +1793,14 @@ weaknesses found by review or probe.
        the RTL with retries, so the README's release line and the ID register
        stay at 1.0.
    * - Later hardware features
-     - Not built: early termination of hopeless blind candidates by a metric
-       threshold, PBCH soft combining across bursts, a second decode pipeline
-       with two candidates in flight, and a run-time list size of 16.
+     - Early termination of hopeless blind candidates by a metric threshold
+       is specified (interface specification) and modelled, with its search
+       of P and THETA (``make etsearch``), but not built in the RTL, so it has
+       no top-level test yet. The search kept a state for DL 40/216 only,
+       which saves 0.2 of 356 cycles a candidate, and its crossing loss has
+       not been measured, so every code keeps THETA at 0. Not built: PBCH
+       soft combining across bursts, a second decode pipeline with two
+       candidates in flight, and a run-time list size of 16.
    * - False alarms with retries
      - In the model (``make fer``) RETRIES = 8 raises the CRC11 false-alarm
        rate of the UCI on noise-only input from 3.9e-3 to 3.4e-2, against a

@@ -103,8 +103,11 @@ item with its reason and best figure. In short:
   release line and the ID register stay at 1.0.
 - Retries raise the UCI false-alarm rate tenfold at RETRIES = 8 (model), and
   the DCI count at RETRIES = 8 is above the rate predicted from its paths.
-- Later features not built: early termination of blind candidates, PBCH
-  soft combining, a second decode pipeline and a run-time list size of 16.
+- Early termination of blind candidates is specified and modelled but not
+  built in the RTL. Its search (`make etsearch`) finds next to no saving
+  within the 0.1 dB bound at FER 1e-2, so every code keeps it off.
+- Later features not built: PBCH soft combining, a second decode pipeline
+  and a run-time list size of 16.
 - Independent check of puncturing, shortening, channel interleaving and PC
   bits: partly open, sionna has no PC bits and no segmentation.
 - Blind descriptor word 3 and the odd trailing codeword bit are not specified.
@@ -193,7 +196,7 @@ count of passed and failed checks. Its wall and CPU time are given in
 | `make eqcheck-top-routed` | the routed netlist of a layout of that netlist (`make pnr PNR_BUILDS=default_L8_hierarchical`) against the netlist it started from (outside CI, not yet run) |
 | `make fer-rtl` | frame-error rate of the RTL in Verilator (outside CI) |
 | `make gls` | top-level tests on the synthesized netlist (or `GLS_NETLIST`), compared with their RTL runs (outside CI) |
-| `make budget`, `make fer`, `make tailsearch` | the model's figures (outside CI) |
+| `make budget`, `make fer`, `make tailsearch`, `make etsearch` | the model's figures (outside CI) |
 | `make crosscheck` | the model's encoder and rate recovery against sionna, and both frame-error rates, in a virtual environment of its own (outside CI) |
 
 py3gpp cross-checks the model's CRC attach, input interleaving, polar
