@@ -6,6 +6,7 @@ from .code import LINK_DL, code_params, construct
 from .decision import STATUS_CRC_FAIL, STATUS_OK, check_paths, select_path
 from .decoder import NO_FLIP, NOT_STOPPED, FixedDecoder
 from .encoder import encode
+from . import pbch
 from .ratematch import recover, scale_llrs
 from .timing import attempt_cycles, decode_timing, leaf_update_cycles
 
@@ -27,6 +28,9 @@ RING_DECODE = 0
 RING_BLIND = 1
 RING_ENCODE = 2
 
+KIND_DCI = 0                  # blind descriptor word 1 [31:30]
+KIND_PBCH = 1
+
 CANDIDATES_MAX = 64
 RETRIES_MAX = 8
 CYCLES_MAX = 65535
@@ -34,6 +38,17 @@ CYCLES_MAX = 65535
 # Descriptor and table-entry faults that make a field out of range
 DESCRIPTOR_FIELD_FAULTS = ("in_misalign", "in_high", "out_misalign", "out_high", "reserved")
 ENTRY_FIELD_FAULTS = ("entry_reserved", "llr_misalign", "llr_high")
+
+
+@dataclass
+class Burst:
+    """One entry of a PBCH burst table."""
+    llrs: np.ndarray = None       # 864 raw LLRs
+    offset: int = 0               # half frames after the first burst
+    faults: list = field(default_factory=list)
+
+    def has_fault(self, kind):
+        return any(entry[0] == kind for entry in self.faults)
 
 
 @dataclass
@@ -83,6 +98,11 @@ class Job:
     sent_rnti: int = None         # decode: RNTI of the codeword the LLRs were made from
     retries: int = 0              # word 1 [15:12]; decode: RETRIES, other rings: reserved
     early_term: int = 0           # word 1 [11]; blind: ET_EN, other rings: reserved
+    kind: int = KIND_DCI          # blind: word 1 [31:30]
+    bursts: list = field(default_factory=list)    # PBCH: burst table
+    cell_id: int = 0              # PBCH: word 1 [25:16]
+    l_max: int = 1                # PBCH: word 1 [27:26], 0: 4, 1: 8, 2: 64
+    hypotheses: int = 0xFFFF      # PBCH: word 3 [15:0], bit t enables t0 = t
 
     def fault(self, kind):
         """Arguments of the first fault of this kind, or None."""
@@ -111,6 +131,10 @@ class Result:
     cycles: int = 0               # CYCLES, saturated
     retries_run: int = 0          # retry decodes of the job, each one STAT_RETRIES count
     attempts: list = field(default_factory=list)    # block outcomes of every attempt, as run
+    t0: int = 0                   # PBCH: half frame of the first burst
+    combined: int = 0             # PBCH: bursts combined in the passing group
+    groups: int = 0               # PBCH: groups decoded, the one reported included
+    group_trail: list = field(default_factory=list)  # PBCH: outcome of every group, in order
 
     @property
     def retry_ok(self):
@@ -322,12 +346,41 @@ def blind_count(job):
     return len(job.candidates) if override is None else int(override[0])
 
 
-def job_precheck(job, supported_tail=True, supported_segmentation=True, supported_encoder=True):
-    """Status of a descriptor that never decodes or encodes, or None."""
+def pbch_count(job):
+    """Burst count written in word 1 of a PBCH descriptor."""
+    override = job.fault("count")
+    return len(job.bursts) if override is None else int(override[0])
+
+
+def pbch_precheck(job):
+    """PARAM_ERR for a PBCH descriptor out of range, or None. Address and reserved faults are
+    checked by the caller."""
+    if job.retries or job.early_term or job.tail_en or job.src_stream:
+        return ST_PARAM_ERR
+    if not 1 <= pbch_count(job) <= pbch.BURSTS_MAX:
+        return ST_PARAM_ERR
+    if not 0 <= job.cell_id <= pbch.CELL_ID_MAX or not 0 <= job.l_max < len(pbch.L_MAX_VALUES):
+        return ST_PARAM_ERR
+    if not job.hypotheses & 0xFFFF:
+        return ST_PARAM_ERR
+    return None
+
+
+def job_precheck(job, supported_tail=True, supported_segmentation=True, supported_encoder=True,
+                 supported_pbch=True):
+    """Status of a descriptor that never decodes or encodes, or None.
+
+    With supported_pbch off the KIND field is reserved, as in the RTL today, so a PBCH
+    descriptor is a PARAM_ERR.
+    """
     stream = job.ring == RING_DECODE and job.src_stream
     for kind in DESCRIPTOR_FIELD_FAULTS:
         if job.has_fault(kind) and not (stream and kind.startswith("in_")):
             return ST_PARAM_ERR
+    if job.ring == RING_BLIND and job.kind != KIND_DCI:
+        if job.kind != KIND_PBCH or not supported_pbch:
+            return ST_PARAM_ERR
+        return pbch_precheck(job)
     if job.ring == RING_BLIND:
         if job.retries or not 1 <= blind_count(job) <= CANDIDATES_MAX:
             return ST_PARAM_ERR
@@ -451,13 +504,18 @@ def encode_job(job):
     return Result(status=ST_OK, payload=codeword.astype(np.uint8))
 
 
-def blind_search(job, registers, paths, fast=False, check=True, supported_tail=True):
+def blind_search(job, registers, paths, fast=False, check=True, supported_tail=True,
+                 supported_pbch=True):
     """Descriptor result of a blind search with one entry per candidate.
 
     A table_read fault names the first entry read with an error. That entry
     and every later one get TABLE_ERR. With ET_EN the candidates take P and THETA
-    of entry TAIL_IDX, with or without TAIL_EN and in every build.
+    of entry TAIL_IDX, with or without TAIL_EN and in every build. A descriptor of the PBCH
+    kind goes to pbch_search.
     """
+    if job.kind != KIND_DCI:
+        return pbch_search(job, registers, paths, fast=fast, check=check,
+                           supported_pbch=supported_pbch)
     status = job_precheck(job, supported_tail)
     if status is not None:
         return Result(status=status)
@@ -498,7 +556,85 @@ def blind_search(job, registers, paths, fast=False, check=True, supported_tail=T
     return Result(status=status, entries=entries, cand_pass=passed, cycles=cycles)
 
 
-__all__ = ["Job", "Registers", "Result", "TailEntry", "blind_search", "decode_job", "encode_job",
+def pbch_entry_error(job):
+    """PARAM_ERR for a burst table out of range, or None."""
+    previous = -1
+    for burst in job.bursts:
+        if any(burst.has_fault(kind) for kind in ENTRY_FIELD_FAULTS):
+            return ST_PARAM_ERR
+        if burst.offset <= previous or burst.offset >= pbch.HALF_FRAMES:
+            return ST_PARAM_ERR
+        if previous < 0 and burst.offset != 0:
+            return ST_PARAM_ERR
+        previous = burst.offset
+    return None
+
+
+def pbch_search(job, registers, paths, fast=True, check=True, supported_pbch=True,
+                zero_rule=True):
+    """Completion of a PBCH descriptor.
+
+    The groups are decoded in the order of their lowest t0 and the first outcome in that
+    order is reported. A table_read fault fails the table read, which every group needs. An
+    llr_read fault names the group, counted from 0 in group order, whose load fails. Only the
+    groups up to the one reported are decoded, because later ones cannot change the result.
+    """
+    status = job_precheck(job, supported_pbch=supported_pbch)
+    if status is not None:
+        return Result(status=status)
+    if job.has_fault("table_read"):
+        return Result(status=ST_TABLE_ERR)
+    status = pbch_entry_error(job)
+    if status is not None:
+        return Result(status=status)
+
+    if job.scale_ovr:
+        factor, shift = job.factor, job.shift
+    else:
+        factor, shift = registers.scale_factor, registers.scale_shift
+    l_max = pbch.L_MAX_VALUES[job.l_max]
+    offsets = [burst.offset for burst in job.bursts]
+    raw = np.stack([np.asarray(burst.llrs, dtype=np.int64) for burst in job.bursts])
+    groups = pbch.group_hypotheses(job.hypotheses, offsets, job.cell_id, l_max)
+    failing = job.fault("llr_read")
+    failing = int(failing[0]) if failing is not None else len(groups)
+
+    decoder = block_decoder(pbch.pbch_construction(), paths, fast=fast, check=check)
+    per_group = schedule_cycles(decoder.schedule, decoder.log2n, decoder.paths)
+    trail = []
+    result = None
+    for index, group in enumerate(groups):
+        if index == failing:
+            trail.append(ST_LLR_READ_ERR)
+            result = Result(status=ST_LLR_READ_ERR)
+            break
+        channel, _ = pbch.combine(raw[:group.bursts], group.masks, factor, shift)
+        decoded = decoder.decode(channel[None, :])
+        choice, t0, payload = pbch.decide(decoded, pbch.member_flags(group.members),
+                                          job.cell_id, l_max, zero_rule)
+        if choice[0] < 0:
+            trail.append(ST_CRC_FAIL)
+            continue
+        trail.append(ST_OK)
+        slot = int(choice[0])
+        result = Result(status=ST_OK, path=slot, metric=int(decoded["metric"][0, slot]),
+                        payload=payload[0].astype(np.uint8), t0=int(t0[0]),
+                        combined=group.bursts)
+        break
+    if result is None:
+        result = Result(status=ST_CRC_FAIL)
+    decoded_groups = sum(outcome != ST_LLR_READ_ERR for outcome in trail)
+    result.groups = decoded_groups
+    result.group_trail = trail
+    result.cycles = min(decoded_groups * per_group, CYCLES_MAX)
+    if result.status == ST_OK and job.has_fault("result_write"):
+        result = Result(status=ST_WRITE_ERR, cycles=result.cycles, groups=decoded_groups,
+                        group_trail=trail)
+    return result
+
+
+__all__ = ["Burst", "Job", "Registers", "Result", "TailEntry", "blind_search", "decode_job",
+           "encode_job", "pbch_search",
            "decode_attempts", "decode_block", "decode_blocks", "decode_frames", "decode_jobs",
            "decode_retries", "decode_with_retries", "job_precheck", "candidate_precheck",
            "STATUS_OK", "STATUS_CRC_FAIL"]
