@@ -12,7 +12,7 @@ CASE_DIR    := build/cases
 CASE_L      := 8
 PYTHON      ?= python3
 
-.PHONY: all lint test elab model cases mutants coverage formal budget fer fer-rtl tailsearch tailcap etsearch crosscheck synth synth-units synth-hierarchical gls pnr eqcheck eqcheck-units eqcheck-top eqcheck-top-routed clean
+.PHONY: all lint test elab model cases mutants coverage formal budget fer fer-pbch fer-rtl tailsearch tailcap etsearch crosscheck synth synth-units synth-hierarchical gls pnr eqcheck eqcheck-units eqcheck-top eqcheck-top-routed clean
 
 all: lint test elab
 
@@ -62,6 +62,13 @@ fer: $(TAIL_TRAIL)
 	$(PYTHON) dv/model/tailsearch.py --check --built --frames 60000 --seed 3 --workers 4 $(TAIL_CHECK)
 	$(PYTHON) dv/model/tailsearch.py --crossing --trail $(TAIL_TRAIL) --tail-timing d-lite \
 	  --frames 20000 --seeds 1 2 --workers 4 --out build/tailcap/crossing
+	$(FER_PBCH)
+
+# PBCH combining against floating-point combining, and noise-only false alarms
+FER_PBCH = $(PYTHON) dv/model/fer_pbch.py --frames 4000 --seed 1 --noise-frames 5000 --workers 3
+
+fer-pbch:
+	$(FER_PBCH)
 
 tailsearch:
 	$(PYTHON) dv/model/tailsearch.py --frames 30000 --seed 7 --workers 4
