@@ -197,7 +197,10 @@ Blind-search descriptor (blind ring)
 
 Word 0 has the layout of the decode descriptor, but SRC_STREAM, STREAM_TAG
 and LINK are ignored (every candidate is a downlink DCI read from memory).
-Word 1 bits [6:0] give the number of candidates (1 to 64). Word 2 is as for
+Word 1 bits [6:0] give the number of candidates (1 to 64), and bits [31:30]
+give KIND, which is 0 for a search of DCI candidates as described here and 1
+for a PBCH descriptor (see PBCH descriptor). A KIND of 2 or 3 is a parameter
+error. Word 2 is as for
 decode. Words 4-5 give the candidate table address and words 6-7 the result
 buffer address, both 16-byte aligned.
 
@@ -227,8 +230,8 @@ completion record counts the entries with ``OK``.
 
 Word 1 bit 11 (ET_EN) turns on early termination of the descriptor's
 candidates with the P and THETA of tail-table entry TAIL_IDX, whether TAIL_EN
-is set or not (see Early termination). The other bits of word 1 from bit 7 up
-are reserved, RETRIES among them, because blind candidates are never retried.
+is set or not (see Early termination). The other bits of word 1 from bit 7 to
+bit 29 are reserved, RETRIES among them, because blind candidates are never retried.
 A count of 0 or above 64 is a parameter
 error, and so is an address bit above bit 39 or a misaligned table or result
 address. TAIL_EN applies the tail entry to every candidate, and makes the
@@ -258,6 +261,72 @@ decoder's own start and end, the same spacing as two decode jobs of the same
 code back to back: 452 cycles for the DCI (A = 40, E = 432) at L = 8. A
 candidate that takes longer than that is a failure of ``top_blind_throughput``
 (44 candidates).
+
+PBCH descriptor (blind ring)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A blind-ring descriptor with KIND 1 asks for the PBCH of up to eight bursts
+to be combined and decoded (see PBCH soft combining). It points at a burst
+table and a result record:
+
+===== ======= ============== ==========================================
+Word  Bits    Field          Meaning
+===== ======= ============== ==========================================
+0     15:0    TAG            returned in the completion record
+0     27      SCALE_OVR      1: use FACTOR and SHIFT of word 2
+1     6:0     COUNT          bursts in the table, 1 to 8
+1     25:16   CELL_ID        physical cell ID, 0 to 1,007
+1     27:26   LMAX           L_max of the cell, 0: 4, 1: 8, 2: 64
+1     31:30   KIND           1
+2     15:8    FACTOR         LLR scale factor, used if SCALE_OVR
+2     19:16   SHIFT          LLR scale shift, used if SCALE_OVR
+3     15:0    HYP_MASK       bit *t* enables the hypothesis t0 = *t*
+4-5   63:0    TABLE_ADDR     burst table, 16-byte aligned
+6-7   63:0    RESULT_ADDR    result record, 16-byte aligned
+===== ======= ============== ==========================================
+
+STREAM_TAG, LINK, TAIL_IDX and RNTI_MASK are ignored. SRC_STREAM (word 0
+bit 24), TAIL_EN (word 0 bit 26), ET_EN (word 1 bit 11) and RETRIES (word 1
+[15:12]) must be 0, and every other bit of words 1 to 3 is reserved. The
+descriptor is a parameter error when any of them is set, when COUNT is 0 or
+above 8, CELL_ID is above 1,007, LMAX is 3 or HYP_MASK is 0, or when an
+address has a bit above bit 39 set or is not 16-byte aligned. Because
+PARAM_ERR comes before UNSUPPORTED, TAIL_EN is a parameter error in the
+build without tail mode as well. A descriptor that fails with
+DESC_READ_ERR or PARAM_ERR reads no table and writes no result.
+
+A burst table entry is 16 bytes:
+
+===== ======= ============== ==========================================
+Word  Bits    Field          Meaning
+===== ======= ============== ==========================================
+0-1   63:0    LLR_ADDR       the burst's 864 LLRs, 16-byte aligned
+2     7:0     OFFSET         half frames from the first burst
+===== ======= ============== ==========================================
+
+The other bits of words 2 and 3 are reserved. The job completes with
+PARAM_ERR, decoding nothing, when the OFFSET of entry 0 is not 0, the
+offsets do not rise strictly, an OFFSET is above 15, an LLR_ADDR has a bit
+above bit 39 set or is not 16-byte aligned, or a reserved bit of an entry is
+set.
+
+The result record is 16 bytes and is written only when the job completes with
+OK:
+
+===== ======= ============== ==========================================
+Word  Bits    Field          Meaning
+===== ======= ============== ==========================================
+0     31:0    PAYLOAD        payload bits 0 to 31 (MIB and timing bits)
+1     3:0     T0             half frame of the first burst in its TTI
+1     11:8    BURSTS         bursts combined in the passing group
+1     14:12   PATH           selected path slot
+1     25:16   METRIC         metric of the selected path
+2     4:0     GROUPS         groups decoded, the passing one included
+===== ======= ============== ==========================================
+
+The rest of the record is written as 0. The completion record of a PBCH
+descriptor carries STATUS, PATH, METRIC and CYCLES as for a decode job, and
+its RNTI fields, CAND_PASS and ATTEMPT read 0.
 
 Encode descriptor (encode ring)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -318,7 +387,7 @@ Code   Name              Meaning
 0x07   TIMEOUT           no stream frame before the stream timeout
 0x08   UNSUPPORTED       the build lacks the feature
 0x09   MISSING_FRAME     a later job's frame arrived first
-0x0A   TABLE_ERR         the candidate-table read failed
+0x0A   TABLE_ERR         the candidate-table or burst-table read failed
 0x0B   CAND_ERR          blind search: an entry holds an error status
 0x0C   EARLY_TERM        blind search, result entries only: the candidate was stopped by its metric threshold
 ====== ================= =================================================
@@ -397,7 +466,7 @@ Offset    Name               Type  Reset        Fields
 Offsets 0x318 and 0x31C + 32 *i* are unmapped, so the tail table spans 0x300 to 0x4FF. ``SIZE`` values above 12 read back as 12.
 ``CAP`` holds [0] DECODER, [1] BLIND, [2] ENCODER, [3] TAIL,
 [4] SEGMENTATION, [5] FAST_NODES, [6] RETRY, [7] EARLY_TERM, [11:8] L, [15:12] log2 of the largest
-mother code (10), [19:16] log2 of the largest ring (12).
+mother code (10), [19:16] log2 of the largest ring (12), [20] PBCH.
 
 Rings
 ~~~~~
@@ -963,6 +1032,196 @@ etsearch``). The search found such a pair for DL 40/216 only, which saves
 0.2 of 356 cycles a candidate, and its loss at the crossing has not been
 measured, so every row of the set holds THETA at 0, which leaves early
 termination off. The uplink rows keep 0, because blind-search candidates are downlink DCIs.
+
+PBCH soft combining
+~~~~~~~~~~~~~~~~~~~
+
+The PBCH (TS 38.212 clause 7.1) carries one MIB for a whole 80 ms TTI, but
+the SFN's three LSBs, the half-frame bit and the payload scrambling change
+from burst to burst. Every step from the scrambled payload to the
+rate-matched bits is linear, so two bursts of one TTI differ by a known
+codeword once the position of the first burst in its TTI is known. A PBCH
+descriptor therefore combines its bursts under hypotheses t0, the half frame
+(0 to 15) of the first burst within its TTI, and decodes each sum as one
+PBCH codeword of the first burst. The LLRs arrive with the bit scrambling of
+TS 38.211 clause 7.3.3.1 removed, as for every other channel of the block.
+
+PBCH soft combining is specified and modelled, but not yet built in the RTL.
+Until it is, ``CAP.PBCH`` reads 0 and the RTL takes KIND as a reserved field
+of the blind-search descriptor, so a PBCH descriptor completes with PARAM_ERR
+and reads no table.
+
+Code and payload
+^^^^^^^^^^^^^^^^
+
+The PBCH code has A = 32, K = 56, E = 864 and N = 512, with input
+interleaving and repetition, and its CRC24C is computed from a zero register
+with no RNTI. The payload bits ``abar_0`` to ``abar_31`` (the a-bar of clause 7.1.1)
+are:
+
+========= =====================================================================
+Bits      Content
+========= =====================================================================
+0 to 23   the BCH transport block (the MIB with its leading choice bit)
+24 to 27  the SFN's 4th, 3rd, 2nd and 1st LSB
+28        the half-frame bit
+29 to 31  SSB index bits 6 to 4 for L_max 64, otherwise the MSB of k_SSB and two
+          reserved bits
+========= =====================================================================
+
+They are interleaved by the pattern G of clause 7.1.1 into ``a_0`` to
+``a_31`` and scrambled by clause 7.1.2 into ``a'``. The scrambling bits are
+the Gold sequence of TS 38.211 clause 5.2.1 with ``c_init`` = CELL_ID, taken
+from offset ``v M``, where M is 29 for L_max 4 and 8 and 26 for L_max 64 and
+``v = 2 a_G(7) + a_G(8)`` (the SFN's 3rd and 2nd LSB). The half-frame bit,
+the SFN's 3rd and 2nd LSB and, for L_max 64, the three SSB index bits are
+sent unscrambled. Half frame *t* of a TTI has ``SFN mod 8 = floor(t/2)``, so
+its four timing bits (3rd, 2nd and 1st LSB, half frame) are bits 3 to 0 of
+*t*, and its v is ``floor(t/4)``.
+
+Hypotheses and groups
+^^^^^^^^^^^^^^^^^^^^^
+
+Under hypothesis t0, burst *b* with OFFSET ``d_b`` lies at half frame
+``t0 + d_b``, and it is included when ``t0 + d_b`` is at most 15. Because the
+offsets rise, the included bursts are the first ``n(t0)`` of the table. The
+payload difference ``D_b(t0)`` of an included burst is the XOR of ``a'`` at
+half frames ``t0 + d_b`` and t0 for one MIB: the XOR of the two halves'
+timing bits at ``a_G(7)`` to ``a_G(10)``, and of their scrambling bits. Its
+mask is the 512-bit circular buffer of the 56 bits ``D_b(t0)`` followed by
+their CRC24C from a zero register, through input interleaving, the polar
+transform and sub-block interleaving. ``D_0`` is 0, so the first burst is
+never flipped.
+
+Enabled hypotheses with the same ``n(t0)`` and the same ``D_b(t0)`` for every
+included burst give the same combined LLRs, so they form one group, which is
+decoded once. Groups are decoded in the order of their lowest member. With
+every hypothesis enabled:
+
+=================== ===================== =====================================
+Bursts              OFFSET                Groups (bursts included)
+=================== ===================== =====================================
+one                 0                     0 to 15 (1)
+every 20 ms         0, 4, 8, 12           0 to 3 (4), 4 to 7 (3), 8 to 11 (2),
+                                          12 to 15 (1)
+every 10 ms         0, 2, ..., 14         {0, 1} (8), {2, 3} (7), ..., {14, 15}
+                                          (1)
+every half frame    0 to 7                each hypothesis alone, 0 to 8 with
+                                          8 bursts
+=================== ===================== =====================================
+
+Combining
+^^^^^^^^^
+
+LLR *k* (0 to 863) of an included burst is scaled and saturated to 6 bits as
+under LLR scaling, negated where bit ``k mod 512`` of the burst's mask is 1,
+and added to codeword position ``J(k mod 512)``, so the two copies of a
+repeated position and the included bursts all add into one sum. The sums are
+kept at 12 bits. At most 16 terms of magnitude 31 meet at one position, so a
+sum never saturates. After the last burst each position becomes the 6-bit
+channel LLR::
+
+    y = clamp(floor((S + r) / 2^s), -31, 31),   r = 2^(s-1) if s > 0 else 0
+
+where the combine shift s depends on the number of bursts the group
+includes:
+
+=================== =====
+Bursts included     s
+=================== =====
+1                   0
+2 to 4              1
+5 to 8              2
+=================== =====
+
+The shift brings the sum back to the scale of one burst when every burst is
+scaled ``2^s`` times finer than a lone burst would be, which lets software
+give each weak burst more resolution. With one burst the channel LLRs equal
+those of the saturating repetition of Rate recovery.
+
+Decision
+^^^^^^^^
+
+A group is decoded by the decoding rules above with the PBCH code, and every
+live path is checked. With ``c`` the 56 bits after the input interleaver is
+undone, ``a' = c[0..31]``, a path passes when:
+
+* the CRC24C of ``a'`` from a zero register equals ``c[32..55]``;
+* the 56 bits of ``c`` are not all 0, because the zero-start CRC passes the
+  all-zero word that all-zero LLRs decode to;
+* its timing ``t = 8 a_G(7) + 4 a_G(8) + 2 a_G(9) + a_G(10)`` is an enabled
+  member of the group, where ``a`` is ``a'`` descrambled with
+  ``v = 2 a'_G(7) + a'_G(8)``.
+
+The passing path of smallest metric is selected, ties to the lower slot, and
+its t is reported as T0. PAYLOAD holds the payload bits ``abar_i`` of that
+path, taken back from ``a`` through the pattern G, so its bits 24 to 28 are
+the timing bits of the first burst.
+
+Order of outcomes
+^^^^^^^^^^^^^^^^^
+
+The job reports the first group, in group order, that passes or meets an
+error. A group that fails its checks hands over to the next one, and the job
+completes with CRC_FAIL when every group has failed. Groups behind the
+reported one change nothing: a group already dispatched is decoded and
+discarded, and no later group is dispatched. The status, the result and
+CYCLES therefore never depend on memory latency.
+
+* The burst table is read in full before any group is formed, because every
+  group depends on every OFFSET it includes. An error on any entry of the
+  read completes the job with TABLE_ERR, and a table that reads cleanly is
+  then checked for PARAM_ERR. Neither decodes a group.
+* Each group reads the LLRs of its included bursts again. A read error in the
+  load of a group makes it an empty group with LLR_READ_ERR. It is reported
+  when the groups before it have failed, and it ends the job.
+* A result write error completes the job with WRITE_ERR.
+* CYCLES is the sum of the decode cycles of the groups decoded up to the
+  reported one, and GROUPS counts those groups. A group takes 402 decode
+  cycles at L = 8 (``make model``), whatever its bursts.
+* A retry of a decode job can stop a group in mid-decode, as it stops a
+  blind candidate (see Retries). The group then decodes again from its first
+  leaf and only that start counts, so its outcome and cycles are those of a
+  group that was never stopped.
+
+The completion record counts in STAT_JOBS, STAT_CRC_FAIL and STAT_ERRORS
+and raises JOB_ERR as for any other job.
+
+Latency of a job
+^^^^^^^^^^^^^^^^
+
+A PBCH descriptor is one job on the blind ring, and its groups pipeline like
+candidates: one loads while the one before it decodes. Its latency runs from
+the cycle the decoder takes the descriptor, with the decoder idle, to the last
+W beat of its completion record, with the memory model at its fixed nominal
+latency. For G groups decoded, where group *i* includes ``b_i`` bursts, it is
+at most::
+
+    60 + L_1 + sum over i = 1 to G of max(L_(i+1), 409) + 60 + 60
+
+========================================= ===============================
+Step                                      Cycles
+========================================= ===============================
+table read, checks and grouping           60
+load of group *i*                         ``L_i = 54 b_i + 40``, ``L_(G+1) = 0``
+decode of a group with its start and end  409 (402 + 7)
+decision of the last group                60
+write-back (result and completion record) 60
+========================================= ===============================
+
+For example, eight bursts with OFFSET 0 to 7 and HYP_MASK ``0x01FF`` form
+nine groups of eight bursts, and on noise only the job decodes all nine and
+must complete within 4,837 cycles.
+
+Frame-error targets
+^^^^^^^^^^^^^^^^^^^
+
+On AWGN with BPSK, with 4 and 8 bursts of equal Es/N0 and with one strong
+and three weak bursts, the fixed-point combining and decode must reach FER
+1e-2 within 0.25 dB of floating-point combining of the same bursts decoded by
+the floating-point CA-SCL at L = 8. The model measures this, and the false
+alarms of noise-only bursts with every hypothesis enabled, with ``make
+fer-pbch`` (see the model notes).
 
 Measurement
 -----------
