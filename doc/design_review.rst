@@ -10,6 +10,9 @@ which added rows T1 to T7, and the rework of the tail path (eight S entries,
 the fork cap and the one-cycle tail leaf) added rows T8 to T14. Rows B1 to B5
 come from a reading of the bit-flip retry plan and rows B6 to B11 from a
 second reading of its specification, each against the requirements alone.
+Rows P1 to P5 and E1 come from a reading of the PBCH soft-combining plan and
+of the closing paragraph of the early-termination plan. PBCH soft combining
+is not built in the RTL yet, so its top-level tests below are planned.
 
 .. list-table::
    :header-rows: 1
@@ -431,3 +434,86 @@ that this showed, each confirmed in simulation before the fix.
      - low
      - Decode cycles are stated per attempt and the saving at RETRIES = 0.
      - ``top_tail_saving`` unchanged.
+   * - P1
+     - True t0 = 4 of bursts every 20 ms: its group decodes while the next
+       group loads, and an LLR read error on burst 3 of that load ended the
+       job with LLR_READ_ERR before the passing decision came. At a longer
+       memory latency the error came after the pass, so the status depended
+       on bus latency.
+     - medium
+     - Outcomes settle in group order. A group whose load fails becomes an
+       empty group carrying LLR_READ_ERR, nothing after it is dispatched, the
+       groups before it still decide, and the first outcome in order is
+       reported, with CYCLES up to that group. The burst table is read in full
+       before any group is formed, so a table read error always comes first
+       and completes the job with TABLE_ERR. A passing group followed by a
+       table read error therefore cannot occur.
+     - ``test_outcomes_in_group_order`` of ``dv/model/tests/test_pbch.py``
+       (an error on the passing group, before it and after it, a table read
+       error, a result write error). Planned: ``top_pbch_error_order``, a
+       passing group followed by an LLR read error, and a table read error,
+       each at short and long memory latency, equal to the model.
+   * - P2
+     - The plan bounded 16 hypotheses with 8 bursts by 16 x 500 cycles, but
+       the first load, the decision and the write-back add about 570 cycles,
+       and the decode cycles were guessed.
+     - medium
+     - The model's leaf schedule for K = 56 gives 402 decode cycles at L = 8.
+       The bound is table read + first load + the sum over the groups decoded
+       of max(next load, decode) + decision + write-back, with a load of
+       54 b + 40 cycles for b bursts.
+     - ``make model`` (the 402 cycles in ``test_pbch.py``). Planned:
+       ``top_pbch_bound``, nine groups of eight bursts on noise only against
+       the specification's 4,837 cycles.
+   * - P3
+     - 4 bursts every 20 ms with all 16 hypotheses: t0 = 0 to 3 give the same
+       masks (likewise 4 to 7, 8 to 11, 12 to 15), so a miss decoded 16 times
+       for 4 distinct inputs, and earlier hypotheses decoded the true word and
+       discarded it.
+     - medium
+     - Hypotheses with equal included bursts and payload differences form a
+       group, decoded once, in the order of its lowest member. A passing path
+       is accepted when its decoded timing names an enabled member of its
+       group, which is the t0 reported.
+     - ``test_groups`` (against groups built from the encoder's codewords),
+       ``test_every_t0_every_20_ms`` (each true t0 with the groups decoded),
+       ``test_timing_names_an_enabled_member``. Planned: ``top_pbch_20ms`` and
+       ``top_pbch_partial_group``, equal to the model with GROUPS checked.
+   * - P4
+     - A repeated position with a strong first burst (+25, +25, saturated to
+       31) and three weak bursts (six terms of -6) gave 31 - 36 = -5 with
+       running 6-bit saturation, against a true sum of +14. With 8 bursts
+       software had to scale each LLR to about 2 bits.
+     - medium
+     - PBCH positions accumulate at 12 bits, and after the last burst a
+       combine shift of 0 for one burst, 1 for two to four and 2 for five to
+       eight, rounding and saturation give the 6-bit channel LLR.
+     - ``test_combining_arithmetic`` (this case), ``test_strong_first_burst_and_three_weak``,
+       ``make fer-pbch`` (fixed-point loss against floating-point combining of
+       0.14 dB with 4 bursts, 0.10 dB with 8 and 0.08 dB with one strong
+       and three weak). Planned: ``make fer-rtl`` with PBCH jobs, equal to the
+       model frame for frame.
+   * - P5
+     - All combined LLRs 0 (erased bursts): every penalty is 0, path 0 is the
+       all-zero word, and the zero-start CRC24C passes it. Its timing bits
+       read 0 or 2 by the cell's Gold bit, so a hypothesis passed and a MIB of
+       scrambling bits was written.
+     - medium
+     - A path whose 56 information bits are all zero fails.
+     - ``test_all_zero_bursts_fail``, ``test_scaling_of_the_descriptor``,
+       ``make fer-pbch`` (noise-only bursts at the nominal and two small
+       scalings: no false alarm with the rule, up to 3,124 of 5,000 jobs
+       without it). Planned: ``top_pbch_all_zero``,
+       completing with CRC_FAIL.
+   * - E1
+     - The second early-termination point reused the rule of FER 1e-2, where
+       three codes are already off, so it had no usable limit. THETA is
+       absolute, so it moves with Es/N0 and LLR scaling.
+     - low
+     - At the second point the added missed detections cost at most 0.1 dB at
+       FER 1e-3. THETA holds only at the scaling it was searched with.
+     - Open: ``make etsearch`` searches at FER 1e-2 only, and the
+       specification states neither the 1e-3 point nor the scaling limit of
+       THETA. Planned: ``make etsearch`` reporting both points, and the RTL
+       saving and ``make fer-rtl`` taking the 1e-3 values once early
+       termination is built.

@@ -32,7 +32,10 @@ Module                      Contents
 ``cfec_model/decision.py``  CRC, RNTI and PC checks per path, path selection
 ``cfec_model/job.py``       job-level result: status, path, metric, RNTI fields, payload,
                             ATTEMPT, CYCLES, retries, blind-search entries, early
-                            termination, encode completions
+                            termination, PBCH descriptors, encode completions
+``cfec_model/pbch.py``      PBCH payload, interleaving, Gold sequence and scrambling,
+                            encoder, payload differences and masks, groups, combining,
+                            PBCH checks
 ``cfec_model/stream.py``    stream-tag rules: which frame each stream job loads
 ``cfec_model/float_scl.py`` floating-point CA-SCL reference at any L
 =========================== =============================================================
@@ -176,6 +179,58 @@ entry, ET_EN clear, the descriptor status, and a blind search in the build
 without tail mode and with an entry that was never written. The case
 generator has no early-termination cases yet.
 
+PBCH soft combining
+~~~~~~~~~~~~~~~~~~~
+
+``pbch.py`` follows the specification's section "PBCH soft combining". The
+payload, the pattern of TS 38.212 table 7.1.1-1 and the scrambling of clause
+7.1.2 act on arrays of bits, and the Gold sequence of TS 38.211 clause 5.2.1
+is computed by the model itself and kept per cell ID. ``scrambling_table``
+holds the 32 scrambling bits of each v for one cell and L_max, from which
+both scrambling and descrambling are taken. ``pbch_encode`` gives the 864
+bits of a burst through the same code construction and encoder as the DCI.
+
+``payload_difference`` gives the 32-bit difference of a burst under t0 and
+``difference_mask`` its 512-bit mask. ``group_hypotheses`` groups the enabled
+hypotheses by their included count and differences, in the order of the
+lowest member. Comparing the differences is enough, because the encoding of
+a difference is linear and one to one. ``combine`` scales and saturates the
+raw LLRs of the included bursts, flips them by the masks, sums them at 12
+bits (the sum is asserted to stay in range) and applies ``round_shift`` with
+``COMBINE_SHIFT``. ``check_paths`` and ``decide`` apply the three PBCH
+checks to every path, and ``zero_rule=False`` leaves out the all-zero rule,
+for the comparison of ``make fer-pbch`` only.
+
+``pbch_search`` in ``job.py`` gives the completion of a PBCH descriptor, and
+``blind_search`` hands it every descriptor whose ``Job.kind`` is not 0. The
+descriptor fields are ``Job.bursts`` (a list of ``Burst`` with its LLRs,
+OFFSET and faults), ``cell_id``, ``l_max`` (the LMAX code) and
+``hypotheses``. It decodes the groups one at a time in group order and stops
+at the first that passes or carries an error, because later groups cannot
+change the result. The faults are those of a blind descriptor, with two
+changes: ``table_read`` fails the read of the whole table, and ``llr_read G``
+fails the load of group G, counted from 0 in group order, since each group
+reads its bursts again. The entry faults of a candidate apply to a burst. The
+result adds ``t0``, ``combined`` (BURSTS), ``groups`` (GROUPS) and
+``group_trail``, the outcome of every group in order. ``job_precheck`` with
+``supported_pbch=False`` gives the PARAM_ERR of the RTL as built. The case
+generator has no PBCH cases yet.
+
+``test_pbch.py`` checks the encoder against py3gpp's ``nrBCH`` for every
+L_max, the Gold sequence against ``nrPRBS``, and the payload, SFN LSBs and
+half-frame bit of a decoded burst against ``nrBCHDecode``. py3gpp sets
+payload bits 29 to 31 to 0 and descrambles for L_max 8 only, so those bits
+are checked against positions typed from table 7.1.1-1 and by a noiseless
+loop for each L_max. The masks are checked against the XOR of two encoded
+bursts and the groups against groups found from the encoder's codewords. The
+combining is checked on hand-computed sums, and the jobs on every true t0 of
+bursts every 20 ms, a group with its decoded member disabled, all-zero
+bursts, the order of outcomes with errors and every parameter error. Each of
+eleven planted faults in ``pbch.py`` and ``job.py`` (a pattern entry, M, the
+sign flips, the combine shift, the rounding, the timing check, the all-zero
+rule, the grouping key, v, the error order and the first OFFSET) made at
+least one of these tests fail.
+
 Descriptors
 ~~~~~~~~~~~
 
@@ -238,6 +293,8 @@ Command                                         Result
 ``python3 dv/model/etsearch.py``                P and THETA of early termination per
                                                 downlink code of the set, confirmed on
                                                 frames of their own
+``python3 dv/model/fer_pbch.py``                PBCH combining against floating-point
+                                                combining, and noise-only false alarms
 =============================================== ==========================================
 
 ``budget.py --cap C`` prices the tail tables with S leaves capped at C fork
@@ -666,6 +723,63 @@ The cap itself costs almost no frames. At the T and S of the pre-cap table,
 the frame errors with tail mode change by at most two in 40,000 between
 C = 0 and C = 1 on each code, so the losses above come from the tail leaves
 and not from the cap.
+
+PBCH combining
+~~~~~~~~~~~~~~
+
+``make fer-pbch`` (also run by ``make fer``) measures the PBCH of the
+specification on BPSK over AWGN with L_max 8, a random cell ID, MIB, last
+three bits and true t0 per frame, and only the true t0 enabled, 4,000 frames
+per point on seed 1. Each frame is combined twice. The floating-point
+reference sums the flipped LLRs ``2y/sigma^2`` per codeword position and
+decodes the sum with the floating-point CA-SCL at L = 8. The fixed point
+quantizes every burst as ``round(4 * 2^s * llr)`` to 8 bits, where s is the
+combine shift of the burst count, and runs ``combine`` and the fixed-point
+decoder in fast-node mode. Scaling each burst by ``2^s`` puts the combined
+LLR at the input step of 4 of ``make fer``. A frame is correct when its job
+would complete with OK, the right payload and the right t0. Es/N0 is that of
+each burst, and with one strong and three weak bursts it is that of the weak
+ones, with the first burst 6 dB stronger.
+
+=================== ================= ======================== ======================== =======
+Bursts              OFFSET            Float, Es/N0 at FER 1e-2 Fixed, Es/N0 at FER 1e-2 Loss
+=================== ================= ======================== ======================== =======
+1                   0                 -10.97 dB                -10.75 dB                0.22 dB
+2, equal            0, 8              -13.94 dB                -13.88 dB                0.06 dB
+4, equal            0, 4, 8, 12       -17.02 dB                -16.88 dB                0.14 dB
+8, equal            0, 2, ..., 14     -20.02 dB                -19.91 dB                0.10 dB
+1 strong, 3 weak    0, 4, 8, 12       -19.38 dB                -19.30 dB                0.08 dB
+=================== ================= ======================== ======================== =======
+
+The losses at 4 and 8 bursts and with one strong burst are within the
+specification's 0.25 dB, so the combine shift stays as specified. It was
+chosen before the run: a shift of ``ceil(log2(n) / 2)`` keeps the noise of
+each input LLR between 3.6 and 5.1 input steps at the operating point of n
+bursts, as for one burst, and no other rule was measured. A single burst
+involves no combining, and its 0.22 dB is the loss of the 6-bit min-sum
+decoder at this rate of 56/864. Each crossing rests on about 40 frame errors,
+so it is uncertain by several hundredths of a decibel.
+
+For the false alarms every burst carries noise only, at the noise of the
+fixed-point crossing of its burst count, with all 16 hypotheses enabled and
+5,000 frames per row (seeds 1901, 1902, 1904 and 1908). The input step is the nominal one
+of the table above and a quarter and a sixteenth of it, where most combined
+LLRs are 0. A false alarm is a job that would complete with OK. The same
+decodes are also judged without the all-zero rule:
+
+====== ============ ============== ============== ============ =============
+Bursts Input step   Groups decoded LLRs at 0      False alarms Without rule
+====== ============ ============== ============== ============ =============
+1      4, 1, 0.25   5,000          10%, 37%, 98%  0, 0, 0      0, 0, 8
+2      8, 2, 0.5    15,000         9%, 33%, 88%   0, 0, 0      0, 1, 1,071
+4      8, 2, 0.5    20,000         11%, 40%, 97%  0, 0, 0      0, 0, 3,124
+8      16, 4, 1     40,000         10%, 35%, 89%  0, 0, 0      0, 0, 54
+====== ============ ============== ============== ============ =============
+
+No job passed with the rule. None in 5,000 bounds a rate below 6e-4 at 95%
+confidence, and a 24-bit CRC over at most 16 groups of 8 paths predicts about
+1e-5 or less. Without the rule, noise scaled to mostly zeros passed on up to
+62% of the jobs, so the all-zero rule is what stops them.
 
 Early-termination entries
 ~~~~~~~~~~~~~~~~~~~~~~~~~

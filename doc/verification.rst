@@ -1798,9 +1798,17 @@ weaknesses found by review or probe.
        of P and THETA (``make etsearch``), but not built in the RTL, so it has
        no top-level test yet. The search kept a state for DL 40/216 only,
        which saves 0.2 of 356 cycles a candidate, and its crossing loss has
-       not been measured, so every code keeps THETA at 0. Not built: PBCH
-       soft combining across bursts, a second decode pipeline with two
-       candidates in flight, and a run-time list size of 16.
+       not been measured, so every code keeps THETA at 0. PBCH soft
+       combining across bursts is specified and modelled, with its
+       frame-error and false-alarm runs (``make fer-pbch``), but not built in
+       the RTL, so ``CAP.PBCH`` reads 0, a PBCH descriptor completes with
+       PARAM_ERR and its top-level tests are planned. py3gpp checks the
+       model's PBCH encoding only with payload bits 29 to 31 at 0 and its
+       decoding only for L_max 8, so those bits and the descrambling for
+       L_max 4 and 64 are checked against positions typed from table 7.1.1-1
+       of TS 38.212 and the model's own noiseless loop. Not built: a second
+       decode pipeline with two candidates in flight, and a run-time list
+       size of 16.
    * - False alarms with retries
      - In the model (``make fer``) RETRIES = 8 raises the CRC11 false-alarm
        rate of the UCI on noise-only input from 3.9e-3 to 3.4e-2, against a

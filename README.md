@@ -106,8 +106,10 @@ item with its reason and best figure. In short:
 - Early termination of blind candidates is specified and modelled but not
   built in the RTL. Its search (`make etsearch`) finds next to no saving
   within the 0.1 dB bound at FER 1e-2, so every code keeps it off.
-- Later features not built: PBCH soft combining, a second decode pipeline
-  and a run-time list size of 16.
+- PBCH soft combining across bursts is specified and modelled
+  (`make fer-pbch`) but not built in the RTL.
+- Later features not built: a second decode pipeline and a run-time list
+  size of 16.
 - Independent check of puncturing, shortening, channel interleaving and PC
   bits: partly open, sionna has no PC bits and no segmentation.
 - Blind descriptor word 3 and the odd trailing codeword bit are not specified.
