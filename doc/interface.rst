@@ -1184,8 +1184,9 @@ CYCLES therefore never depend on memory latency.
   leaf and only that start counts, so its outcome and cycles are those of a
   group that was never stopped.
 
-The completion record counts in STAT_JOBS, STAT_CRC_FAIL and STAT_ERRORS
-and raises JOB_ERR as for any other job.
+The completion record of a PBCH descriptor counts in STAT_JOBS,
+STAT_CRC_FAIL and STAT_ERRORS, and raises JOB_ERR, as that of any other job
+does.
 
 Latency of a job
 ^^^^^^^^^^^^^^^^
