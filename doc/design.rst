@@ -940,7 +940,9 @@ of ``make synth``, the settings in ``syn/config.mk`` and the constraints in
 ``syn/cfec.sdc``, the same file that synthesis reads. ``syn/pnr_report.py``
 reads the flow's reports and prints one PASS or FAIL line per check: nets
 without wires, opens, the router's DRC count, the worst setup and hold slack
-at each corner, and a minimum and maximum delay on every port. A missing
+at each corner, a final clock period of 3,125 ps, a reset that every corner
+times with no exception on ``i_rst_n`` in the final constraints, and a minimum
+and maximum delay on every port. A missing
 report, or a report without the line or section that a check reads, is a
 FAIL.
 

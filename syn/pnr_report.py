@@ -4,6 +4,11 @@ import sys
 from pathlib import Path
 
 PORTS = r"\[get_ports (?:\{([^}]*)\}|([^\s\]]+))\]"
+PERIOD = 3125.0
+CORNERS = ("WC", "BC")
+RESET = "i_rst_n"
+EXCEPTIONS = ("set_false_path", "set_multicycle_path", "set_max_delay", "set_min_delay",
+              "set_disable_timing")
 
 
 def read(path):
@@ -46,6 +51,34 @@ def slack(corners, corner, kind):
     worst, total, start, end = line
     return 0 <= float(worst) < float("inf"), \
         f"worst {float(worst):.1f} ps, tns {float(total):.1f} ps, from {start} to {end}"
+
+
+def clock_period(sdc):
+    sdc = sdc.replace("\\\n", " ")
+    clocks = find(r"^create_clock .*-period (\S+)", sdc, "6_final.sdc has no clock period")
+    periods = sorted({float(period) for period in clocks})
+    listed = ", ".join(f"{period:g}" for period in periods)
+    return periods == [PERIOD], f"clock periods {listed} ps in 6_final.sdc, target {PERIOD:g} ps"
+
+
+# The reset is cut in synthesis and taken back before clock tree synthesis, so the final
+# constraints must hold no exception on it and every corner must time it.
+def reset_timed(sdc, corners):
+    sdc = sdc.replace("\\\n", " ")
+    cut = [line.strip() for line in sdc.splitlines()
+           if line.split()[:1] and line.split()[0] in EXCEPTIONS and RESET in line]
+    figures, untimed = [], []
+    for corner in CORNERS:
+        for kind in ("setup", "hold"):
+            line = find(rf"^{corner} reset_{kind} (untimed|worst (\S+) to (\S+))$", corners,
+                        f"6_corners.rpt has no {corner} reset_{kind} line")[0]
+            if line[0] == "untimed":
+                untimed.append(f"{corner} {kind}")
+            else:
+                figures.append(f"{corner} {kind} {float(line[1]):.1f} ps")
+    if cut or untimed:
+        return False, f"exceptions {'; '.join(cut) or 'none'}, untimed {', '.join(untimed) or 'none'}"
+    return True, f"no exception in 6_final.sdc, worst {', '.join(figures)}"
 
 
 def ports(netlist):
@@ -99,11 +132,14 @@ def main():
     check("routed", lambda: routing(corners()))
     check("opens", lambda: opens(read(reports / "6_wiring.rpt")))
     check("drc", lambda: drc(read(logs / "5_2_route.log"), read(reports / "5_route_drc.rpt")))
-    for corner in ("WC", "BC"):
+    for corner in CORNERS:
         for kind in ("setup", "hold"):
             check(f"{kind}_{corner}", lambda corner=corner, kind=kind:
                   slack(corners(), corner, kind))
-    check("port_delays", lambda: port_delays(read(results / "6_final.sdc"), results / "6_final.v"))
+    sdc = lambda: read(results / "6_final.sdc")
+    check("clock_period", lambda: clock_period(sdc()))
+    check("reset_timed", lambda: reset_timed(sdc(), corners()))
+    check("port_delays", lambda: port_delays(sdc(), results / "6_final.v"))
     sys.exit(0 if all(passed) else 1)
 
 
