@@ -497,8 +497,8 @@ A segmented job is decided block by block from one start, each block with its
 own extraction, checks and selection. The first block's payload bits stay in
 the staging accumulator and the second block's bits follow them, so the
 payload leaves as one vector of A bits. With an odd A the first block starts
-with a filler zero. A path that decided the filler as 1 fails its check, and
-the filler is shifted out as the block is staged. If no path of the first
+with a filler zero, which the block's checks include and which is shifted out
+as the block is staged. If no path of the first
 block passes, the second is not decided and the job completes with CRC_FAIL.
 The record carries the selected path and metric of the second block and the
 sum of the two decode cycle counts, saturated at 65,535.

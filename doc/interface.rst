@@ -150,7 +150,11 @@ returns to its reset value, every ring is disabled with both indices at 0,
 the completion phase returns to 1, and every job in flight is dropped without
 a completion record. AXI transactions outstanding at reset are abandoned, so
 the system must reset the interconnect and the memory controller's view of
-the block together with the block.
+the block together with the block. The LLR stream source must be reset with
+it as well, and every frame it holds dropped, because the block takes the
+first beat after a reset as the first beat of a frame and cannot tell the rest
+of a frame cut by the reset from a new frame. The first stream job after a
+reset may take any stream tag.
 
 Memory formats
 --------------
@@ -184,7 +188,7 @@ Word  Bits    Field          Meaning
 1     10:0    A              payload bits
 1     15:12   RETRIES        retries after a failed decision, 0 to 8
 1     29:16   E              rate-matched length
-2     7:0     RNTI_MASK      bit *i* enables RNTI entry *i* (downlink)
+2     7:0     RNTI_MASK      bit *i* enables RNTI entry *i* (downlink, ignored on the uplink)
 2     15:8    FACTOR         LLR scale factor, used if SCALE_OVR
 2     19:16   SHIFT          LLR scale shift, used if SCALE_OVR
 3     31:0    reserved
@@ -200,9 +204,9 @@ and LINK are ignored (every candidate is a downlink DCI read from memory).
 Word 1 bits [6:0] give the number of candidates (1 to 64), and bits [31:30]
 give KIND, which is 0 for a search of DCI candidates as described here and 1
 for a PBCH descriptor (see PBCH descriptor). A KIND of 2 or 3 is a parameter
-error. Word 2 is as for
-decode. Words 4-5 give the candidate table address and words 6-7 the result
-buffer address, both 16-byte aligned.
+error. Word 2 is as for decode, and word 3 is reserved. Words 4-5 give the
+candidate table address and words 6-7 the result buffer address, both 16-byte
+aligned.
 
 A candidate table entry is 16 bytes: words 0-1 hold the candidate's LLR
 buffer address, word 2 holds A in [10:0] and E in [29:16], and word 3 is
@@ -338,10 +342,13 @@ Word  Bits    Field          Meaning
 0     25      LINK           0: downlink (DCI), 1: uplink (UCI)
 1     10:0    A              payload bits
 1     29:16   E              rate-matched length
-2     15:0    RNTI           scrambles the last 16 CRC bits (downlink)
+2     15:0    RNTI           scrambles the last 16 CRC bits (downlink, ignored on the uplink)
+3     31:0    reserved
 4-5   63:0    IN_ADDR        payload, 16-byte aligned
 6-7   63:0    OUT_ADDR       codeword destination, E bits
 ===== ======= ============== ==========================================
+
+A segmented codeword of odd E ends with one bit written as 0.
 
 Completion record
 ~~~~~~~~~~~~~~~~~
@@ -365,10 +372,13 @@ Word  Bits    Field          Meaning
 ===== ======= ============== ==========================================
 
 Fields that do not apply to a job read 0. A record whose status is not OK has
-RNTI_IDX, RNTI_HIT, RNTI, PATH and METRIC at 0. CYCLES is kept for every job
-that was decoded (CRC_FAIL and WRITE_ERR included). The record of a failed
-descriptor fetch has TAG 0, because the descriptor never arrived. Software should clear the ring
-memory to zero before enabling the completion ring, so that a slot with
+RNTI_IDX, RNTI_HIT, RNTI, PATH and METRIC at 0. A blind-search record carries
+STATUS, CYCLES and CAND_PASS, and its RNTI fields, PATH, METRIC and ATTEMPT
+read 0. CYCLES is kept for every job that was decoded (CRC_FAIL and WRITE_ERR
+included), and reads 0 for every job that ends with LLR_READ_ERR, LENGTH_ERR,
+TIMEOUT or MISSING_FRAME, a segmented job whose second block fails included.
+The record of a failed descriptor fetch has TAG 0, because the descriptor never
+arrived. Software should clear the ring memory to zero before enabling the completion ring, so that a slot with
 PHASE equal to the current lap's value is always new.
 
 Status codes
@@ -468,6 +478,16 @@ Offsets 0x318 and 0x31C + 32 *i* are unmapped, so the tail table spans 0x300 to 
 [4] SEGMENTATION, [5] FAST_NODES, [6] RETRY, [7] EARLY_TERM, [11:8] L, [15:12] log2 of the largest
 mother code (10), [19:16] log2 of the largest ring (12), [20] PBCH.
 
+STATUS.DEC_BUSY is 1 while the decoder job pipeline holds a job, from the
+cycle after the job is dispatched until its decision has released the job's
+code contexts, channel-buffer halves and decision-memory slots.
+STATUS.ENC_BUSY is 1 while the encoder holds an encode job, from the cycle
+after it takes the job until it hands on the completion, which follows the B
+response of the codeword write. STATUS.IDLE is 1 when every enabled request
+ring has been read up to PROD and no descriptor or table read, job, payload
+write or record write is in progress or waiting. A record held back by CPL_EN
+or by a halted completion ring also keeps IDLE at 0.
+
 Rings
 ~~~~~
 
@@ -534,13 +554,13 @@ Where requests meet
    * - An RNTI entry rewrite while jobs are queued
      - A job uses the RNTI table as it stands when its decision starts. A job with retries uses, for each attempt, the table as it stands when that attempt's decision starts.
    * - A tail-table rewrite while jobs are queued
-     - A job uses the entry as it stood when CONS moved past its descriptor, as stated under Tail mode.
+     - A job uses the entry as it stood when CONS moved past its descriptor, copied by the rule under Tail mode.
    * - An LLR_SCALE rewrite while jobs are queued
-     - A job uses LLR_SCALE as it stood when CONS moved past its descriptor. The value holds every write that took effect before CONS moved and none that took effect with it or later. The candidates of a blind-search descriptor all use the value of their descriptor.
+     - A job uses LLR_SCALE as it stood when CONS moved past its descriptor. A write is in the copy when the later of its AW and W handshakes is no later than the R handshake of the descriptor's second 16-byte beat, and not otherwise. The candidates of a blind-search descriptor all use the value of their descriptor.
    * - A STREAM_TIMEOUT rewrite while a job waits
      - The new value applies from the next cycle, counted from the job's start of waiting.
    * - ERR_ACK while the completion ring is not halted
-     - Ignored.
+     - Ignored. An ERR_ACK acts on a failed record write when the later of its AW and W handshakes comes after that write's B response, and is ignored when it comes with that response or before it.
    * - A CPL_BASE or CPL_SIZE write while a record write is outstanding
      - The record is written again into slot 0 of the cleared ring, as stated under Rings.
    * - An AXI4-Lite read and write of one register
@@ -550,17 +570,24 @@ Interrupts
 ~~~~~~~~~~
 
 ``o_irq_err`` is high while any of IRQ_STATUS [3:1] is set together with its
-enable. It rises in the cycle after the event: a completion-record write
-error (CPL_WRITE_ERR), a stream frame drained for a stale tag
-(STREAM_DROP), or a completion record written with a status other than OK
-and CRC_FAIL (JOB_ERR).
+enable. It rises four cycles after the B response of a failed
+completion-record write (CPL_WRITE_ERR) or of a record written with a status
+other than OK and CRC_FAIL (JOB_ERR), and three cycles after the handshake of
+the first beat of a stream frame drained for a stale tag (STREAM_DROP). The
+last delay holds when that beat is compared with the waiting job's tag in the
+cycle after its handshake. A beat that waits in the ingress (behind an earlier
+beat, for a stalled ingress pipeline or for the next stream job) is compared
+later, and ``o_irq_err`` then rises two cycles after the comparison.
 
 ``o_irq_cpl`` is high while IRQ_STATUS [0] is set with its enable. The block
 counts completion records written since CPL was last set. A record counts as
 written when the B response of its write arrives. CPL is set when
 the count reaches COAL_COUNT, or when COAL_TIMER is not 0 and that many
 cycles have passed since the first record of the count was written. Setting
-CPL clears the count.
+CPL clears the count. ``o_irq_cpl`` rises four cycles after the B response of
+the record that brings the count to COAL_COUNT.
+
+Each IRQ_STATUS bit is set by its event whatever IRQ_ENABLE holds.
 
 Completion-record write errors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -606,10 +633,13 @@ d        Action
 A frame with more than E LLRs is drained to TLAST and the job completes with
 LENGTH_ERR. A frame that ends before E LLRs, whose TID changes before TLAST,
 or that has a partial TKEEP on a beat other than its last, completes the job
-with LENGTH_ERR, and the rest of the frame is drained. A beat whose TID differs
+with LENGTH_ERR, and the rest of the frame is drained. When no stream job
+waits, the rest stays at the port and is drained, without counting as a stale
+frame, once the next stream job waits. A beat whose TID differs
 from the frame's also ends a frame that is being drained, and it starts a new
-frame that is compared again. A stream job that completes with PARAM_ERR or UNSUPPORTED still
-consumes its frame up to TLAST. A stream job starts waiting when it owns the stream input
+frame that is compared again. A stream job that completes with PARAM_ERR or
+UNSUPPORTED still waits for its frame by the rules above and drains it to
+TLAST, and its record keeps that status. A stream job starts waiting when it owns the stream input
 and a channel-buffer half. When STREAM_TIMEOUT is not 0 and that many cycles
 pass from then without the first beat of its frame, the job completes with
 TIMEOUT. The count goes on while stale frames are drained. ``o_llr_tready`` may also be low while
@@ -781,7 +811,9 @@ input interleaver of TS 38.212 clause 5.3.1.1; on the uplink ``c = c'``.
   lowest such entry.
 * Uplink: the CRC6 or CRC11 of the payload must equal the last bits of
   ``c``, and every parity-check bit must equal the value of the path's
-  parity-check register, run again over the path's decisions.
+  parity-check register, run again over the path's decisions. On a
+  segmented job with odd A, a path of the first block that decided its
+  filler bit as 1 fails.
 
 The passing live path with the smallest metric is selected, ties to the
 lower slot. Its payload is written to OUT_ADDR and the completion carries its
@@ -926,9 +958,10 @@ on a frozen bit keeps that bit's leaf in list mode, where a frozen leaf still
 updates the metrics but forms no candidates.
 
 The entry is read once per descriptor, when its fetch completes and before
-CONS moves past it. All six registers of the entry are read in one cycle,
-and the copy holds every TAIL_* write that took effect before CONS moved and
-none that took effect with it or later. A later rewrite does not affect the
+CONS moves past it. All six registers of the entry are read in one cycle. A
+TAIL_* write is in the copy when the later of its AW and W handshakes is no
+later than the R handshake of the descriptor's second 16-byte beat, and not
+otherwise. A later rewrite does not affect the
 descriptor. The entry of a blind-search descriptor applies to every
 candidate, and that of a segmented job to both code blocks. Because the six
 registers cannot be written at once, software must not rewrite an entry while

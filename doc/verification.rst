@@ -1857,10 +1857,6 @@ weaknesses found by review or probe.
        no independent check. sionna 2.2.0 builds the puncture frozen set
        differently from clause 5.3.1.2 in 18 of the codes (see Cross-check
        with sionna), and the script accepts only that difference.
-   * - Blind descriptor word 3 and the odd trailing codeword bit
-     - The specification does not say whether word 3 of a blind descriptor is
-       reserved, or which value the trailing bit of a segmented codeword with
-       odd E takes. The design and the model write 0 for the bit.
    * - Margin of the tail entries
      - The configured entries hold 0.1 dB at the FER 1e-2 crossing on two
        seeds of 20,000 frames per point in the model (``make fer``), and the

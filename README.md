@@ -112,7 +112,6 @@ item with its reason and best figure. In short:
   size of 16.
 - Independent check of puncturing, shortening, channel interleaving and PC
   bits: partly open, sionna has no PC bits and no segmentation.
-- Blind descriptor word 3 and the odd trailing codeword bit are not specified.
 - Margin of the tail entries: DL 60/864 loses 0.098 dB on one seed in the
   model, against the 0.1 dB limit.
 - CI: one `.ci/run` took 117 to 140 minutes of CPU time in five runs of
