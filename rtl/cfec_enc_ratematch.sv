@@ -13,6 +13,7 @@ module cfec_enc_ratematch
     input  rm_mode_e              i_mode,
     input  logic [       E_W-1:0] i_e,          // bits of this block
     input  logic                  i_last,       // last block of the job
+    input  logic                  i_odd_tail,   // segmented job of odd E, one bit after the blocks
     input  logic [     N_MAX-1:0] i_x,
     output logic                  o_done,
     // DMA write data
@@ -391,7 +392,8 @@ module cfec_enc_ratematch
 
   // Bits at and above the fill level are kept at zero, so the tail of the
   // last beat goes out as zeros. That tail also carries the zero that ends a
-  // segmented job of odd E.
+  // segmented job of odd E. When the blocks fill whole beats, that zero needs
+  // a beat of its own, because the write was asked for ceil(E/8) bytes.
   logic [PACK_W-1:0] pack_r;
   logic [FILL_W-1:0] fill_r;
   logic [AXI_DATA_W-1:0] beat_r;
@@ -411,7 +413,7 @@ module cfec_enc_ratematch
       fill_r <= '0;
       beat_valid_r <= 1'b0;
     end else if (advance) begin
-      if ((state_r == RM_FLUSH) && (fill_r != '0)) begin
+      if ((state_r == RM_FLUSH) && ((fill_r != '0) || i_odd_tail)) begin
         beat_valid_r <= 1'b1;
         pack_r <= '0;
         fill_r <= '0;

@@ -432,6 +432,7 @@ module cfec_encoder
       .i_mode         (code.mode),
       .i_e            (code_r.e),
       .i_last         (last_block),
+      .i_odd_tail     (code_r.segmented && e_r[0]),
       .i_x            (x),
       .o_done         (output_done),
       .o_wr_data_valid(o_wr_data_valid),
