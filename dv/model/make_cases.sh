@@ -30,6 +30,7 @@ names=$($python dv/model/gen_cases.py --list) || exit 1
   echo "dv/units/core/gen_core_cases.py --L 8 --out $folder/core_retry_tail_l8.txt --count 0 --tail 24 --retries 2 --seed 24"
   echo "dv/units/codecon/expected.py --seed 1 --out $folder/codecon"
   echo "dv/units/encoder/gen_vectors.py --out $folder/encoder"
+  echo "dv/units/encoder/gen_vectors.py --out $folder/encoder --odd-tail"
   echo "dv/units/metric/gen_metric_cases.py --out $folder/metric --seed 1"
   echo "dv/units/decmem/gen_decmem_cases.py --L 2 --seed 1 --out $folder/decmem_l2.txt"
   echo "dv/units/decmem/gen_decmem_cases.py --L 8 --seed 2 --out $folder/decmem_l8.txt"

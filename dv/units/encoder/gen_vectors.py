@@ -209,6 +209,18 @@ def job_list(rng):
     return jobs
 
 
+# Segmented uplink jobs of E = 1 mod 128 end on a beat that holds only the
+# trailing zero. Each one is followed by other jobs, among them one-block jobs
+# and two-block jobs that end inside a beat or on its edge.
+ODD_TAIL_JOBS = (
+    (LINK_UL, 1013, 2049), (LINK_DL, 40, 432), (LINK_UL, 400, 1153), (LINK_DL, 40, 432),
+    (LINK_UL, 1013, 1793), (LINK_UL, 200, 1024), (LINK_UL, 400, 1921), (LINK_UL, 100, 129),
+    (LINK_UL, 1706, 8065), (LINK_DL, 40, 385), (LINK_UL, 361, 1089), (LINK_UL, 1013, 2048),
+    (LINK_UL, 1013, 2047), (LINK_UL, 360, 1153), (LINK_DL, 40, 432),
+)
+ODD_TAIL_SEED = 3
+
+
 def write_file(path, jobs):
     with open(path, "w") as out:
         out.write(f"jobs {len(jobs)}\n")
@@ -235,14 +247,22 @@ def main():
     parser = argparse.ArgumentParser(description="Encoder unit vectors")
     parser.add_argument("--out", default="build/cases/encoder")
     parser.add_argument("--seed", type=int, action="append")
+    parser.add_argument("--odd-tail", action="store_true",
+                        help="write only odd_tail.txt, from the fixed job list")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
-    for seed in args.seed or [1, 2]:
+    lists = [("odd_tail", ODD_TAIL_SEED)] if args.odd_tail else \
+        [(f"seed{seed}", seed) for seed in args.seed or [1, 2]]
+    for name, seed in lists:
         rng = np.random.default_rng(seed)
         checks = CrossCheck()
+        if name == "odd_tail":
+            specs = [(link, a, e, FAULT_NONE) for link, a, e in ODD_TAIL_JOBS]
+        else:
+            specs = job_list(rng)
         jobs = [make_job(rng, tag, link, a, e, fault, checks)
-                for tag, (link, a, e, fault) in enumerate(job_list(rng))]
-        path = os.path.join(args.out, f"seed{seed}.txt")
+                for tag, (link, a, e, fault) in enumerate(specs)]
+        path = os.path.join(args.out, f"{name}.txt")
         write_file(path, jobs)
         with_reference = sum(job["reference"] is not None for job in jobs)
         print(f"{path}: {len(jobs)} jobs, {with_reference} with a py3gpp codeword")

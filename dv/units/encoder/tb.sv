@@ -369,6 +369,9 @@ module tb;
     for (int i = 0; i < int'(group_count); i++) il_groups[i] = scratch[i];
     read_list("expect", expect_count, scratch, OUT_BEATS);
     for (int i = 0; i < int'(expect_count); i++) expect_beats[i] = scratch[i];
+    if (expect_count != ((e + 7) / 8 + 15) / 16) begin
+      $fatal(1, "expect line of %0d beats for E %0d", expect_count, e);
+    end
     read_list("reference", reference_count, scratch, OUT_BEATS);
     for (int i = 0; i < int'(reference_count); i++) reference_beats[i] = scratch[i];
     if (cur_reference != (reference_count != 0)) $fatal(1, "reference flag and line disagree");
@@ -439,7 +442,8 @@ module tb;
       done_ready <= (ready_pct == 100) || chance(70);
       waited++;
       if (waited > JOB_CYCLE_LIMIT) begin
-        fail($sformatf("job %0d: no completion in %0d cycles", cur_job.tag, JOB_CYCLE_LIMIT));
+        fail($sformatf("job %0d: no completion in %0d cycles, %0d of %0d beats written",
+                       cur_job.tag, JOB_CYCLE_LIMIT, wr_beats_got, expect_count));
         $display("TEST FAILED");
         $fatal(1, "job watchdog");
       end
