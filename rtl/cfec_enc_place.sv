@@ -171,22 +171,61 @@ module cfec_enc_place
     row_in.ones = row_in.base[GROUPS-1] + COUNT_W'(group_ones[GROUPS-1]);
   end
 
-  assign row_last_head = row_head.last;
+  // The head row sits in a register of its own, so that the bit deposit starts
+  // from flops and not from the queue's read multiplexer. The rows behind it
+  // wait in a queue one shorter, and the two together keep the depth and the
+  // timing of a plain queue of ROW_FIFO_DEPTH.
+  localparam int unsigned BODY_DEPTH = ROW_FIFO_DEPTH - 1;
+  localparam int unsigned BODY_COUNT_W = $clog2(BODY_DEPTH + 1);
+
+  row_entry_t head_r;
+  logic head_valid_r;
+  row_entry_t body_head;
+  logic body_empty;
+  logic body_push;
+  logic body_pop;
+  logic [BODY_COUNT_W-1:0] body_count;
+
+  assign body_pop = row_pop && !body_empty;
+  assign body_push = row_push && head_valid_r && !(row_pop && body_empty);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_valid_r <= 1'b0;
+    end else if (row_pop) begin
+      head_valid_r <= !body_empty || row_push;
+    end else if (row_push) begin
+      head_valid_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (body_pop) begin
+      head_r <= body_head;
+    end else if (row_push && (!head_valid_r || row_pop)) begin
+      head_r <= row_in;
+    end
+  end
 
   cfec_fifo #(
       .WIDTH($bits(row_entry_t)),
-      .DEPTH(ROW_FIFO_DEPTH)
+      .DEPTH(BODY_DEPTH)
   ) u_rows (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_push     (row_push),
+      .i_push     (body_push),
       .i_push_data(row_in),
       .o_full     (),
-      .i_pop      (row_pop),
-      .o_pop_data (row_head),
-      .o_empty    (row_empty),
-      .o_count    (fifo_count)
+      .i_pop      (body_pop),
+      .o_pop_data (body_head),
+      .o_empty    (body_empty),
+      .o_count    (body_count)
   );
+
+  assign row_head = head_r;
+  assign row_empty = !head_valid_r;
+  assign row_last_head = head_r.last;
+  assign fifo_count = FIFO_COUNT_W'(head_valid_r) + FIFO_COUNT_W'(body_count);
 
   // ---------------------------------------------------------------------------
   // BIT DEPOSIT
@@ -325,6 +364,9 @@ module cfec_enc_place
   a_row_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
       row_push |-> 32'(fifo_count) < ROW_FIFO_DEPTH);
+
+  a_head_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) !body_empty |-> head_valid_r);
 
   a_pc_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)

@@ -102,7 +102,7 @@ module cfec_fifo #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) i_pop |-> !o_empty);
 
   a_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) count_r <= COUNT_W'(DEPTH));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n) 32'(count_r) <= DEPTH);
 
   a_pointers_agree :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_rst_n)
