@@ -242,7 +242,6 @@ module cfec_decision_extract
   row_t                         s2_info_r;
   logic     [        POS_W-1:0] s2_distance_r [ROW_W];
   row_t                         s2_pc_r;
-  row_t                         s2_check_r;
   logic                         s3_valid_r;
   logic                         s3_payload_r;
   logic                         s3_last_r;
@@ -316,7 +315,6 @@ module cfec_decision_extract
     s2_path_r     <= s1_path_r;
     s2_row_r      <= s1_row_r;
     s2_pc_r       <= pc_row_r;
-    s2_check_r    <= info_row_r | pc_row_r;
     s2_info_r     <= info_row_r;
     s2_distance_r <= compact_distance;
   end
@@ -330,7 +328,7 @@ module cfec_decision_extract
     total_nxt = '0;
     for (int b = 0; b < int'(ROW_W); b++) begin
       before_nxt[b] = total_nxt[b%PC_CLASSES];
-      total_nxt[b%PC_CLASSES] = total_nxt[b%PC_CLASSES] ^ (i_dm_rd_data[b] && s2_check_r[b]);
+      total_nxt[b%PC_CLASSES] = total_nxt[b%PC_CLASSES] ^ (i_dm_rd_data[b] && s2_info_r[b]);
     end
   end
 

@@ -429,7 +429,6 @@ module tb;
         pc_register = {rotated, pc_register[4:1]};
         if (pc_map[ctx][i]) begin
           if (u[i] != pc_register[0]) result.pass = 1'b0;
-          pc_register[0] = pc_register[0] ^ u[i];
         end else if (info_map[ctx][i]) begin
           pc_register[0] = pc_register[0] ^ u[i];
         end
@@ -527,7 +526,6 @@ module tb;
       pc_register = {rotated, pc_register[4:1]};
       if (pc_map[ctx][i]) begin
         u[i] = pc_register[0];
-        pc_register[0] = 1'b0;
       end else if (info_map[ctx][i]) begin
         pc_register[0] = pc_register[0] ^ u[i];
       end
