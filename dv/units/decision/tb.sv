@@ -954,7 +954,8 @@ module tb;
 
   split_job_t split_jobs[$];
 
-  task automatic read_segmented(input string file);
+  // segmented jobs ("job") and single code blocks ("single")
+  task automatic read_jobs(input string file);
     int         handle;
     string      line;
     string      word;
@@ -989,18 +990,21 @@ module tb;
           $error("%s holds paths for L=%0d", file, vector_paths);
           errors++;
         end
-      end else if (word == "job") begin
-        void'($sscanf(line, "job %d %d %d %d %d %d %d", job.a, job.e, log2n, k, crc_code, n_pc,
-                      filler));
+      end else if ((word == "job") || (word == "single")) begin
+        if ($sscanf(line, "%s %d %d %d %d %d %d %d", word, job.a, job.e, log2n, k, crc_code, n_pc,
+                    filler) != 8) begin
+          $error("%s: cannot read %s", file, line);
+          errors++;
+        end
         job.code = '0;
         job.code.valid = 1'b1;
-        job.code.segmented = 1'b1;
+        job.code.segmented = (word == "job");
         job.code.link = LINK_UL;
         job.code.crc = crc_e'(crc_code);
         job.code.n_pc = 2'(n_pc);
         job.code.a = A_W'(job.a);
         job.code.k = K_W'(k);
-        job.code.e = E_W'(job.e / 2);
+        job.code.e = E_W'(job.code.segmented ? job.e / 2 : job.e);
         job.code.log2n = LOG2_W'(log2n);
       end else if (word == "map") begin
         void'($sscanf(line, "map %h %h", job.info, job.pc));
@@ -1137,7 +1141,7 @@ module tb;
 
   // Jobs run in pairs with all four code blocks captured before the first decision starts.
   task automatic run_segmented_file(input string file);
-    read_segmented(file);
+    read_jobs(file);
     if (split_jobs.size() == 0) begin
       $error("no segmented jobs in %s", file);
       errors++;
@@ -1657,6 +1661,56 @@ module tb;
     ready_percent = 70;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // JOBS OF THE MODEL
+  // ---------------------------------------------------------------------------
+  string case_file;
+
+  // Unsegmented uplink jobs with their paths and outcome from the model, one at a time.
+  task automatic run_case_file(input string file);
+    final_t     want;
+    split_job_t job;
+    read_jobs(file);
+    if (split_jobs.size() == 0) begin
+      $error("no jobs in %s", file);
+      errors++;
+      return;
+    end
+    job_mask = 8'hFF;
+    foreach (split_jobs[index]) begin
+      job = split_jobs[index];
+      $display("%0t: %s", $time, job.name);
+      if (job.code.segmented) begin
+        $error("%s: segmented job in %s", job.name, file);
+        errors++;
+        continue;
+      end
+      next_slots();
+      job_code = job.code;
+      info_map[job_ctx] = job.info;
+      pc_map[job_ctx] = job.pc;
+      for (int p = 0; p < L; p++) begin
+        dm_bits[job_slot][p] = job.u[0][p];
+        job_metric[p] = job.metric[0][p];
+        job_live[p] = job.live[0][p];
+      end
+      end_capture(job_slot, 0, job.cycles[0]);
+      send_start(single_start(0, 16'($urandom)), job.name);
+
+      want = '{status: ST_OK, default: 0};
+      want.status = job.status;
+      want.path = job.path;
+      want.metric = metric_t'(job.best_metric);
+      want.cycles = 16'(job.total_cycles);
+      want.a = job.a;
+      want.payload = job.payload;
+      want.ctx[0] = job_ctx;
+      want.dm[0] = job_slot;
+      want.blocks = 1;
+      expect_final(want, job.name);
+    end
+  endtask
+
   int dl_cycles_worst;
   int ul_cycles_worst;
   int dl_done;
@@ -1686,13 +1740,16 @@ module tb;
     end
     program_rnti();
     if (!$value$plusargs("segmented=%s", segmented_file)) segmented_file = "";
+    if (!$value$plusargs("cases=%s", case_file)) case_file = "";
     retries = $test$plusargs("retries");
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
     repeat (2) @(posedge clk);
 
-    if (segmented_file == "") begin
+    if (case_file != "") begin
+      run_case_file(case_file);
+    end else if (segmented_file == "") begin
       // DCI, every path good, lowest metric wins
       default_paths(20);
       for (int p = 0; p < L; p++) job_rnti_entry[p] = p % RNTI_ENTRIES;
@@ -1947,13 +2004,13 @@ module tb;
 
     $display("decision L=%0d: %0d jobs (%0d selected a path, %0d CRC_FAIL), %0d errors", L,
              jobs_run, jobs_ok, jobs_failed, errors);
-    if (segmented_file == "") begin
+    if ((segmented_file == "") && (case_file == "")) begin
       $display("decision L=%0d: DCI result after %0d cycles, last beat by %0d", L, dl_cycles_worst,
                dl_done);
       $display("decision L=%0d: UCI result after %0d cycles, last beat by %0d", L, ul_cycles_worst,
                ul_done);
     end
-    if ((segmented_file == "") && retries) begin
+    if ((segmented_file == "") && (case_file == "") && retries) begin
       $display("decision L=%0d: retry request %0d cycles after the start (DCI), %0d (UCI)", L,
                retry_verdict_dci, retry_verdict_uci);
       $display("decision L=%0d: retry request of block 1 of a segmented job (A = 1706) after %0d",
