@@ -10,7 +10,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from cfec_model.code import (A_MAX, INFO, LINK_DL, LINK_UL, MODE_NAMES, MODE_PUNCTURE,
-                             MODE_REPEAT, MODE_SHORTEN, code_params, construct)
+                             MODE_REPEAT, MODE_SHORTEN, PARITY, code_params, construct)
 from cfec_model.decoder import LLR_MAX, offer_flip, path_leaves
 from cfec_model.encoder import codeword_llrs, encode
 from cfec_model.job import (RING_BLIND, RING_ENCODE, ST_CAND_ERR, ST_CRC_FAIL,
@@ -129,6 +129,12 @@ def make_encode(case, rng, link, a, e, rnti=0, note="", faults=()):
 def make_loop(case, rng, link, a, e, rnti=0, src_stream=0, stream_tag=0, magnitude=100):
     """An encode job and a decode job whose LLRs are the encoder's output."""
     source = make_encode(case, rng, link, a, e, rnti)
+    return loop_decode(case, source, src_stream, stream_tag, magnitude)
+
+
+def loop_decode(case, source, src_stream=0, stream_tag=0, magnitude=100):
+    """A decode job whose LLRs are the output of the encode job source."""
+    link, a, e = source.link, source.a, source.e
     codeword, _, _ = encode(link, a, e, source.payload, source.rnti)
     job = Job(link=link, a=a, e=e, llrs=codeword_llrs(codeword, magnitude), source=source.tag,
               src_stream=src_stream, stream_tag=stream_tag,
@@ -1074,6 +1080,23 @@ def case_enc_throughput(case, rng, paths):
         make_encode(case, rng, LINK_UL, 200, 1024, note="UCI A=200 E=1024")
 
 
+# Two blocks of E/2 bits fill whole beats of 128 bits here, so the trailing bit of the codeword
+# is the only bit of the last beat
+def case_enc_trailing_beat(case, rng, paths):
+    rntis = dl_table(case, rng, 1)
+    first = make_encode(case, rng, LINK_UL, 1013, 2049)
+    make_encode(case, rng, LINK_DL, 40, 432, rntis[0])
+    make_job(case, rng, LINK_DL, 40, 432, rntis[0], note="A=40 E=432")
+    loop_decode(case, first)
+    make_loop(case, rng, LINK_UL, 400, 1153)
+    for job in case.jobs:
+        params = code_params(job.link, job.a, job.e)
+        if job.ring == RING_ENCODE and params.segmented:
+            assert job.e % 128 == 1 and 2 * params.e_block == job.e - 1, (job.a, job.e)
+            job.note += ", segmented, trailing bit alone in the last beat"
+    case.notes.append("the segmented encode jobs have E = 1 mod 128")
+
+
 # FAST-LEAF CASES
 
 def traced(case, job):
@@ -1308,6 +1331,65 @@ def case_fast_pc_uplink(case, rng, paths):
     notes = search_jobs(case, rng, 8, 80, specs, pc_next_to_fast_leaf)
     if not any("= 1 right after" in note for note in notes):
         raise RuntimeError("fast_pc_uplink: every PC bit after a fast leaf is 0")
+
+
+# PARITY-CHECK CLASS CASES
+
+# A, E and payloads of each class
+PC_CLASS_CODES = ((18, 55, 4), (12, 100, 2), (16, 38, 2))
+PC_CLASS_LOOPS = ((18, 64, 2), (18, 55, 1))   # decoded from the encoder's own codeword
+PC_CLASS_MAGNITUDE = 40   # 31 after scaling
+
+
+def shared_class(a, e):
+    """Two parity-check bits of one class mod 5, and the payload indices of the information
+    bits of that class below the first of them."""
+    kinds = construct(code_params(LINK_UL, a, e)).kinds
+    checks = np.flatnonzero(kinds == PARITY)
+    information = np.flatnonzero(kinds == INFO)
+    pairs = []
+    for number, first in enumerate(checks):
+        below = [int(bit) for bit in np.flatnonzero((information < first)
+                                                    & (information % 5 == first % 5))]
+        for second in checks[number + 1:]:
+            if second % 5 == first % 5 and below:
+                pairs.append((int(first), int(second), below))
+    assert len(pairs) == 1 and max(pairs[0][2]) < a, (a, e, pairs)
+    return pairs[0]
+
+
+def class_payload(rng, a, bits, parity):
+    payload = random_payload(rng, a)
+    if int(np.bitwise_xor.reduce(payload[bits])) != parity:
+        payload[bits[0]] ^= 1
+    return payload
+
+
+def class_text(first, second, bits, parity):
+    return "%s = %d, PC bits %d and %d" % (" xor ".join("a_%d" % bit for bit in bits), parity,
+                                           first, second)
+
+
+def case_pc_same_class(case, rng, paths):
+    for a, e, count in PC_CLASS_CODES:
+        first, second, bits = shared_class(a, e)
+        mode = MODE_NAMES[code_params(LINK_UL, a, e).mode]
+        for number in range(2 * count):
+            parity = number % 2
+            payload = class_payload(rng, a, bits, parity)
+            codeword, _, _ = encode(LINK_UL, a, e, payload)
+            job = Job(link=LINK_UL, a=a, e=e, llrs=codeword_llrs(codeword, PC_CLASS_MAGNITUDE),
+                      note="A=%d E=%d %s, %s" % (a, e, mode, class_text(first, second, bits,
+                                                                         parity)))
+            add_job(case, job, payload)
+    for a, e, count in PC_CLASS_LOOPS:
+        first, second, bits = shared_class(a, e)
+        for number in range(2 * count):
+            parity = number % 2
+            source = make_encode(case, rng, LINK_UL, a, e, note="encode UL A=%d E=%d, %s" % (
+                a, e, class_text(first, second, bits, parity)))
+            source.payload[:] = class_payload(rng, a, bits, parity)
+            loop_decode(case, source, magnitude=PC_CLASS_MAGNITUDE)
 
 
 # TAIL-MODE CASES
@@ -3149,6 +3231,12 @@ RETRY_HOLD_CASES = {
     "retry_hold_uci": case_retry_hold_uci,
 }
 
+# Kept apart from ENCODER_CASES and FAST_CASES, whose seeds follow the sorted names
+EDGE_CASES = {
+    "enc_trailing_beat": case_enc_trailing_beat,
+    "pc_same_class": case_pc_same_class,
+}
+
 
 # LATENCY CASES
 
@@ -3237,7 +3325,7 @@ LATENCY_CASES = {
 
 ALL_CASES = {**CASES, **FAST_CASES, **BLIND_CASES, **SEGMENTATION_CASES, **ENCODER_CASES,
              **LATENCY_CASES, **TAIL_CASES, **TAIL_TABLE_CASES, **RING_CASES, **MIXED_CASES,
-             **RETRY_CASES, **RETRY_HOLD_CASES}
+             **RETRY_CASES, **RETRY_HOLD_CASES, **EDGE_CASES}
 
 CHECKS = {
     "dci_noiseless": lambda r: all(x.status == ST_OK for x in r),
@@ -3280,6 +3368,8 @@ CHECKS = {
     "enc_errors": lambda r: [x.status for x in r] == [ST_PARAM_ERR] * 7 + [ST_OK] + [
         ST_PARAM_ERR] * 5 + [ST_DESC_READ_ERR, ST_LLR_READ_ERR, ST_WRITE_ERR, ST_OK, ST_OK, ST_OK],
     "enc_throughput": lambda r: all(x.status == ST_OK for x in r),
+    "enc_trailing_beat": lambda r: all(x.status == ST_OK for x in r),
+    "pc_same_class": lambda r: all(x.status == ST_OK and x.metric == 0 for x in r),
     "ring_move": lambda r: all(x.status == ST_OK for x in r),
     "cpl_clear": lambda r: all(x.status == ST_OK for x in r),
     "pause_payloads": lambda r: all(x.status == ST_OK and x.payload is not None for x in r),
@@ -3335,6 +3425,8 @@ def default_seed(name):
         return 9000 + sorted(RETRY_CASES).index(name)
     if name in RETRY_HOLD_CASES:
         return 9100 + sorted(RETRY_HOLD_CASES).index(name)
+    if name in EDGE_CASES:
+        return 9200 + sorted(EDGE_CASES).index(name)
     if name in TAIL_TABLE_CASES:
         return 7000 + sorted(TAIL_TABLE_CASES).index(name)
     if name in RING_CASES:

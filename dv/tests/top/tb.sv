@@ -27,6 +27,7 @@ module tb
   bit case_finished = 1;  // finish_case checks the run
   bit software_done;
   bit test_ended;  // the setup found errors, so the case is not run
+  bit encode_pages;  // every encode job writes from the start of a 4 KB page
 
   // Second case file
   string       alternate_path;
@@ -2568,8 +2569,21 @@ module tb
     return ready;
   endfunction
 
+  // Encode outputs moved to fresh 4 KB pages. The old buffers stay allocated and no random
+  // number is drawn, so the rest of the layout is unchanged.
+  function automatic void place_encode_pages();
+    foreach (harness.jobs[i]) begin
+      cfec_tb_job job = harness.jobs[i];
+      if (job.ring != RING_ENCODE) continue;
+      job.out_addr = ((harness.next_free + 4095) / 4096) * 4096;
+      harness.next_free = job.out_addr + 4096;
+      harness.memory.clear_range(job.out_addr, ((job.out_bytes + 15) / 16) * 16 + 16);
+    end
+  endfunction
+
   // Right after start_case
   task automatic case_started();
+    if (encode_pages) place_encode_pages();
     case (test_name)
       "completion_error": begin
         // First lap at slot 1, second lap at slot 2
@@ -2628,6 +2642,7 @@ module tb
     if ($value$plusargs("no_interleave=%d", value)) harness.memory.interleave = (value == 0);
     if ($value$plusargs("latency_limit=%d", value)) harness.latency_limit = value;
     if ($test$plusargs("page_aligned")) harness.page_aligned = 1;
+    if ($test$plusargs("encode_pages")) encode_pages = 1;
     if ($test$plusargs("split_payloads")) harness.split_payloads = 1;
     if ($test$plusargs("decerr")) harness.fault_resp = RESP_DECERR;
     if ($test$plusargs("verbose")) harness.verbose = 1;
