@@ -277,7 +277,9 @@ Reading of the RTL
 Before the release the RTL of the job queues, the DMA, the interrupt unit
 and the registers was read against the interface specification, with each
 suspected fault worked through cycle by cycle. The rows below are the faults
-that this showed, each confirmed in simulation before the fix.
+that this showed, each confirmed in simulation before the fix. Rows F6 and
+F7 come from a later reading of the encoder's rate matching and of the
+uplink decision in the same way.
 
 .. list-table::
    :header-rows: 1
@@ -329,6 +331,28 @@ that this showed, each confirmed in simulation before the fix.
      - low
      - WLAST is gated with WVALID.
      - ``top_reset_from_x``, ``gls_top_reset_from_x``.
+   * - F6
+     - An uplink encode of A = 1,013, E = 2,049 asks the write channel for
+       257 bytes, two bursts of 16 and 1 beats. Its two blocks of 1,024 bits
+       fill exactly 16 beats, so the beat of the trailing bit is never formed,
+       the job never completes, and every later write of the block waits
+       behind the missing W beat.
+     - high
+     - The rate matcher flushes one more beat for a segmented job of odd E
+       when the blocks end on a beat boundary, so the beats always cover
+       ceil(E/8) bytes.
+     - ``unit_encoder_odd_tail``, ``top_enc_trailing_beat``.
+   * - F7
+     - An uplink decode of A = 18, E = 55 (parity-check bits at u indices 42,
+       44 and 49) on a clean channel. The decision's class parities took in
+       the parity-check bit at 44, so the bit at 49 was checked against the
+       information bits of its class since 44 only, and every payload with
+       a_2 xor a_5 = 1 came back CRC_FAIL.
+     - high
+     - Only information bits feed the class parities of the decision, as in
+       the decoder and the encoder.
+     - ``unit_decision_pc``, ``unit_decision_pc_l8``,
+       ``top_pc_same_class``.
    * - B1
      - A DCI with RETRIES = 2 that fails every attempt completes near 1,540
        cycles after its last LLR (about 4,550 at RETRIES = 8), and a job with

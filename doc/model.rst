@@ -431,6 +431,14 @@ Case                       Content
                            codeword write errors
 ``enc_mixed``              encode, decode and blind jobs interleaved
 ``enc_throughput``         12 encode jobs of each target code
+``enc_trailing_beat``      segmented encode jobs of A = 1,013, E = 2,049 and A = 400,
+                           E = 1,153, where two blocks of E/2 bits fill whole beats and the
+                           trailing bit is alone in the last one, each decoded again, with
+                           a downlink encode and decode job between them
+``pc_same_class``          noiseless UCI jobs (LLR magnitude 40) of codes with two
+                           parity-check bits in one class mod 5 and information bits of
+                           that class below them, half with each value of that class's
+                           parity, and encode jobs of such codes decoded again
 ========================== ===============================================================
 
 Failure notes
