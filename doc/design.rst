@@ -853,9 +853,9 @@ at a unit input are pessimistic there.
 ============================== ======== ========= ========== ===========================
 Run                            Cells    Registers Slack      Measured by
 ============================== ======== ========= ========== ===========================
-whole top, default, L = 8      705,448  104,786   +94 ps     ``make synth``
-whole top, decoder-only, L = 8 622,499  92,637    +23 ps     ``make synth``
-whole top, no tail mode, L = 8 670,774  100,411   +1.6 ps    ``make synth``
+whole top, default, L = 8      706,478  104,722   +94.6 ps   ``make synth``
+whole top, decoder-only, L = 8 620,098  92,573    +2.2 ps    ``make synth``
+whole top, no tail mode, L = 8 673,426  100,347   +91.1 ps   ``make synth``
 whole top, units kept, L = 8   727,375  104,664   +87 ps     ``make synth-hierarchical``
 ``cfec_dec_core``, L = 8       389,545  43,661    +89 ps     ``make synth-units``
 ``cfec_metric``, L = 8         174,939  14,458    +124 ps    ``make synth-units``
@@ -877,8 +877,8 @@ whole top, units kept, L = 8   727,375  104,664   +87 ps     ``make synth-hierar
 ``cfec_jobq``                  18,225   4,872     +437 ps    ``make synth-units``
 ============================== ======== ========= ========== ===========================
 
-The three whole-top rows come from the RTL with bit-flip retries, on one
-thread (synthesis gives the same netlist at any thread count). The units
+The three whole-top rows come from the current RTL, with bit-flip retries,
+on 4 and 8 threads (synthesis gives the same netlist at any thread count). The units
 that the retries changed (``cfec_dec_core``, ``cfec_metric``, ``cfec_seq``,
 ``cfec_llr_mem``, ``cfec_decmem``, ``cfec_dec_ctl``, ``cfec_decision``,
 ``cfec_regs``, ``cfec_jobq``) and ``cfec_encoder`` were synthesized alone on
@@ -897,10 +897,13 @@ the rounding decode into the rounding adders (-29.6 ps), so the rounding
 constant is now decoded a stage earlier (``cfec_ingress_pipe``). In the build
 without tail mode the CRC kind of the encoder fanned out from the encoder's
 code register into the CRC step (-129.6 ps), so the information stage now
-latches it at the start of a block (``cfec_enc_info``). The worst paths now
-run from the ingress pipeline into the channel buffer (default, +94 ps), from
-the sorter into the decision memory (decoder-only, +23 ps) and from the
-sorter into the new flip list (no tail mode, +1.6 ps). Before the retries,
+latches it at the start of a block (``cfec_enc_info``). In the default build
+the bit deposit of the encoder's placement stage ran from the read
+multiplexer of its row queue through the rank adders into the bit select
+(-57.5 ps), so the head row of that queue now sits in a register of its own
+(``cfec_enc_place``). The worst paths now run from the sorter into the flip
+list in all three builds (default +94.6 ps, decoder-only +2.2 ps, no tail
+mode +91.1 ps). Before the retries,
 with the same constraints, the decoder-only build missed by 2.6 ps from the
 context register of the sequencer into the code constructor.
 The two negative unit rows start at a unit input (``i_leaf_slot`` of
@@ -934,8 +937,7 @@ Layout
 
 We lay out the synthesized netlist of the whole top (default build, L = 8)
 with the stock OpenROAD-flow-scripts flow for ASAP7, from floorplan to GDS,
-with ``make pnr``. The runs below were made on the netlist of release 1.0,
-before the bit-flip retries. Nothing is left out or reduced. The inputs are the netlist
+with ``make pnr``. Nothing is left out or reduced. The inputs are the netlist
 of ``make synth``, the settings in ``syn/config.mk`` and the constraints in
 ``syn/cfec.sdc``, the same file that synthesis reads. ``syn/pnr_report.py``
 reads the flow's reports and prints one PASS or FAIL line per check: nets
@@ -998,69 +1000,54 @@ Results
 ~~~~~~~
 
 Timing is on the parasitics extracted from the routed layout at 3,125 ps. The
-release netlist (``make synth``, 702,312 cells, synthesized before the port
-clock) was laid out twice with the constraints and settings above (``make
-pnr``, 4 threads). Both runs pass every check of ``syn/pnr_report.py`` but the
-opens check, which the flow could not yet answer then. The second
-run started again from the netlist with the same inputs and gave the same
-layout: the flow's checksum of every stage's database matches the first run's,
-and so does every figure below.
+current layout is of the netlist that ``make synth`` gives for the RTL with
+bit-flip retries, the trailing-beat flush of the encoder, the parity-check
+classes of the decision over information bits and the register at the head
+of the encoder's row queue (706,478 cells). It passes every check of
+``syn/pnr_report.py`` (``make pnr``, 8 threads):
 
 ========================= =========== ========= ========== ========
 Corner                    Setup WNS   Setup TNS Hold WNS   Hold TNS
 ========================= =========== ========= ========== ========
-WC (SS, 0.63 V, 100 C)    +567.2 ps   0         +71.1 ps   0
-BC (FF, 0.77 V, 25 C)     +886.9 ps   0         +5.6 ps    0
+WC (SS, 0.63 V, 100 C)    +508.0 ps   0         +71.8 ps   0
+BC (FF, 0.77 V, 25 C)     +889.1 ps   0         +9.0 ps    0
 ========================= =========== ========= ========== ========
 
-The worst hold path at BC still runs from the decision memory
-(``open_r[5][11]``) into the write data of its register-file macro
-``g_bank[5]``, with the 50 ps of the macro clock pins. The worst setup path at
-both corners starts at ``i_rst_n``. The clock tree reaches the registers
-after about 270 ps at BC and 400 ps to 450 ps at WC.
-
-Hold repair inserted 56,536 buffers at clock tree synthesis and 2,531 after
-global routing, and met its 30 ps margin both times. With the port delays
-counted from the clock at the port and 50 ps of hold uncertainty everywhere,
-the earlier layouts of this netlist needed 157,628 and 189,156 at a 60 ps
-margin, stopped at the repair's buffer limit and missed hold at BC by 2.0 ps
-at best (margins of 10, 30 and 60 ps gave -6.4, -2.0 and -20.4 ps).
+The worst setup path at both corners starts at ``i_rst_n``. The reset itself
+has +508.0 ps (setup) and +132.1 ps (hold) at WC, and +1,284.6 ps and
++182.9 ps at BC, with no timing exception on it in the final constraints. The
+worst hold path at BC runs from the decision memory (``open_r[7][0]``) into
+the write data of its register-file macro ``g_bank[7]``, with the 50 ps of
+the macro clock pins. The clock tree reaches the registers after about 270 ps
+at BC and 400 ps to 450 ps at WC. Hold repair inserted 58,316 buffers at
+clock tree synthesis and 4,970 after global routing.
 
 ============================== =============================================
 Quantity                       Value (``make pnr``)
 ============================== =============================================
-Die                            558.1 x 558.1 um
-Utilization of the core        43.4% (cells 103,005 um2, macros 30,257 um2)
-Standard cells                 846,407 (taps included, fill left out)
-Registers                      102,457
-Nets of two or more pins       842,218, every one with wires
+Die                            559.7 x 559.7 um
+Utilization of the core        43.5% (cells 103,966 um2, macros 30,257 um2)
+Standard cells                 854,070 (taps included, fill left out)
+Registers                      103,286
+Nets of two or more pins       850,105, every one with wires
+Opens, dead ends, rings        0 (router's wiring check)
 Router DRC violations          0
-Run time, 4 threads            27.4 and 26.5 min, peak memory 9.8 GB (routing)
+Final clock period             3,125 ps
+Run time, 8 threads            11.8 min, peak memory 10.4 GB (routing)
 ============================== =============================================
 
 The flow's floorplan step removes logic without loads, so the routed netlist
-has fewer registers than the synthesized one (102,457 against 103,893).
+has fewer registers than the synthesized one.
 
-A third run laid out the netlist that ``make synth`` gives with the port
-clock and the rounding change of the ingress scaling (701,717 cells), with
-the wiring check in the flow (``make pnr``, 2 threads on a loaded machine,
-98 minutes, peak 10.4 GB). The router's wiring check counted no open, dead
-end, ring or joint, all 843,404 nets of two or more pins have wires, and the
-router left no DRC violation. Setup holds +516.7 ps at WC and +900.6 ps at
-BC, and hold +67.0 ps at WC. Hold at BC misses by 0.1 ps at one endpoint,
-again the decision-memory write data of a register-file macro
-(``open_r[0][1]`` into ``g_bank[0]``), so this run fails the BC hold check.
-The die is again 558.1 x 558.1 um at 43% utilization.
-
-A fourth run laid out the netlist of the RTL with bit-flip retries (705,448
-cells, ``make pnr``, 2 threads on a loaded machine, 65 minutes, peak
-10.0 GB). Setup holds +323.6 ps at WC and +764.7 ps at BC, and hold +45.8 ps
-at WC and +11.8 ps at BC. The wiring check counted no fault, and all 855,447
-nets of two or more pins have wires. The router left 6 DRC violations (end of
-line and metal spacing on M4) at one write-data pin each of the register-file
-macros ``g_bank[2]`` and ``g_bank[5]`` of the decision memory, the pattern
-that the macro hook avoids elsewhere, so this run fails the DRC check. The
-die is 559.7 x 559.7 um at 44% utilization.
+Earlier netlists were laid out with the same flow. The release netlist passed
+every check then available in two runs (hold +5.6 ps at BC), the release
+netlist with the rounding change of the ingress scaling missed hold at BC by
+0.1 ps at a decision-memory write-data pin, and the first netlist with
+retries left 6 router DRC violations on M4 at the write-data pins of two
+register-file macros of the decision memory. With the port delays counted
+from the clock at the port and 50 ps of hold uncertainty everywhere, the
+release netlist had needed up to 189,156 hold buffers and missed hold at BC
+by 2.0 ps at best.
 
 The routed results for the equivalence check and gate-level simulation are in
 ``build/pnr/default_L8/results/asap7/default_L8/base``:

@@ -109,12 +109,20 @@ Bench          What it checks
 ``encoder``    every output bit against the model for random K, E, links and
                segmentation, CRC, interleaving, transform, sub-block
                interleaving and repetition against py3gpp, read and write
-               errors, reset in mid-encode
+               errors, reset in mid-encode, and the beat count of every job;
+               ``unit_encoder_odd_tail`` runs segmented uplink jobs of
+               E = 1 mod 128, whose trailing bit takes a beat of its own,
+               each followed by other jobs
 ``sorter``     selection against a plain sort, exhaustive at L = 2 and 4,
                random at L = 8
 ``decision``   CRC, RNTI, PC checks and selection: ties, all fail,
                unprogrammed and masked RNTIs, PC violation, empty jobs,
-               two-block decisions with the filler removed
+               two-block decisions with the filler removed;
+               ``unit_decision_pc`` and ``unit_decision_pc_l8`` run the
+               model's noiseless decodes of uplink codes with two
+               parity-check bits in one class mod 5 (N = 64 and 128, both
+               values of the class parity), and paths encoded with those bits
+               fed into the register, which must fail
 ``dma``        (also) 16 LLR bursts in flight and one beat per cycle at 150
                cycles of memory latency
 ============== ==============================================================
@@ -214,6 +222,15 @@ enc_codewords         encode jobs of both links, segmented and of largest size
 enc_loop              every codeword decoded again, from memory and stream
 enc_errors            encode range, address, read and write errors
 enc_mixed             encode, decode and blind completions interleaved
+enc_trailing_beat     segmented encodes of E = 2,049 and 1,153, whose trailing
+                      bit is the only bit of the last beat, each codeword
+                      decoded again, with other encode and decode jobs
+                      behind them
+pc_same_class         noiseless UCI jobs of A = 18, E = 55, A = 12, E = 100
+                      and A = 16, E = 38, whose codes have two parity-check
+                      bits in one class mod 5, with both values of that
+                      class's parity, and the same through the encoder and
+                      back
 tail_random           random codes on both links with random tail entries (T
                       up to 2,047, up to eight S in and around the tail,
                       unused S slots, FORKS mostly 0)
@@ -368,6 +385,13 @@ Test                          Check
 ``top_enc_throughput``        cycles per encode job of the two target codes,
                               printed against 32 bits per cycle
 ``top_enc_decoder_only``      encode descriptors in the decoder-only build
+``top_enc_trailing_beat``     ``enc_trailing_beat`` with every codeword on a
+                              4 KB page of its own (``+encode_pages``), so that
+                              the last beat starts a burst of its own. Every
+                              byte up to the codeword's end is checked, the
+                              bytes after it must stay unwritten up to 16
+                              bytes past its last beat, and a 200,000-cycle
+                              ``+stall_limit`` ends a hung write
 ``top_tail_rewrite``          the five registers of entry 5 rewritten once
                               CONS has passed every posted job that names it,
                               while jobs on entry 6 may still wait for their
@@ -1309,9 +1333,9 @@ Gate-level simulation
 ``make gls`` runs top-level tests on the synthesized netlist of the default
 build at L = 8, outside CI. The netlist is ``build/synth/default_L8/netlist.v``
 of ``make synth``, or the one that ``GLS_NETLIST`` names, such as a routed
-netlist. The runs below were made on the netlist of ``make synth`` before the
-port clock of the constraints (702,312 cells with 103,893 flops, and 26
-macros), and have not been repeated on the current one. A
+netlist. The runs below were made on the netlist of ``make synth`` of the
+current RTL (706,478 cells with 104,722 flops, and 26 macros), the netlist
+of the current layout. A
 netlist is read as synthesis wrote it, with the ASAP7 RVT cell models of the kit and the
 behavioural macro models of ``dv/macros`` in place of ``rtl/``. The testbench
 is the one of ``make test``. It still reads ``cfec_pkg`` for its types, and
@@ -1348,9 +1372,9 @@ Run                             Content                   Cycles Result
 =============================== ========================= ====== ======
 
 Every run passes, and the cycle lines of the twelve case and register runs
-equal those of the RTL runs. Each run compiles in about 7 s and takes up to
-1.8 GB. The whole ``make gls`` took 6 min 36 s on three jobs, the RTL runs
-included, on a machine shared with a layout run.
+equal those of the RTL runs. The release netlist (702,312 cells) gave the
+same table. The runs on the current netlist were made with two jobs on a
+machine shared with a CI run.
 
 Reset from unknown state
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1622,7 +1646,10 @@ unit under ``cfec_top`` and every unit under ``cfec_dec_core``. All 17 proofs
 below pass, with 3 threads on a machine shared with a layout run (load
 average about 25). ``cfec_jobq`` and ``cfec_dma``, whose logic the ring fixes
 and the WLAST gate changed, were proved again on the current RTL with 2
-threads, and the other rows are of RTL whose logic has not changed since:
+threads, and ``cfec_decision``, whose class parities changed later, with 4
+threads. The other rows are of RTL whose logic has not changed since. The
+``cfec_encoder`` row is of the RTL before the register at the head of its
+row queue, and the current encoder has no proof (see Known issues):
 
 ======================== ======== ========= ======= ========== ======= =======
 Unit                     Cells    Registers Points  x free     Time    Memory
@@ -1635,7 +1662,7 @@ Unit                     Cells    Registers Points  x free     Time    Memory
 ``cfec_tail``            37,474   2,511     564     no         30 s    1.0 GB
 ``cfec_sorter``          3,677    362       121     no         7 s     0.3 GB
 ``cfec_decmem``          18,040   2,552     1,240   no         10 s    0.6 GB
-``cfec_decision``        39,908   7,900     511     yes        66 s    2.2 GB
+``cfec_decision``        40,236   7,874     522     yes        18 s    2.2 GB
 ``cfec_ingress``         98,956   18,104    455     yes        57 s    3.0 GB
 ``cfec_codecon``         41,927   9,198     600     yes        24 s    1.7 GB
 ``cfec_dma``             37,766   9,929     1,330   yes        10 s    1.0 GB
@@ -1686,6 +1713,11 @@ gives the figures of the design notes (30 ps hold margin) was overwritten by
 that run and has not been proved. In a routed netlist of an earlier
 netlist, the same proof found one AND gate turned into an OR gate in a copy,
 in 72 s.
+
+The routed netlist of the current layout (the design notes, Layout) passed
+against the netlist that its layout started from, again byte for byte the
+netlist of ``make synth``, with 215,690 points in 24 s and 2.4 GB (the
+routed and layout-input steps of ``make eqcheck``).
 
 The chain from the routed netlist to the RTL is therefore incomplete. The
 routed netlist equals the synthesized netlist, but the synthesized netlist is
@@ -1748,15 +1780,16 @@ weaknesses found by review or probe.
        at most that, less the decision time of the first block. The design
        notes give the reason it is kept.
    * - Whole-top synthesis margin
-     - With retries and the constraints of the layout, ``make synth`` meets
-       3,125 ps in the default build by 94 ps, in the decoder-only build by
-       23 ps and in the build without tail mode by only 1.6 ps, on a path
-       from the sorter into the flip list. Two misses on the way were fixed
-       in the RTL without changing a cycle (the rounding decode of the
-       ingress scaling, -29.6 ps, and the CRC kind of the encoder,
-       -129.6 ps), and the decoder-only build of release 1.0 missed by
-       2.6 ps with these constraints. Runs of one design can differ by
-       100 ps and more. The reset is left untimed in synthesis
+     - With the constraints of the layout, ``make synth`` meets 3,125 ps on
+       the current RTL in the default build by 94.6 ps, in the build without
+       tail mode by 91.1 ps and in the decoder-only build by only 2.2 ps, in
+       each on a path from the sorter into the flip list. Three misses on the
+       way were fixed in the RTL without changing a cycle (the rounding
+       decode of the ingress scaling, -29.6 ps, the CRC kind of the encoder,
+       -129.6 ps, and the head of the encoder's row queue, -57.5 ps), and the
+       decoder-only build of release 1.0 missed by 2.6 ps with these
+       constraints. A small change elsewhere in the design moves these
+       figures by 100 ps and more. The reset is left untimed in synthesis
        (``syn/cfec.sdc``) until its buffer tree is built at placement, and the
        layout times it from clock tree synthesis on.
    * - Equivalence of the whole top
@@ -1774,24 +1807,25 @@ weaknesses found by review or probe.
        proved. The routed netlist of ``make synth`` passes against the
        synthesized one. The proofs against the RTL let registers merge and
        let an x of the RTL take any value.
-   * - Layout of the RTL with retries
-     - The layout of the netlist with retries (``make pnr``) meets setup and
-       hold at both corners (hold +11.8 ps at BC) and has no open, but the
-       router left 6 DRC violations on M4 at one write-data pin each of two
-       register-file macros of the decision memory. The layout before the
-       retries (the release netlist with the rounding change) had no DRC
-       violation but missed hold at BC by 0.1 ps at the same kind of pin,
-       where the two layouts of the release netlist met it by +5.6 ps. The
-       design notes give all four runs.
    * - Release of the bit-flip retries
-     - The retries are built, tested (``make test``) and synthesized in all
-       three builds (``make synth``). The nine units that they changed and
-       the encoder pass ``make eqcheck-units`` alone, but for
+     - The retries are built, tested (``make test``), synthesized in all
+       three builds (``make synth``) and laid out (``make pnr``, every check
+       passes), the routed netlist equals the synthesized one, and the 14
+       gate-level runs pass on that netlist (``make gls``). The nine units
+       that the retries changed pass ``make eqcheck-units`` alone, but for
        ``cfec_dec_core``, whose proof stopped at its memory budget without an
-       answer, as on release 1.0. Layout (``make pnr``), the whole-top proof
-       in pieces and the gate-level runs (``make gls``) have not passed on
-       the RTL with retries, so the README's release line and the ID register
-       stay at 1.0.
+       answer, as on release 1.0. The whole-top proof in pieces has not been
+       run on the RTL with retries, so the README's release line and the ID
+       register stay at 1.0.
+   * - Equivalence of the encoder
+     - With the register at the head of its row queue, the proof of
+       ``cfec_encoder`` against its RTL gives no answer. The checker found no
+       relation between the registers (179 s, 4.6 GB), and with the reset
+       named (``i_rst_n`` at 0 for 2 cycles) it spent its 6 GB budget. The
+       encoder of the RTL just before that change passes (329 points, 69 s,
+       4.5 GB). The encoder's tests give the same logs before and after the
+       change, and the netlist of the whole top, which holds it, runs the
+       gate-level tests cycle for cycle with the RTL.
    * - Later hardware features
      - Early termination of hopeless blind candidates by a metric threshold
        is specified (interface specification) and modelled, with its search

@@ -12,8 +12,8 @@ ASAP7.
 
 This is release 1.0. The ID register reads 0xCFEC0100 (major 1, minor 0).
 Bit-flip retries of decode jobs are built and tested on top of it, and the
-release line moves once their layout, equivalence and gate-level runs have
-passed (see the known issues).
+release line moves once their whole-top equivalence has passed (see the
+known issues).
 
 ```
       AXI4-Lite                                       AXI4-Stream LLRs
@@ -82,24 +82,23 @@ The known-issues list of the verification notes
 ([doc/verification.rst](doc/verification.rst), "Known issues") gives each
 item with its reason and best figure. In short:
 
-- Layout: the layout of the RTL with retries meets setup and hold at both
-  corners and has no open, but the router left 6 DRC violations at two
-  register-file write-data pins of the decision memory. The layout before the
-  retries had none but missed hold at BC by 0.1 ps at such a pin.
 - Equivalence: the netlist of `make synth` is proved against the RTL only
   unit by unit. A second whole-top netlist with its units kept passes in 18
   of 19 pieces (`cfec_metric` had 486 points open after 30 minutes), and its
-  layout and routed step have not been run. The routed netlist of the latest
-  layout has not been proved against the synthesized one.
+  layout and routed step have not been run. The routed netlist of the current
+  layout is proved against the synthesized one. The proof of the current
+  encoder unit, with the register at the head of its row queue, gives no
+  answer.
 - Encoder throughput: one encode job at a time, 117 cycles for the DCI and
   150 for the UCI code at the top, against 13.5 and 32 cycles of transform.
 - Segmented jobs: the second code block is decoded even when the first has
   failed, which costs one block's decode cycles.
 - Whole-top synthesis margin: every build meets 3,125 ps in `make synth`,
-  the build without tail mode by only 1.6 ps (sorter into the flip list), and
-  runs of one design differ by 100 ps and more.
-- Bit-flip retries are built after release 1.0 and synthesized, but their
-  layout, whole-top equivalence and gate-level runs have not passed, so the
+  the decoder-only build by only 2.2 ps (sorter into the flip list), and a
+  small change elsewhere in the design moves these figures by 100 ps and
+  more.
+- Bit-flip retries are built after release 1.0, synthesized, laid out and
+  run at gate level, but their whole-top equivalence has not passed, so the
   release line and the ID register stay at 1.0.
 - Retries raise the UCI false-alarm rate tenfold at RETRIES = 8 (model), and
   the DCI count at RETRIES = 8 is above the rate predicted from its paths.
@@ -145,14 +144,13 @@ At L = 8 with tail mode off, unless stated.
 | RTL frames with RETRIES = 8 equal to the model (status, payload, ATTEMPT, CYCLES, counters) | 32,000 of 32,000 (4 points, tail off and on) | 32,000 of 32,000 (4 points, tail off and on) | every frame | `make fer-rtl` (outside CI) |
 | FER 1e-2 gain of RETRIES = 8 over RETRIES = 0, model fixed point | 0.10 dB | 0.03 dB | | `make fer` (model only) |
 | False alarms on noise-only input, RETRIES 0 and 8, model | 0 and 8e-5 (8 RNTIs, 100,000 frames) | 3.9e-3 and 3.4e-2 (CRC11, 30,000 frames) | | `make fer` (model only) |
-| Whole top at 3,125 ps, ASAP7 slow corner, default / decoder-only / no tail mode, with retries | 705,448 cells, +94 ps / 622,499 cells, +23 ps / 670,774 cells, +1.6 ps | | no negative slack | `make synth` |
-| Top-level tests on the synthesized netlist of the default build of release 1.0 (netlist before the port clock, 702,312 cells) | 14 of 14 runs pass, the 12 case and register runs cycle for cycle with the RTL | | a top-level test passes | `make gls` (outside CI) |
+| Whole top at 3,125 ps, ASAP7 slow corner, default / decoder-only / no tail mode, with retries | 706,478 cells, +94.6 ps / 620,098 cells, +2.2 ps / 673,426 cells, +91.1 ps | | no negative slack | `make synth` |
+| Top-level tests on the synthesized netlist of the default build (706,478 cells) | 14 of 14 runs pass, the 12 case and register runs cycle for cycle with the RTL | | a top-level test passes | `make gls` (outside CI) |
 | Control outputs known after a reset from unknown state, RTL and netlist | 14 of 14 | | all 14 | `make test` (`top_reset_from_x`), `make gls` (`gls_top_reset_from_x`) |
-| Layout of the whole top at 3,125 ps, default build of release 1.0 with the rounding change, WC and BC | setup +516.7 ps (WC) and +900.6 ps (BC), hold +67.0 ps (WC) and -0.1 ps (BC, one endpoint), 0 router DRC violations, 843,404 nets all with wires, 0 wiring faults (opens), 558 x 558 um at 43% | | no negative slack at either corner, no DRC violation, no open | `make pnr` (outside CI) |
-| Layout of the whole top at 3,125 ps, default build with retries, WC and BC | setup +323.6 ps (WC) and +764.7 ps (BC), hold +45.8 ps (WC) and +11.8 ps (BC), 6 router DRC violations (two register-file pins), 855,447 nets all with wires, 0 wiring faults (opens), 560 x 560 um at 44% | | no negative slack at either corner, no DRC violation, no open | `make pnr` (outside CI) |
+| Layout of the whole top at 3,125 ps, default build with retries, WC and BC | setup +508.0 ps (WC) and +889.1 ps (BC), hold +71.8 ps (WC) and +9.0 ps (BC), reset timed at both corners with no exception, final clock 3,125 ps, 0 router DRC violations, 850,105 nets all with wires, 0 wiring faults (opens), 560 x 560 um at 43% | | no negative slack at either corner, no DRC violation, no open | `make pnr` (outside CI) |
 | Netlists proved equal to the RTL, default build of release 1.0 | 17 units alone; the whole top ran out of time or memory without an answer | | | `make eqcheck-units`, `make eqcheck` (outside CI) |
 | Whole-top netlist with its units kept, default build of release 1.0, proved against the RTL in pieces | the glue of `cfec_top` and `cfec_dec_core` and 16 of 17 units pass; `cfec_metric` had 486 points open after 30 minutes | | | `make eqcheck-top` (outside CI) |
-| Routed netlist against the netlist its layout started from | equal, 214,032 points in 15 s (layout with a 60 ps hold margin) | | | `make eqcheck` (outside CI) |
+| Routed netlist against the netlist its layout started from, which is that of `make synth` | equal, 215,690 points in 24 s | | | `make eqcheck` (outside CI) |
 | Line and branch coverage of `rtl/`, all builds, with retries | 99.4% lines (5,063 of 5,095), 98.5% branches (1,753 of 1,780) | | 90% each | `make coverage` |
 | Mutants | 73 rows on the RTL with retries: 62 killed, 9 proved equivalent, 2 waived (the 55 rows of release 1.0 as before: 46, 7 and 2) | | every row killed or proved, at most 2 waived | `make mutants` |
 | Proofs | sorter selection (L = 4), memory ownership (L = 4) and job rings (default build, four entries a ring) unbounded | | | `make formal` |
@@ -191,7 +189,7 @@ count of passed and failed checks. Its wall and CPU time are given in
 | `make formal` | proofs of `formal/`: sorter selection at L = 4, job rings, LLR and decision memory pointers |
 | `make coverage` | line, branch and cover-point coverage of `rtl/` in Verilator, each bench and parameter set built once |
 | `make synth`, `make synth-units` | whole-top and unit synthesis at 3,125 ps (outside CI) |
-| `make pnr` | layout of the synthesized whole top under OpenROAD-flow-scripts, one PASS or FAIL line per check (outside CI, about 28 minutes on 4 threads and 10 GB) |
+| `make pnr` | layout of the synthesized whole top under OpenROAD-flow-scripts, one PASS or FAIL line per check (outside CI, about 12 minutes on 8 threads and 27 minutes on 4, 10 GB) |
 | `make eqcheck`, `make eqcheck-units` | equivalence of the synthesized and routed netlists of the default build with the RTL, whole and unit by unit (outside CI) |
 | `make synth-hierarchical`, `make eqcheck-top` | the whole top of the default build synthesized with its units kept, and that netlist proved against the RTL unit by unit and between the units, with the units as black boxes (outside CI) |
 | `make eqcheck-top-routed` | the routed netlist of a layout of that netlist (`make pnr PNR_BUILDS=default_L8_hierarchical`) against the netlist it started from (outside CI, not yet run) |
