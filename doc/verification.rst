@@ -1649,7 +1649,8 @@ and the WLAST gate changed, were proved again on the current RTL with 2
 threads, and ``cfec_decision``, whose class parities changed later, with 4
 threads. The other rows are of RTL whose logic has not changed since. The
 ``cfec_encoder`` row is of the RTL before the register at the head of its
-row queue, and the current encoder has no proof (see Known issues):
+row queue. The current encoder is proved only from reset, by hand (see Known
+issues):
 
 ======================== ======== ========= ======= ========== ======= =======
 Unit                     Cells    Registers Points  x free     Time    Memory
@@ -1818,14 +1819,15 @@ weaknesses found by review or probe.
        run on the RTL with retries, so the README's release line and the ID
        register stay at 1.0.
    * - Equivalence of the encoder
-     - With the register at the head of its row queue, the proof of
-       ``cfec_encoder`` against its RTL gives no answer. The checker found no
-       relation between the registers (179 s, 4.6 GB), and with the reset
-       named (``i_rst_n`` at 0 for 2 cycles) it spent its 6 GB budget. The
-       encoder of the RTL just before that change passes (329 points, 69 s,
-       4.5 GB). The encoder's tests give the same logs before and after the
-       change, and the netlist of the whole top, which holds it, runs the
-       gate-level tests cycle for cycle with the RTL.
+     - With the register at the head of its row queue, ``make
+       eqcheck-units`` gives no answer for ``cfec_encoder``. The checker found
+       no relation between the registers (179 s, 4.6 GB). The same job run by
+       hand with the reset named (``i_rst_n`` at 0 for 2 cycles) spent a 6 GB
+       budget, and with a 16 GB budget and 6 threads it passed (329 points,
+       54 s, 5.5 GB), so the encoder is proved only for runs that start from
+       reset. ``tools/eqcheck.sh`` has no setting for the reset yet. The
+       encoder of the RTL just before that change passes without it (329
+       points, 69 s, 4.5 GB).
    * - Later hardware features
      - Early termination of hopeless blind candidates by a metric threshold
        is specified (interface specification) and modelled, with its search
