@@ -1034,15 +1034,16 @@ no-tail tests and the extra run without tail mode.
 =========================== ==================== ======
 Figure (``make coverage``)  Measured             Target
 =========================== ==================== ======
-Lines of ``rtl/``           99.4% (5,063/5,095)  90%
-Branches of ``rtl/``        98.5% (1,753/1,780)  90%
+Lines of ``rtl/``           99.4% (5,074/5,106)  90%
+Branches of ``rtl/``        98.5% (1,757/1,784)  90%
 Test-plan cover points      17 of 17 items       all
 =========================== ==================== ======
 
-The figures come from the ``make coverage`` of the first ``.ci/run`` of the
-RTL with bit-flip retries (see CI run), which took 2,311 s beside the other
-targets on a loaded machine. It had 201 passing runs: 39 unit-bench runs,
-161 top-level tests and the extra run without tail mode. Release 1.0 gave
+The figures come from the ``make coverage`` of a ``.ci/run`` of the current
+RTL on 8 cores, which took 625 s beside the other targets. It had 203
+passing runs: 39 unit-bench runs, 163 top-level tests and the extra run
+without tail mode. The first run with bit-flip retries gave 99.4% of lines
+(5,063 of 5,095) and 98.5% of branches (1,753 of 1,780) on 201 runs. Release 1.0 gave
 99.3% of lines (4,769 of 4,801) and 98.4% of branches (1,649 of 1,675) on
 164 runs. Every item of the cover-point list of the test plan has cover
 properties, and each property was hit in these runs:

@@ -151,7 +151,7 @@ At L = 8 with tail mode off, unless stated.
 | Netlists proved equal to the RTL, default build of release 1.0 | 17 units alone; the whole top ran out of time or memory without an answer | | | `make eqcheck-units`, `make eqcheck` (outside CI) |
 | Whole-top netlist with its units kept, default build of release 1.0, proved against the RTL in pieces | the glue of `cfec_top` and `cfec_dec_core` and 16 of 17 units pass; `cfec_metric` had 486 points open after 30 minutes | | | `make eqcheck-top` (outside CI) |
 | Routed netlist against the netlist its layout started from, which is that of `make synth` | equal, 215,690 points in 24 s | | | `make eqcheck` (outside CI) |
-| Line and branch coverage of `rtl/`, all builds, with retries | 99.4% lines (5,063 of 5,095), 98.5% branches (1,753 of 1,780) | | 90% each | `make coverage` |
+| Line and branch coverage of `rtl/`, all builds, with retries | 99.4% lines (5,074 of 5,106), 98.5% branches (1,757 of 1,784) | | 90% each | `make coverage` |
 | Mutants | 73 rows on the RTL with retries: 62 killed, 9 proved equivalent, 2 waived (the 55 rows of release 1.0 as before: 46, 7 and 2) | | every row killed or proved, at most 2 waived | `make mutants` |
 | Proofs | sorter selection (L = 4), memory ownership (L = 4) and job rings (default build, four entries a ring) unbounded | | | `make formal` |
 
