@@ -482,11 +482,12 @@ STATUS.DEC_BUSY is 1 while the decoder job pipeline holds a job, from the
 cycle after the job is dispatched until its decision has released the job's
 code contexts, channel-buffer halves and decision-memory slots.
 STATUS.ENC_BUSY is 1 while the encoder holds an encode job, from the cycle
-after it takes the job until it hands on the completion, which follows the B
-response of the codeword write. STATUS.IDLE is 1 when every enabled request
-ring has been read up to PROD and no descriptor or table read, job, payload
-write or record write is in progress or waiting. A record held back by CPL_EN
-or by a halted completion ring also keeps IDLE at 0.
+after it takes the job until the write-back stage takes its completion, which
+follows the B response of the codeword write (or the end of a failed payload
+read) and does not happen while CPL_EN is 0. STATUS.IDLE is 1 when every
+enabled request ring has been read up to PROD and no descriptor or table read,
+job, payload write or record write is in progress or waiting. A record held
+back by CPL_EN or by a halted completion ring also keeps IDLE at 0.
 
 Rings
 ~~~~~
@@ -516,14 +517,18 @@ ring are in flight at a time, so at most two descriptors complete in this way
 after a clear.
 
 Clearing CPL_EN stops the block from starting payload, result-entry and
-record writes, and finished jobs wait in the write-back stage until CPL_EN is
+record writes, and the write-back stage takes no finished job until CPL_EN is
 set again. A write that had already been started still goes out in full.
 After the B response of the AXI4-Lite write that clears CPL_EN, the bursts of
 at most one more write with AWID 0 therefore appear on the AW channel. That
 write is one payload, result entry or record, in two bursts where it crosses
-a 4 KB boundary. B responses of earlier writes are still taken and counted. The
-encoder's own codeword writes (AWID 1) are not held, so the job in the
-encoder finishes them and then waits in the write-back stage.
+a 4 KB boundary. B responses of earlier writes are still taken and counted.
+The decision holds each finished decode job or blind candidate until the
+write-back stage has taken its result and payload, and starts no further
+decision meanwhile, so the jobs dispatched behind it keep STATUS.DEC_BUSY at 1
+while CPL_EN is 0. The encoder's own codeword writes (AWID 1) are not held, so
+the job in the encoder finishes them and then waits in the encoder, with
+ENC_BUSY at 1, until the write-back stage takes its completion.
 
 A record write can still be in flight after CPL_EN is cleared. If the
 completion ring is then cleared, that write does not count. Its response is
