@@ -122,7 +122,11 @@ Bench          What it checks
                model's noiseless decodes of uplink codes with two
                parity-check bits in one class mod 5 (N = 64 and 128, both
                values of the class parity), and paths encoded with those bits
-               fed into the register, which must fail
+               fed into the register, which must fail;
+               ``unit_decision_segmented`` and ``unit_decision_segmented_l8``
+               run 19 two-block uplink jobs each from the model (A from 360
+               to 1,706, E up to 8,192, odd A, failing, dead and bad best
+               paths in either block)
 ``dma``        (also) 16 LLR bursts in flight and one beat per cycle at 150
                cycles of memory latency
 ============== ==============================================================

@@ -36,6 +36,8 @@ names=$($python dv/model/gen_cases.py --list) || exit 1
   echo "dv/units/decmem/gen_decmem_cases.py --L 8 --seed 2 --out $folder/decmem_l8.txt"
   echo "dv/units/decision/gen_pc_cases.py --L 2 --seed 1 --out $folder/decision_pc_l2.txt"
   echo "dv/units/decision/gen_pc_cases.py --L 8 --seed 2 --out $folder/decision_pc_l8.txt"
+  echo "dv/units/decision/gen_segmented.py --L 2 --seed 5 --out $folder/decision_segmented_l2.txt"
+  echo "dv/units/decision/gen_segmented.py --L 8 --seed 6 --out $folder/decision_segmented_l8.txt"
 } | sed "s|^\(.*\)\$|$python \1 \|\| echo 'FAIL cases (\1)'|" >"$commands"
 
 dv/run_jobs.sh "$commands" "$folder/jobs.mk" "$jobs" | tee "$folder/jobs.log"
