@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-import argparse
 import os
 import sys
 
@@ -13,8 +12,8 @@ from cfec_model.crc import uci_attach  # noqa: E402
 from cfec_model.decision import check_paths, select_path  # noqa: E402
 from cfec_model.encoder import codeword_llrs, encode  # noqa: E402
 from cfec_model.job import ST_CRC_FAIL, ST_OK, decode_blocks  # noqa: E402
+from case_file import CRC_CODES, hex_bits, main  # noqa: E402
 
-CRC_CODES = {24: 0, 11: 1, 6: 2}
 MAGNITUDE = 31
 GOOD, FOLDED, BAD_PC, BAD_CRC, OTHER = "good", "folded", "bad_pc", "bad_crc", "other"
 
@@ -28,13 +27,6 @@ CODES = [
     (12, 100),  # N = 128, PC bits 93 and 103 in row 1, information bit 63 in row 0
     (12, 144),  # N = 128, repetition
 ]
-
-
-def hex_bits(bits):
-    value = 0
-    for index, bit in enumerate(np.asarray(bits, dtype=np.int64).tolist()):
-        value |= int(bit) << index
-    return "%x" % value
 
 
 def folded_run(kinds, info_values):
@@ -177,23 +169,5 @@ def scenarios(rng, paths):
     return jobs
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--L", type=int, default=2, choices=(2, 4, 8))
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--out", required=True)
-    options = parser.parse_args()
-    rng = np.random.default_rng(options.seed)
-    jobs = scenarios(rng, options.L)
-    os.makedirs(os.path.dirname(os.path.abspath(options.out)), exist_ok=True)
-    with open(options.out, "w") as handle:
-        handle.write("param L %d\n" % options.L)
-        for job in jobs:
-            handle.write("\n".join(job) + "\n")
-    outcomes = [line.split()[1] for job in jobs for line in job if line.startswith("expect")]
-    print("%s: %d jobs, %d pass, %d CRC_FAIL" % (
-        options.out, len(jobs), outcomes.count(str(ST_OK)), outcomes.count(str(ST_CRC_FAIL))))
-
-
 if __name__ == "__main__":
-    main()
+    main(scenarios, 1, "jobs")

@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-import argparse
 import os
 import sys
 
@@ -11,16 +10,9 @@ from cfec_model.code import INFO, LINK_UL, code_params, construct, pc_register_r
 from cfec_model.crc import uci_attach  # noqa: E402
 from cfec_model.decision import check_paths, select_path  # noqa: E402
 from cfec_model.job import ST_CRC_FAIL, ST_OK  # noqa: E402
+from case_file import CRC_CODES, hex_bits, main  # noqa: E402
 
 GOOD, OTHER, BAD_CRC, FILLER_ONE = "good", "other", "bad_crc", "filler_one"
-CRC_CODES = {24: 0, 11: 1, 6: 2}
-
-
-def hex_bits(bits):
-    value = 0
-    for index, bit in enumerate(np.asarray(bits, dtype=np.int64).tolist()):
-        value |= int(bit) << index
-    return "%x" % value
 
 
 def block_u(construction, params, payload_bits, kind, rng):
@@ -130,23 +122,5 @@ def scenarios(rng, paths):
     return jobs
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--L", type=int, default=2, choices=(2, 4, 8))
-    parser.add_argument("--seed", type=int, default=5)
-    parser.add_argument("--out", required=True)
-    options = parser.parse_args()
-    rng = np.random.default_rng(options.seed)
-    jobs = scenarios(rng, options.L)
-    os.makedirs(os.path.dirname(os.path.abspath(options.out)), exist_ok=True)
-    with open(options.out, "w") as handle:
-        handle.write("param L %d\n" % options.L)
-        for job in jobs:
-            handle.write("\n".join(job) + "\n")
-    outcomes = [line.split()[1] for job in jobs for line in job if line.startswith("expect")]
-    print("%s: %d segmented jobs, %d pass, %d CRC_FAIL" % (
-        options.out, len(jobs), outcomes.count(str(ST_OK)), outcomes.count(str(ST_CRC_FAIL))))
-
-
 if __name__ == "__main__":
-    main()
+    main(scenarios, 5, "segmented jobs")
