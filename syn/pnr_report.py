@@ -54,7 +54,6 @@ def slack(corners, corner, kind):
 
 
 def clock_period(sdc):
-    sdc = sdc.replace("\\\n", " ")
     clocks = find(r"^create_clock .*-period (\S+)", sdc, "6_final.sdc has no clock period")
     periods = sorted({float(period) for period in clocks})
     listed = ", ".join(f"{period:g}" for period in periods)
@@ -64,7 +63,6 @@ def clock_period(sdc):
 # The reset is cut in synthesis and taken back before clock tree synthesis, so the final
 # constraints must hold no exception on it and every corner must time it.
 def reset_timed(sdc, corners):
-    sdc = sdc.replace("\\\n", " ")
     cut = [line.strip() for line in sdc.splitlines()
            if line.split()[:1] and line.split()[0] in EXCEPTIONS and RESET in line]
     figures, untimed = [], []
@@ -99,7 +97,6 @@ def ports(netlist):
 def port_delays(sdc, netlist):
     if not netlist.is_file():
         raise LookupError(f"{netlist.name} is missing")
-    sdc = sdc.replace("\\\n", " ")
     clocked = find(rf"^create_clock .*{PORTS}", sdc, "6_final.sdc has no clock on a port")
     clocks = {name for braced, bare in clocked for name in (braced or bare).split()}
     given = set()
@@ -136,7 +133,8 @@ def main():
         for kind in ("setup", "hold"):
             check(f"{kind}_{corner}", lambda corner=corner, kind=kind:
                   slack(corners(), corner, kind))
-    sdc = lambda: read(results / "6_final.sdc")
+    # one SDC command a line
+    sdc = lambda: read(results / "6_final.sdc").replace("\\\n", " ")
     check("clock_period", lambda: clock_period(sdc()))
     check("reset_timed", lambda: reset_timed(sdc(), corners()))
     check("port_delays", lambda: port_delays(sdc(), results / "6_final.v"))
