@@ -1026,6 +1026,10 @@ module tb;
       end
     end
     $fclose(handle);
+    if (split_jobs.size() == 0) begin
+      $error("no jobs in %s", file);
+      errors++;
+    end
   endtask
 
   task automatic capture_block(input int slot, input split_job_t job, input int block);
@@ -1142,11 +1146,6 @@ module tb;
   // Jobs run in pairs with all four code blocks captured before the first decision starts.
   task automatic run_segmented_file(input string file);
     read_jobs(file);
-    if (split_jobs.size() == 0) begin
-      $error("no segmented jobs in %s", file);
-      errors++;
-      return;
-    end
     for (int index = 0; index < split_jobs.size(); index += 2) begin
       info_map[0] = split_jobs[index].info;
       pc_map[0] = split_jobs[index].pc;
@@ -1671,11 +1670,6 @@ module tb;
     final_t     want;
     split_job_t job;
     read_jobs(file);
-    if (split_jobs.size() == 0) begin
-      $error("no jobs in %s", file);
-      errors++;
-      return;
-    end
     job_mask = 8'hFF;
     foreach (split_jobs[index]) begin
       job = split_jobs[index];
@@ -1697,8 +1691,7 @@ module tb;
       end_capture(job_slot, 0, job.cycles[0]);
       send_start(single_start(0, 16'($urandom)), job.name);
 
-      want = '{status: ST_OK, default: 0};
-      want.status = job.status;
+      want = '{status: job.status, default: 0};
       want.path = job.path;
       want.metric = metric_t'(job.best_metric);
       want.cycles = 16'(job.total_cycles);
