@@ -1154,7 +1154,7 @@ target started alone runs its own graph on every core.
   proof has a time-out, and the simulator runs a code builder on a second
   thread beside each test (``tools/README.rst``), so one job a core still
   left the proofs sharing their cores. The ring proof then reached its
-  900 s time-out in a CI run, and now takes 458 to 719 s there, as on a
+  900 s time-out in a CI run, and now takes 292 to 719 s there, as on a
   core of its own.
 * ``.ci/run`` records the wall time and the CPU time (user and system) of
   every target and prints them before the target's verdicts, with the total
@@ -1235,11 +1235,31 @@ coverage run, lint or elab build was dropped or shrunk:
 * Mutants: a killed mutant's run ends at its first failed check, and the
   equivalence proofs are shorter (see Mutants).
 
-The CPU time of a whole run was 117 to 140 core-minutes, so only one of the
-five runs met the target of 120 (see Known issues). The largest parts left
+The CPU time of a whole run of release 1.0 was 117 to 140 core-minutes, so
+only one of those five runs met the target of 120. The largest parts left
 are the top-level tests in the simulator, about two thirds of which is its
 code builder (``tools/README.rst``), the coverage builds, and the 139
 top-level coverage runs in Verilator.
+
+The latest runs, of the tree with bit-flip retries, each from a fresh clone
+with an empty HOME, met the target:
+
+=========================== ========= ========== =================== ============
+Run                         Checks    Wall       CPU                 Ring proof
+=========================== ========= ========== =================== ============
+8 cores                     558       666 s      5,170 s (86 min)    not recorded
+8 cores, other simulations  558       800 s      5,905 s (98 min)    323 s
+8 cores                     560       704 s      5,460 s (91 min)    292 s
+2 cores (``taskset``)       560       2,633 s    5,249 s (87 min)    312 s
+=========================== ========= ========== =================== ============
+
+In the 2-core run ``make test`` took 1,545 s of CPU time, ``make coverage``
+2,955 s, ``make formal`` 422 s, ``make mutants`` 158 s and the other targets
+169 s together.
+
+The ring proof does the same work in every run and took 458 to 557 s in the
+runs of release 1.0, so the machine of these runs was faster, and part of the
+drop in CPU time is the machine's rather than the tree's (see Known issues).
 
 Frame-error rate of the RTL
 ---------------------------
@@ -1753,23 +1773,20 @@ weaknesses found by review or probe.
    * - Item
      - Reason
    * - CPU time of a CI run
-     - The target is 120 minutes of CPU time for one ``.ci/run``. After two
-       rounds of cuts the five runs of release 1.0 took 7,028 s to 8,410 s
-       (117 to 140 minutes), so the target was met in one run only. The
-       retries add 23 top-level and 35 unit test entries, 37 coverage runs
-       and 18 mutant rows, and the first run with them took 10,300 s (172
-       minutes) on a loaded machine, so the target is missed by more than
-       before. The 2-core run of release 1.0 passed in 66 minutes of wall
-       time, and one with retries has not been made. The test target takes
-       about 3,300 s of a run, two thirds of which is the simulator's code
-       builder, and the coverage target about 5,500 s.
+     - The target is 120 minutes of CPU time for one ``.ci/run``. The four
+       latest runs of the tree with retries took 86 to 98 minutes on 8 and
+       on 2 cores (see CI run). They ran on a machine on which the ring proof
+       took about half the time it took in the runs of release 1.0, which
+       needed 117 to 140 minutes, so the target can still be missed on a
+       slower machine. No run of the current tree was made on one.
    * - Margin of the ring proof
      - The prove task of ``formal/rings`` takes 631 s alone on one core and
        715 s with the other core of a pair loaded, against its 900 s time-out
        (see Proofs). No split into tasks that stand on their own, and no
        other engine, was faster. In CI it runs at a higher priority than the
-       other targets, and took 458 to 557 s in the runs of CI run and 719 s
-       in an earlier 8-core run.
+       other targets, and took 458 to 557 s in the CI runs of release 1.0,
+       719 s in an earlier 8-core run, and 292 to 323 s in the latest
+       8-core and 2-core runs (see CI run).
    * - Encoder throughput
      - One encode job runs at a time, and the next payload read waits for
        the previous write. At the top a DCI job takes 117 cycles and a UCI job

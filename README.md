@@ -113,11 +113,10 @@ item with its reason and best figure. In short:
   bits: partly open, sionna has no PC bits and no segmentation.
 - Margin of the tail entries: DL 60/864 loses 0.098 dB on one seed in the
   model, against the 0.1 dB limit.
-- CI: one `.ci/run` took 117 to 140 minutes of CPU time in five runs of
-  release 1.0 and 172 minutes in the first run with retries, against a
-  target of 120, mostly the test list and the coverage builds and runs. On
-  2 cores release 1.0 passed in 66 minutes. The ring proof takes 458 to 719 s
-  of its 900 s time-out.
+- CI: the latest runs took 86 to 98 minutes of CPU time against a target
+  of 120 (44 minutes of wall time on 2 cores), on a machine that ran the
+  ring proof in half the time of the release 1.0 runs, which took 117 to 140
+  minutes. The ring proof takes 292 to 719 s of its 900 s time-out.
 - Checks left out or limited: KLayout DRC of the GDS, the scope of the ring
   and memory ownership proofs, fork caps of 2 and 3 at the top level, the
   tail entry of block 0 in segmented jobs, encoder output against py3gpp at
