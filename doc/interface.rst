@@ -691,7 +691,8 @@ interleaver pattern and ``y = k + N - E`` for puncturing and ``y = k mod N``
 for shortening and repetition. Positions that receive no LLR read 0 when
 punctured and +31 when shortened. A position that receives several LLRs
 (repetition) holds their sum, saturated to -31..31 at each addition, in the
-order of arrival (rate-matched index k ascending).
+order of arrival (transmission order, which on the uplink is the order before
+channel deinterleaving).
 
 Decoding rules
 --------------

@@ -79,10 +79,6 @@ on, which is the default except in the frame-error runs):
 * no live metric is negative or above 1,023 after normalization;
 * the polar transform of each live path's u bits equals its root partial sums.
 
-Where the specification leaves an order free, the model adds repeated LLRs in
-arrival order, so on the uplink the order is that of the channel-interleaved
-stream.
-
 Retries
 ~~~~~~~
 
