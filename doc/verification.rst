@@ -1891,6 +1891,14 @@ weaknesses found by review or probe.
      - A mutant that runs to the wall-clock limit can fill its log with one
        assertion message a cycle. One run wrote 10.6 GB in 15 minutes before
        the job-pipeline bench got its cycle limit.
+   * - Order of repeated uplink LLRs at the top
+     - The order of the saturating sum matters only where one position
+       receives three or more LLRs of mixed signs, which needs E above 2N.
+       The ingress bench checks the order of arrival at several thousand
+       such positions in each seed (``unit_ingress``, ``unit_ingress_seed2``),
+       and fails when its expected buffer is summed in k order. No top-level
+       case has such a position, so the case files of ``make cases`` come
+       out the same when the model adds in k order.
    * - Limits of the cover points
      - Which block of a segmented decode failed, and the N and mode of an
        encode job, come from the model's lines of the case file rather than
