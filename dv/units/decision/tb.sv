@@ -1704,6 +1704,12 @@ module tb;
     end
   endtask
 
+  // every ready, valid and pulse output, all low in reset and in the first cycle after it
+  function automatic logic reset_outputs_active();
+    return start_ready || res_valid || pay_valid || ctx_release_valid || dm_release_valid ||
+        retry_valid || stat_retry;
+  endfunction
+
   int dl_cycles_worst;
   int ul_cycles_worst;
   int dl_done;
@@ -1738,6 +1744,10 @@ module tb;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
+    if (reset_outputs_active()) begin
+      $error("reset: an output is active in the first cycle after the first reset");
+      errors++;
+    end
     repeat (2) @(posedge clk);
 
     if (case_file != "") begin
@@ -1886,19 +1896,24 @@ module tb;
         @(posedge clk);
         #1;
         if (c == 3) rst_n = 1'b1;
-        if (start_ready || res_valid || pay_valid || ctx_release_valid || dm_release_valid) begin
+        if (reset_outputs_active()) begin
           $error("reset: an output is active %0d cycles into reset", c);
           errors++;
         end
       end
-      if (start_ready || res_valid || pay_valid || ctx_release_valid || dm_release_valid) begin
+      if (reset_outputs_active()) begin
         $error("reset: an output is active in the first cycle after reset");
         errors++;
       end
-      repeat (3) @(posedge clk);
-      if (res_valid || pay_valid || ctx_release_valid || dm_release_valid) begin
-        $error("reset: the abandoned job still reports");
-        errors++;
+
+      // Every cycle is looked at, because a retry request or count is a single-cycle pulse.
+      for (int c = 0; c < 3; c++) begin
+        @(posedge clk);
+        if (res_valid || pay_valid || ctx_release_valid || dm_release_valid || retry_valid ||
+            stat_retry) begin
+          $error("reset: the abandoned job still reports in cycle %0d after reset", c + 1);
+          errors++;
+        end
       end
       next_slots();
       default_paths(20);
