@@ -117,7 +117,10 @@ Bench          What it checks
                random at L = 8
 ``decision``   CRC, RNTI, PC checks and selection: ties, all fail,
                unprogrammed and masked RNTIs, PC violation, empty jobs,
-               two-block decisions with the filler removed;
+               two-block decisions with the filler removed, every ready and
+               valid output, the retry request and the retry count low in
+               reset and in the first cycle after it, and no output of a job
+               cut by a reset;
                ``unit_decision_pc`` and ``unit_decision_pc_l8`` run the
                model's noiseless decodes of uplink codes with two
                parity-check bits in one class mod 5 (N = 64 and 128, both
@@ -866,7 +869,7 @@ M72   retry_restart  ``cfec_dec_ctl.sv`` 261           restart issue ``&&`` to `
 M73   retry_restart  ``cfec_dec_ctl.sv`` 342           restart flag kept set             unit_dec_ctl         killed, verdict watchdog
 M74   retry_hold     ``cfec_dec_ctl.sv`` 401           ``hold_due[0]`` ``&&`` to ``||``  unit_dec_ctl         killed, retry due check
 M75   retry_hold     ``cfec_dec_ctl_release.sv`` 253   held half never released          unit_dec_ctl         killed, start watchdog
-M76   retry_decision ``cfec_decision_ctl.sv`` 157      retry request set in reset        unit_decision_retry  killed, ``retry_quiet_a``
+M76   retry_decision ``cfec_decision_ctl.sv`` 157      retry request set in reset        unit_decision_retry  killed, bench reset check
 M77   retry_decision ``cfec_decision_ctl.sv`` 271      retry cycles subtracted           unit_decision_retry  killed, CYCLES check
 M78   retry_jobq     ``cfec_jobq_fetch.sv`` 314        RETRIES of 0 reserved             unit_jobq_retries    killed, encode record check
 M79   retry_jobq     ``cfec_jobq_table.sv`` 109        table RETRIES of 0 bad            unit_blind           killed, candidate status check
@@ -876,7 +879,12 @@ M81   retry_regs     ``cfec_regs.sv`` 480              STAT_RETRIES counts down 
 
 M76 to M78, M80 and M81 name the retry entries of their benches. M77
 survives ``unit_decision``, which runs no retry, and M80 and M81 survive
-``unit_regs``, which pulses no retry counter. M79 was drawn against ``unit_jobq``,
+``unit_regs``, which pulses no retry counter. M76 was first killed only by
+``retry_quiet_a``, because the reset checks of the decision bench did not read
+the retry outputs. They now do, and the check in the first cycle after the
+first reset ends the run before the assertion fires. With the simulator's
+assertions turned off, the checks in and after the reset in mid-job fail as
+well. M79 was drawn against ``unit_jobq``,
 which runs no blind jobs, and survived there. Its row now names
 ``unit_blind``, where every candidate then completes with PARAM_ERR. M72
 and M73 first reached the wall-clock limit. Both fail the start and retry
@@ -1883,10 +1891,12 @@ weaknesses found by review or probe.
      - A retry whose shifted step discarded nothing would repeat the first
        pass in the RTL, where the specification's rule leaves no survivor. A
        flip list never names such a step, so no test reaches it.
-   * - Retry checks of the decision bench
-     - The reset check of ``unit_decision`` does not read ``o_retry_valid``
-       and ``o_stat_retry``. Mutant M76 was caught by the design's own
-       assertions.
+   * - Reset during a retry in the decision bench
+     - The decision bench resets the unit in mid-job only on a job with no
+       retry due, and before any end capture of a retry. Its checks show that
+       ``o_retry_valid`` and ``o_stat_retry`` stay low in and after a reset,
+       but no test cuts a retry request or a retry count that was about to be
+       raised.
    * - Log size of a hung mutant
      - A mutant that runs to the wall-clock limit can fill its log with one
        assertion message a cycle. One run wrote 10.6 GB in 15 minutes before
