@@ -881,11 +881,11 @@ M76 to M78, M80 and M81 name the retry entries of their benches. M77
 survives ``unit_decision``, which runs no retry, and M80 and M81 survive
 ``unit_regs``, which pulses no retry counter. M76 was first killed only by
 ``retry_quiet_a``, because the reset checks of the decision bench did not read
-the retry outputs. They now do, and the check in the first cycle after the
-first reset ends the run before the assertion fires. With the simulator's
-assertions turned off, the checks in and after the reset in mid-job fail as
-well. M79 was drawn against ``unit_jobq``,
-which runs no blind jobs, and survived there. Its row now names
+the retry outputs. They now do, and in the mutant run the check in the first
+cycle after the first reset fails before the assertion fires. With the
+simulator's assertions turned off, the checks in and after the reset in
+mid-job fail as well. M79 was drawn against ``unit_jobq``, which runs no
+blind jobs, and survived there. Its row now names
 ``unit_blind``, where every candidate then completes with PARAM_ERR. M72
 and M73 first reached the wall-clock limit. Both fail the start and retry
 checks of ``unit_dec_ctl`` early, but blocks keep starting, so the start
