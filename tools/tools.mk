@@ -48,11 +48,12 @@ pnr = nick=$$(basename $(1)); work=$(CURDIR)/$(3); \
     -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish) >>$$work/flow.log 2>&1; \
   $(PYTHON) syn/pnr_report.py $$work $$nick
 
-# $(call equiv,NAME,TOP,PARAMS,NETLIST,STAGES,OUT_DIR[,BOXES]) proves NETLIST against the RTL. With
-# BOXES the module TOP is taken out of a hierarchical NETLIST and proved with the modules BOXES as
-# black boxes on both sides (- for none).
+# $(call equiv,NAME,TOP,PARAMS,NETLIST,STAGES,OUT_DIR[,BOXES[,ARGS]]) proves NETLIST against the RTL.
+# With BOXES the module TOP is taken out of a hierarchical NETLIST and proved with the modules BOXES
+# as black boxes on both sides (- for none). ARGS are key=value words of eqcheck.sh for this proof
+# alone, such as a reset or a larger budget, and win over EQCHECK_ARGS.
 equiv = tools/eqcheck.sh name=$(1) top=$(2) netlist=$(4) stages=$(5) out=$(6) root=build list=$(RTL_LIST) \
-  $(addprefix param=,$(3)) $(if $(7),part=yes $(addprefix box=,$(filter-out -,$(7)))) $(EQCHECK_ARGS)
+  $(addprefix param=,$(3)) $(if $(7),part=yes $(addprefix box=,$(filter-out -,$(7)))) $(EQCHECK_ARGS) $(8)
 
 # $(call equiv_netlists,NAME,TOP,GOLDEN,NETLIST,OUT_DIR) proves NETLIST against the netlist GOLDEN
 equiv_netlists = tools/eqcheck.sh name=$(1) top=$(2) golden=$(3) netlist=$(4) out=$(5) root=build $(EQCHECK_ARGS)
