@@ -235,6 +235,11 @@ EQCHECK_RSS_GB  ?= 6
 NETLIST         ?= build/pnr/default_L8/results/asap7/default_L8/base/6_final.v
 ROUTED_FROM     ?= $(dir $(NETLIST))1_2_yosys.v
 
+# Under the default 6 GB budget the checker runs short of memory while it reads the stages of the
+# encoder, and without them it finds no relation between the registers. The encoder therefore
+# gets a budget of its own.
+EQCHECK_ENCODER_ARGS ?= threads=6 rss=12
+
 # The chain holds only if the layout started from the netlist of make synth
 eqcheck:
 	@status=0; \
@@ -260,7 +265,8 @@ eqcheck-units:
 	else echo "FAIL eqcheck_planted_fault (not found: $$(grep -v '(not equivalent' $(PLANT_DIR)/verdicts.txt))"; status=1; fi; \
 	for unit in $(SYNTH_UNITS); do \
 	  top=$${unit%%:*}; params=$$(echo $$unit | sed -n 's/^[^:]*://p'); \
-	  $(call equiv,$$top,$$top,$$params,$(SYNTH_DIR)/units/$$top/netlist.v,$(SYNTH_DIR)/units/$$top/stages,$(EQCHECK_DIR)/units/$$top) || status=1; \
+	  extra=; [ $$top = cfec_encoder ] && extra='$(EQCHECK_ENCODER_ARGS)'; \
+	  $(call equiv,$$top,$$top,$$params,$(SYNTH_DIR)/units/$$top/netlist.v,$(SYNTH_DIR)/units/$$top/stages,$(EQCHECK_DIR)/units/$$top,,$$extra) || status=1; \
 	done; exit $$status
 
 # The netlist of make synth-hierarchical is proved in pieces. Each kept unit is proved against its
