@@ -1680,10 +1680,9 @@ below pass, with 3 threads on a machine shared with a layout run (load
 average about 25). ``cfec_jobq`` and ``cfec_dma``, whose logic the ring fixes
 and the WLAST gate changed, were proved again on the current RTL with 2
 threads, and ``cfec_decision``, whose class parities changed later, with 4
-threads. The other rows are of RTL whose logic has not changed since. The
-``cfec_encoder`` row is of the RTL before the register at the head of its
-row queue. The current encoder is proved only from reset, by hand (see Known
-issues):
+threads. ``cfec_encoder`` was proved again after the register at the head of
+its row queue was added, with 6 threads and a 12 GB budget (see Known
+issues). The other rows are of RTL whose logic has not changed since:
 
 ======================== ======== ========= ======= ========== ======= =======
 Unit                     Cells    Registers Points  x free     Time    Memory
@@ -1702,7 +1701,7 @@ Unit                     Cells    Registers Points  x free     Time    Memory
 ``cfec_dma``             37,766   9,929     1,330   yes        10 s    1.0 GB
 ``cfec_jobq``            18,177   4,839     943     yes        71 s    0.8 GB
 ``cfec_regs``            11,378   2,301     2,134   yes        6 s     0.5 GB
-``cfec_encoder``         62,076   6,154     329     yes        90 s    4.4 GB
+``cfec_encoder``         61,987   6,155     329     yes        71 s    5.5 GB
 ``cfec_irq``             171      30        6       no         1 s     0.2 GB
 ``cfec_dec_ctl``         9,531    2,793     899     no         4 s     0.4 GB
 ======================== ======== ========= ======= ========== ======= =======
@@ -1849,15 +1848,16 @@ weaknesses found by review or probe.
        run on the RTL with retries, so the README's release line and the ID
        register stay at 1.0.
    * - Equivalence of the encoder
-     - With the register at the head of its row queue, ``make
-       eqcheck-units`` gives no answer for ``cfec_encoder``. The checker found
-       no relation between the registers (179 s, 4.6 GB). The same job run by
-       hand with the reset named (``i_rst_n`` at 0 for 2 cycles) spent a 6 GB
-       budget, and with a 16 GB budget and 6 threads it passed (329 points,
-       54 s, 5.5 GB), so the encoder is proved only for runs that start from
-       reset. ``tools/eqcheck.sh`` has no setting for the reset yet. The
-       encoder of the RTL just before that change passes without it (329
-       points, 69 s, 4.5 GB).
+     - With the register at the head of its row queue, the proof of
+       ``cfec_encoder`` needs more than the default budget. With 4 threads and
+       6 GB the equivalence checker ran short of memory while it read the
+       stages of synthesis, found no relation between the registers and gave
+       no answer (113 s, 4.6 GB). ``make eqcheck-units`` therefore gives the
+       encoder 6 threads and 12 GB, and it passes with no reset assumed (329
+       points, 71 s, 5.5 GB). The claim is that of the other units, so it
+       also covers runs that do not start from reset. The proof depends on
+       the stages being read, and under the default 6 GB it gives no answer.
+       Its piece in ``make eqcheck-top`` has not been run on this RTL.
    * - Later hardware features
      - Early termination of hopeless blind candidates by a metric threshold
        is specified (interface specification) and modelled, with its search
