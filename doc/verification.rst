@@ -1681,8 +1681,12 @@ average about 25). ``cfec_jobq`` and ``cfec_dma``, whose logic the ring fixes
 and the WLAST gate changed, were proved again on the current RTL with 2
 threads, and ``cfec_decision``, whose class parities changed later, with 4
 threads. ``cfec_encoder`` was proved again after the register at the head of
-its row queue was added, with 6 threads and a 12 GB budget (see Known
-issues). The other rows are of RTL whose logic has not changed since:
+its row queue was added. Under the default budget of 4 threads and 6 GB the
+checker ran short of memory while it read the stages of synthesis, found no
+relation between the registers and gave no answer (113 s, 4.6 GB), so ``make
+eqcheck-units`` gives the encoder 6 threads and 12 GB. Like every other unit
+it is proved with no reset assumed. The other rows are of RTL whose logic has
+not changed since:
 
 ======================== ======== ========= ======= ========== ======= =======
 Unit                     Cells    Registers Points  x free     Time    Memory
@@ -1847,17 +1851,6 @@ weaknesses found by review or probe.
        answer, as on release 1.0. The whole-top proof in pieces has not been
        run on the RTL with retries, so the README's release line and the ID
        register stay at 1.0.
-   * - Equivalence of the encoder
-     - With the register at the head of its row queue, the proof of
-       ``cfec_encoder`` needs more than the default budget. With 4 threads and
-       6 GB the equivalence checker ran short of memory while it read the
-       stages of synthesis, found no relation between the registers and gave
-       no answer (113 s, 4.6 GB). ``make eqcheck-units`` therefore gives the
-       encoder 6 threads and 12 GB, and it passes with no reset assumed (329
-       points, 71 s, 5.5 GB). The claim is that of the other units, so it
-       also covers runs that do not start from reset. The proof depends on
-       the stages being read, and under the default 6 GB it gives no answer.
-       Its piece in ``make eqcheck-top`` has not been run on this RTL.
    * - Later hardware features
      - Early termination of hopeless blind candidates by a metric threshold
        is specified (interface specification) and modelled, with its search

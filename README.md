@@ -86,9 +86,7 @@ item with its reason and best figure. In short:
   unit by unit. A second whole-top netlist with its units kept passes in 18
   of 19 pieces (`cfec_metric` had 486 points open after 30 minutes), and its
   layout and routed step have not been run. The routed netlist of the current
-  layout is proved against the synthesized one. The current encoder
-  unit, with the register at the head of its row queue, is proved only from
-  reset, in a run by hand.
+  layout is proved against the synthesized one.
 - Encoder throughput: one encode job at a time, 117 cycles for the DCI and
   150 for the UCI code at the top, against 13.5 and 32 cycles of transform.
 - Segmented jobs: the second code block is decoded even when the first has
