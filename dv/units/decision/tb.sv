@@ -1171,7 +1171,6 @@ module tb;
   // ---------------------------------------------------------------------------
   // RETRIES
   // ---------------------------------------------------------------------------
-  int retry_pulses;
   int retry_verdict_dci;
   int retry_verdict_uci;
   int retry_verdict_split;
@@ -1236,7 +1235,6 @@ module tb;
     dm_release_q.delete();
     beats_seen = 0;
     beats.delete();
-    retry_pulses = 0;
     start = value;
     start_valid = 1'b1;
     wait_cycles = 0;
