@@ -236,14 +236,16 @@ NETLIST         ?= build/pnr/default_L8/results/asap7/default_L8/base/6_final.v
 ROUTED_FROM     ?= $(dir $(NETLIST))1_2_yosys.v
 
 # Under the default 6 GB budget the checker runs short of memory while it reads the stages of the
-# encoder, and without them it finds no relation between the registers. The encoder therefore
-# gets a budget of its own.
-EQCHECK_ENCODER_ARGS ?= threads=6 rss=12
+# whole top and of these units, and without them it finds no relation between the registers, so they
+# get larger budgets.
+EQCHECK_LARGE_UNITS := cfec_dec_core cfec_encoder
+EQCHECK_LARGE_ARGS  ?= threads=6 rss=16
+EQCHECK_TOP_ARGS    ?= threads=6 rss=20
 
 # The chain holds only if the layout started from the netlist of make synth
 eqcheck:
 	@status=0; \
-	$(call equiv,default_L8_synth,$(TOP),L=8 ENCODER=1 TAIL=1,$(SYNTH_DIR)/default_L8/netlist.v,$(SYNTH_DIR)/default_L8/stages,$(EQCHECK_DIR)/default_L8_synth) || status=1; \
+	$(call equiv,default_L8_synth,$(TOP),L=8 ENCODER=1 TAIL=1,$(SYNTH_DIR)/default_L8/netlist.v,$(SYNTH_DIR)/default_L8/stages,$(EQCHECK_DIR)/default_L8_synth,,$(EQCHECK_TOP_ARGS)) || status=1; \
 	if cmp -s $(ROUTED_FROM) $(SYNTH_DIR)/default_L8/netlist.v; then echo "PASS eqcheck_default_L8_layout_input"; \
 	else echo "FAIL eqcheck_default_L8_layout_input ($(ROUTED_FROM) is not $(SYNTH_DIR)/default_L8/netlist.v)"; status=1; fi; \
 	$(call equiv_netlists,default_L8_routed,$(TOP),$(ROUTED_FROM),$(NETLIST),$(EQCHECK_DIR)/default_L8_routed) || status=1; \
@@ -265,7 +267,7 @@ eqcheck-units:
 	else echo "FAIL eqcheck_planted_fault (not found: $$(grep -v '(not equivalent' $(PLANT_DIR)/verdicts.txt))"; status=1; fi; \
 	for unit in $(SYNTH_UNITS); do \
 	  top=$${unit%%:*}; params=$$(echo $$unit | sed -n 's/^[^:]*://p'); \
-	  extra=; [ $$top = cfec_encoder ] && extra='$(EQCHECK_ENCODER_ARGS)'; \
+	  extra=; case " $(EQCHECK_LARGE_UNITS) " in *" $$top "*) extra='$(EQCHECK_LARGE_ARGS)';; esac; \
 	  $(call equiv,$$top,$$top,$$params,$(SYNTH_DIR)/units/$$top/netlist.v,$(SYNTH_DIR)/units/$$top/stages,$(EQCHECK_DIR)/units/$$top,,$$extra) || status=1; \
 	done; exit $$status
 

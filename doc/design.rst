@@ -859,32 +859,30 @@ whole top, no tail mode, L = 8 673,426  100,347   +91.1 ps   ``make synth``
 whole top, units kept, L = 8   727,375  104,664   +87 ps     ``make synth-hierarchical``
 ``cfec_dec_core``, L = 8       389,545  43,661    +89 ps     ``make synth-units``
 ``cfec_metric``, L = 8         174,939  14,458    +124 ps    ``make synth-units``
-``cfec_sorter``, L = 8         3,677    362       +1,118 ps  ``make synth-units``
+``cfec_sorter``, L = 8         3,677    362       +1,111 ps  ``make synth-units``
 ``cfec_seq``, L = 8            769      156       +1,002 ps  ``make synth-units``
-``cfec_array``, L = 8          40,678   2,066     +331 ps    ``make synth-units``
+``cfec_array``, L = 8          41,560   2,066     +388 ps    ``make synth-units``
 ``cfec_llr_mem``, L = 8        53,751   8,408     -33 ps     ``make synth-units``
-``cfec_psum``, L = 8           52,643   10,480    +358 ps    ``make synth-units``
-``cfec_tail``, L = 8           37,474   2,511     +498 ps    ``make synth-units``
+``cfec_psum``, L = 8           52,749   10,480    +411 ps    ``make synth-units``
+``cfec_tail``, L = 8           37,680   2,511     +509 ps    ``make synth-units``
 ``cfec_decmem``, L = 8         18,042   2,552     +674 ps    ``make synth-units``
 ``cfec_dec_ctl``, L = 8        11,686   3,300     +846 ps    ``make synth-units``
-``cfec_irq``                   171      30        +981 ps    ``make synth-units``
-``cfec_decision``, L = 8       40,312   7,938     +631 ps    ``make synth-units``
-``cfec_ingress``               98,956   18,104    +367 ps    ``make synth-units``
-``cfec_codecon``               41,927   9,198     -126 ps    ``make synth-units``
-``cfec_dma``                   37,766   9,929     +728 ps    ``make synth-units``
-``cfec_encoder``               62,203   6,155     +291 ps    ``make synth-units``
+``cfec_irq``                   177      30        +837 ps    ``make synth-units``
+``cfec_decision``, L = 8       40,236   7,874     +654 ps    ``make synth-units``
+``cfec_ingress``               98,933   18,119    +389 ps    ``make synth-units``
+``cfec_codecon``               41,906   9,198     +225 ps    ``make synth-units``
+``cfec_dma``                   37,979   9,929     +984 ps    ``make synth-units``
+``cfec_encoder``               61,987   6,155     +463 ps    ``make synth-units``
 ``cfec_regs``                  11,790   2,365     +798 ps    ``make synth-units``
 ``cfec_jobq``                  18,225   4,872     +437 ps    ``make synth-units``
 ============================== ======== ========= ========== ===========================
 
-The three whole-top rows come from the current RTL, with bit-flip retries,
-on 4 and 8 threads (synthesis gives the same netlist at any thread count). The units
-that the retries changed (``cfec_dec_core``, ``cfec_metric``, ``cfec_seq``,
-``cfec_llr_mem``, ``cfec_decmem``, ``cfec_dec_ctl``, ``cfec_decision``,
-``cfec_regs``, ``cfec_jobq``) and ``cfec_encoder`` were synthesized alone on
-that RTL as well, and the other unit rows and the units-kept row are of
-release 1.0. The units-kept row is the default build with the 18 units of
-the table kept as modules of the netlist for the equivalence proof in pieces.
+The whole-top rows and the unit rows come from the current RTL, with
+bit-flip retries, the whole-top runs on 4 and 8 threads and the unit rows
+from one run of ``make synth-units`` on 6 threads (synthesis gives the same
+netlist at any thread count). The units-kept row is of release 1.0. It is
+the default build with the 18 units of the table kept as modules of the
+netlist for the equivalence proof in pieces.
 
 Every run uses the constraints of the layout (the port clock and the hold
 uncertainty described below). Synthesis spends every picosecond that its own
@@ -906,12 +904,11 @@ list in all three builds (default +94.6 ps, decoder-only +2.2 ps, no tail
 mode +91.1 ps). Before the retries,
 with the same constraints, the decoder-only build missed by 2.6 ps from the
 context register of the sequencer into the code constructor.
-The two negative unit rows start at a unit input (``i_leaf_slot`` of
-``cfec_codecon`` and ``i_exec_stage`` of ``cfec_llr_mem``, which ends at an
-output), and a unit run puts 30% of the
-period as port delay on each input and output. The worst register-to-register
-path of ``cfec_codecon`` has +810 ps, and inside the whole top these paths
-meet the clock. The default build holds 18 ``fakeram7_64x256`` (16 for the
+The negative unit row is a path of ``cfec_llr_mem`` from the input
+``i_exec_stage`` to an output, and a unit run puts 30% of the period as port
+delay on each input and output. Inside the whole top this path meets the
+clock. The worst path of ``cfec_codecon`` also starts at a unit input
+(``i_leaf_slot``). The default build holds 18 ``fakeram7_64x256`` (16 for the
 path LLRs, 2 for the DMA's LLR read buffer) and 8 ``fakeregfile_128x64``.
 
 Elaboration size

@@ -1553,9 +1553,9 @@ Equivalence
 -----------
 
 ``make eqcheck`` and ``make eqcheck-units`` prove netlists equal to the RTL
-with the equivalence checker, outside CI. The runs below were made on the RTL
-of release 1.0, before the bit-flip retries, and have not been repeated on
-the RTL with retries. Against the RTL, the checker reads
+with the equivalence checker, outside CI. The whole-top and unit runs below
+are of the current RTL, with bit-flip retries, and the proof in pieces is of
+release 1.0. Against the RTL, the checker reads
 the same files, parameters and cell libraries as synthesis, takes the stages
 that synthesis wrote as hints, and compares the two macros at their pins.
 Registers may be merged or dropped. A netlist passes when every state it can
@@ -1583,20 +1583,23 @@ eqcheck-top-routed`` is the routed step for a layout of that netlist.
 Whole top
 ~~~~~~~~~
 
-The whole top has not been proved. The runs below took the netlist of the RTL
-before the ring fixes of the job queues (706,974 cells, 103,880 registers). With
-4 threads and a 6 GB budget the checker ran out of memory after 115 s. With a
-9 GB budget and 30 minutes it peaked at 7.4 GB and ended after 1,767 s with
-no answer. It could not read the hints within its share of the budget, and
-without them it found no relation between the registers of the two designs.
-A third run, which also held the reset low for the first two cycles, ran out
-of a 45-minute budget at 6.9 GB, again without the hints. We therefore prove
-the design unit by unit, and the whole top in pieces.
+The netlist of ``make synth`` (706,478 cells, 104,722 registers) passes
+against the RTL: 6,246 points (308 outputs and 5,938 macro pins), 179 s and
+a peak of 12.0 GB on 6 threads, with ``golden_x: dont_care``. The target
+gives this proof 6 threads and 20 GB, because the checker needs the stages
+of synthesis and cannot read them within the default 6 GB. Earlier runs on
+the netlist before the ring fixes of the job queues show this. With 4
+threads and 6 GB the checker ran out of memory after 115 s, and with 9 GB
+and 30 minutes it peaked at 7.4 GB and ended after 1,767 s with no answer.
+Without the hints it found no relation between the registers of the two
+designs.
 
 Whole top in pieces
 ~~~~~~~~~~~~~~~~~~~
 
-``make synth-hierarchical`` synthesizes the default build at L = 8 with the
+This proof was the route to the whole top while the flat proof gave no
+answer, and it has not been run on the RTL with retries. ``make
+synth-hierarchical`` synthesizes the default build at L = 8 with the
 18 units of ``SYNTH_UNITS`` kept as modules of the netlist. A kept unit has
 the ports of its RTL, and synthesis neither moves logic nor folds constants
 across them, but each unit is built where it stands under the timing of the
@@ -1674,54 +1677,50 @@ Units
 ``make eqcheck-units`` proves each unit of ``make synth-units`` against its
 RTL, with the parameters of the default build (L = 8, ``ENCODER`` = 1,
 ``TAIL`` = 1). Each unit is synthesized alone, so these are netlists of their
-own synthesis runs, not parts of the whole-top netlist. The list holds every
-unit under ``cfec_top`` and every unit under ``cfec_dec_core``. All 17 proofs
-below pass, with 3 threads on a machine shared with a layout run (load
-average about 25). ``cfec_jobq`` and ``cfec_dma``, whose logic the ring fixes
-and the WLAST gate changed, were proved again on the current RTL with 2
-threads, and ``cfec_decision``, whose class parities changed later, with 4
-threads. ``cfec_encoder`` was proved again after the register at the head of
-its row queue was added. Under the default budget of 4 threads and 6 GB the
-checker ran short of memory while it read the stages of synthesis, found no
-relation between the registers and gave no answer (113 s, 4.6 GB), so ``make
-eqcheck-units`` gives the encoder 6 threads and 12 GB. Like every other unit
-it is proved with no reset assumed. The other rows are of RTL whose logic has
-not changed since:
+own synthesis runs, not parts of the whole-top netlist. The list holds
+``cfec_dec_core`` as a whole, every unit under ``cfec_top`` and every unit
+under ``cfec_dec_core``. The rows below are of one run of the target on the
+current RTL, with bit-flip retries, on a machine running nothing else. Every
+unit is proved with no reset assumed, and all 18 proofs pass.
+
+Under the default budget of 4 threads and 6 GB the checker ran short of
+memory on ``cfec_dec_core`` and ``cfec_encoder`` while it read the stages of
+synthesis, found no relation between the registers and gave no answer
+(``cfec_dec_core`` 418 s at 4.3 GB, ``cfec_encoder`` 113 s at 4.6 GB). The
+target therefore gives these two units 6 threads and 16 GB. Their rows are of
+runs with 6 threads and 16 GB (``cfec_dec_core``) and 12 GB
+(``cfec_encoder``):
 
 ======================== ======== ========= ======= ========== ======= =======
 Unit                     Cells    Registers Points  x free     Time    Memory
 ======================== ======== ========= ======= ========== ======= =======
-``cfec_seq``             761      153       118     no         2 s     0.2 GB
-``cfec_llr_mem``         54,034   8,408     8,336   yes        52 s    1.9 GB
-``cfec_array``           40,678   2,066     2,066   no         33 s    0.9 GB
-``cfec_psum``            52,643   10,480    256     no         34 s    1.1 GB
-``cfec_metric``          174,439  14,448    829     no         219 s   3.5 GB
-``cfec_tail``            37,474   2,511     564     no         30 s    1.0 GB
-``cfec_sorter``          3,677    362       121     no         7 s     0.3 GB
-``cfec_decmem``          18,040   2,552     1,240   no         10 s    0.6 GB
-``cfec_decision``        40,236   7,874     522     yes        18 s    2.2 GB
-``cfec_ingress``         98,956   18,104    455     yes        57 s    3.0 GB
-``cfec_codecon``         41,927   9,198     600     yes        24 s    1.7 GB
-``cfec_dma``             37,766   9,929     1,330   yes        10 s    1.0 GB
-``cfec_jobq``            18,177   4,839     943     yes        71 s    0.8 GB
-``cfec_regs``            11,378   2,301     2,134   yes        6 s     0.5 GB
-``cfec_encoder``         61,987   6,155     329     yes        71 s    5.5 GB
-``cfec_irq``             171      30        6       no         1 s     0.2 GB
-``cfec_dec_ctl``         9,531    2,793     899     no         4 s     0.4 GB
+``cfec_dec_core``        389,545  43,661    5,718   yes        202 s   11.7 GB
+``cfec_seq``             769      156       120     yes        0 s     0.2 GB
+``cfec_llr_mem``         53,751   8,408     8,336   yes        13 s    1.9 GB
+``cfec_array``           41,560   2,066     2,066   no         9 s     1.0 GB
+``cfec_psum``            52,749   10,480    256     no         7 s     1.2 GB
+``cfec_metric``          174,939  14,458    830     no         62 s    3.4 GB
+``cfec_tail``            37,680   2,511     564     no         12 s    1.0 GB
+``cfec_sorter``          3,677    362       121     no         3 s     0.3 GB
+``cfec_decmem``          18,042   2,552     1,240   no         3 s     0.6 GB
+``cfec_decision``        40,236   7,874     522     yes        15 s    2.2 GB
+``cfec_ingress``         98,933   18,119    455     yes        22 s    3.2 GB
+``cfec_codecon``         41,906   9,198     600     yes        8 s     1.8 GB
+``cfec_dma``             37,979   9,929     1,330   yes        5 s     1.1 GB
+``cfec_jobq``            18,225   4,872     948     yes        6 s     0.9 GB
+``cfec_regs``            11,790   2,365     2,134   yes        2 s     0.5 GB
+``cfec_encoder``         61,987   6,155     329     yes        54 s    5.5 GB
+``cfec_irq``             177      30        6       no         0 s     0.2 GB
+``cfec_dec_ctl``         11,686   3,300     925     yes        2 s     0.5 GB
 ======================== ======== ========= ======= ========== ======= =======
 
 "Points" counts the compared outputs and macro pins. "x free" marks the units
-where an x of the RTL may take any value. ``cfec_dec_core`` as a whole
-(387,344 cells) had 1,180 points open after 30 minutes at a peak of 6.8 GB,
-among them the partial sums of its metric unit. A second run with a
-90-minute budget was stopped by hand after 13 minutes to leave memory to the
-layout run. The eight units of ``cfec_dec_core`` pass alone.
+where an x of the RTL may take any value. On release 1.0, ``cfec_dec_core``
+(387,344 cells) had 1,180 points open after 30 minutes at a peak of 6.8 GB.
 
 The unit proofs leave out:
 
 * the logic of ``cfec_top`` between the units, which holds no registers;
-* the logic of ``cfec_dec_core`` between its eight units, by the counts of
-  the unit runs about 5,600 cells and 2,400 registers;
 * the decoder-only build, the build without tail mode and the sizes L = 2
   and 4;
 * the netlist of ``make synth`` itself, which is a synthesis run of its own.
@@ -1756,9 +1755,11 @@ against the netlist that its layout started from, again byte for byte the
 netlist of ``make synth``, with 215,690 points in 24 s and 2.4 GB (the
 routed and layout-input steps of ``make eqcheck``).
 
-The chain from the routed netlist to the RTL is therefore incomplete. The
-routed netlist equals the synthesized netlist, but the synthesized netlist is
-proved only unit by unit, from synthesis runs of its own.
+The netlist of ``make synth`` passes against the RTL as a whole (see Whole
+top), in a run made after this layout on the same RTL. That run gave the
+same cell and register counts as the netlist the layout started from, but
+the two files were not compared, so the chain from this routed netlist to
+the RTL rests on synthesis giving the same netlist for the same input.
 
 ``make eqcheck-top-routed`` proves the routed netlist of a layout of the
 hierarchical netlist (``make pnr PNR_BUILDS=default_L8_hierarchical``)
@@ -1826,31 +1827,22 @@ weaknesses found by review or probe.
        figures by 100 ps and more. The reset is left untimed in synthesis
        (``syn/cfec.sdc``) until its buffer tree is built at placement, and the
        layout times it from clock tree synthesis on.
-   * - Equivalence of the whole top
-     - The netlist of ``make synth`` has not been proved against the RTL as a
-       whole (``make eqcheck``). On the netlist before the ring fixes the
-       proof ran out of a 6 GB budget, and with 9 GB it ended after 30
-       minutes with no answer (see Equivalence). The 17 units of ``cfec_top``
-       and ``cfec_dec_core`` are proved alone (``make eqcheck-units``), each
-       from a synthesis run of its own. The whole-top netlist with its units
-       kept (``make synth-hierarchical``) is proved in 19 pieces (``make
-       eqcheck-top``), and 18 pass. The proof of its ``cfec_metric`` had 486
-       points open after its 30-minute budget, so that netlist is not proved
-       in full. It has not been laid out, and its routed step (``make
-       eqcheck-top-routed``) has not been run. Only the default build is
-       proved. The routed netlist of ``make synth`` passes against the
-       synthesized one. The proofs against the RTL let registers merge and
-       let an x of the RTL take any value.
+   * - Equivalence of the other builds
+     - Only the default build at L = 8 is proved against the RTL (``make
+       eqcheck``, ``make eqcheck-units``). The decoder-only build and the
+       build without tail mode are synthesized and timed, but not proved. The proofs against the RTL let registers merge and let an x of
+       the RTL take any value. The whole-top netlist with its units kept
+       (``make eqcheck-top``) was proved in pieces on release 1.0 only, where
+       ``cfec_metric`` had 486 points open, and it has not been laid out.
    * - Release of the bit-flip retries
      - The retries are built, tested (``make test``), synthesized in all
        three builds (``make synth``) and laid out (``make pnr``, every check
-       passes), the routed netlist equals the synthesized one, and the 14
-       gate-level runs pass on that netlist (``make gls``). The nine units
-       that the retries changed pass ``make eqcheck-units`` alone, but for
-       ``cfec_dec_core``, whose proof stopped at its memory budget without an
-       answer, as on release 1.0. The whole-top proof in pieces has not been
-       run on the RTL with retries, so the README's release line and the ID
-       register stay at 1.0.
+       passes), the routed netlist equals the synthesized one, the 14
+       gate-level runs pass on that netlist (``make gls``), and the netlist
+       of ``make synth`` passes against the RTL as a whole (``make eqcheck``)
+       and unit by unit (``make eqcheck-units``). The README's release line
+       and the ID register stay at 1.0 until these runs have been repeated on
+       the RTL with the new ID.
    * - Later hardware features
      - Early termination of hopeless blind candidates by a metric threshold
        is specified (interface specification) and modelled, with its search

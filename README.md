@@ -12,8 +12,8 @@ ASAP7.
 
 This is release 1.0. The ID register reads 0xCFEC0100 (major 1, minor 0).
 Bit-flip retries of decode jobs are built and tested on top of it, and the
-release line moves once their whole-top equivalence has passed (see the
-known issues).
+release line moves once their closure runs have been repeated on the RTL
+with the new ID (see the known issues).
 
 ```
       AXI4-Lite                                       AXI4-Stream LLRs
@@ -82,11 +82,7 @@ The known-issues list of the verification notes
 ([doc/verification.rst](doc/verification.rst), "Known issues") gives each
 item with its reason and best figure. In short:
 
-- Equivalence: the netlist of `make synth` is proved against the RTL only
-  unit by unit. A second whole-top netlist with its units kept passes in 18
-  of 19 pieces (`cfec_metric` had 486 points open after 30 minutes), and its
-  layout and routed step have not been run. The routed netlist of the current
-  layout is proved against the synthesized one.
+- Equivalence: only the default build is proved against the RTL.
 - Encoder throughput: one encode job at a time, 117 cycles for the DCI and
   150 for the UCI code at the top, against 13.5 and 32 cycles of transform.
 - Segmented jobs: the second code block is decoded even when the first has
@@ -95,9 +91,9 @@ item with its reason and best figure. In short:
   the decoder-only build by only 2.2 ps (sorter into the flip list), and a
   small change elsewhere in the design moves these figures by 100 ps and
   more.
-- Bit-flip retries are built after release 1.0, synthesized, laid out and
-  run at gate level, but their whole-top equivalence has not passed, so the
-  release line and the ID register stay at 1.0.
+- Bit-flip retries are built after release 1.0, synthesized, laid out,
+  proved equal to the RTL and run at gate level. The release line and the
+  ID register stay at 1.0 until these runs are repeated with the new ID.
 - Retries raise the UCI false-alarm rate tenfold at RETRIES = 8 (model), and
   the DCI count at RETRIES = 8 is above the rate predicted from its paths.
 - Early termination of blind candidates is specified and modelled but not
@@ -145,7 +141,7 @@ At L = 8 with tail mode off, unless stated.
 | Top-level tests on the synthesized netlist of the default build (706,478 cells) | 14 of 14 runs pass, the 12 case and register runs cycle for cycle with the RTL | | a top-level test passes | `make gls` (outside CI) |
 | Control outputs known after a reset from unknown state, RTL and netlist | 14 of 14 | | all 14 | `make test` (`top_reset_from_x`), `make gls` (`gls_top_reset_from_x`) |
 | Layout of the whole top at 3,125 ps, default build with retries, WC and BC | setup +508.0 ps (WC) and +889.1 ps (BC), hold +71.8 ps (WC) and +9.0 ps (BC), reset timed at both corners with no exception, final clock 3,125 ps, 0 router DRC violations, 850,105 nets all with wires, 0 wiring faults (opens), 560 x 560 um at 43% | | no negative slack at either corner, no DRC violation, no open | `make pnr` (outside CI) |
-| Netlists proved equal to the RTL, default build of release 1.0 | 17 units alone; the whole top ran out of time or memory without an answer | | | `make eqcheck-units`, `make eqcheck` (outside CI) |
+| Netlist of `make synth` proved equal to the RTL, default build with retries | the whole top (6,246 points, 179 s, 12.0 GB), and 18 units alone, each from a synthesis run of its own | | | `make eqcheck`, `make eqcheck-units` (outside CI) |
 | Whole-top netlist with its units kept, default build of release 1.0, proved against the RTL in pieces | the glue of `cfec_top` and `cfec_dec_core` and 16 of 17 units pass; `cfec_metric` had 486 points open after 30 minutes | | | `make eqcheck-top` (outside CI) |
 | Routed netlist against the netlist its layout started from, which is that of `make synth` | equal, 215,690 points in 24 s | | | `make eqcheck` (outside CI) |
 | Line and branch coverage of `rtl/`, all builds, with retries | 99.4% lines (5,074 of 5,106), 98.5% branches (1,757 of 1,784) | | 90% each | `make coverage` |
