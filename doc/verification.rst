@@ -1687,14 +1687,13 @@ Under the default budget of 4 threads and 6 GB the checker ran short of
 memory on ``cfec_dec_core`` and ``cfec_encoder`` while it read the stages of
 synthesis, found no relation between the registers and gave no answer
 (``cfec_dec_core`` 418 s at 4.3 GB, ``cfec_encoder`` 113 s at 4.6 GB). The
-target therefore gives these two units 6 threads and 16 GB. Their rows are of
-runs with 6 threads and 16 GB (``cfec_dec_core``) and 12 GB
-(``cfec_encoder``):
+target therefore gives these two units 6 threads and 16 GB, and their rows
+are of a second run of the target with that budget:
 
 ======================== ======== ========= ======= ========== ======= =======
 Unit                     Cells    Registers Points  x free     Time    Memory
 ======================== ======== ========= ======= ========== ======= =======
-``cfec_dec_core``        389,545  43,661    5,718   yes        202 s   11.7 GB
+``cfec_dec_core``        389,545  43,661    5,718   yes        200 s   8.5 GB
 ``cfec_seq``             769      156       120     yes        0 s     0.2 GB
 ``cfec_llr_mem``         53,751   8,408     8,336   yes        13 s    1.9 GB
 ``cfec_array``           41,560   2,066     2,066   no         9 s     1.0 GB
@@ -1709,7 +1708,7 @@ Unit                     Cells    Registers Points  x free     Time    Memory
 ``cfec_dma``             37,979   9,929     1,330   yes        5 s     1.1 GB
 ``cfec_jobq``            18,225   4,872     948     yes        6 s     0.9 GB
 ``cfec_regs``            11,790   2,365     2,134   yes        2 s     0.5 GB
-``cfec_encoder``         61,987   6,155     329     yes        54 s    5.5 GB
+``cfec_encoder``         61,987   6,155     329     yes        55 s    5.5 GB
 ``cfec_irq``             177      30        6       no         0 s     0.2 GB
 ``cfec_dec_ctl``         11,686   3,300     925     yes        2 s     0.5 GB
 ======================== ======== ========= ======= ========== ======= =======
