@@ -433,7 +433,7 @@ write to a read-only register is ignored and answered OKAY, and ERR_ACK reads
 ========= ================== ===== ============ ==============================================
 Offset    Name               Type  Reset        Fields
 ========= ================== ===== ============ ==============================================
-0x000     ID                 RO    0xCFEC0100   [31:16] 0xCFEC, [15:8] major, [7:0] minor
+0x000     ID                 RO    0xCFEC0101   [31:16] 0xCFEC, [15:8] major, [7:0] minor
 0x004     CAP                RO    build        see below
 0x008     CTRL               RW    0            [0] DEC_EN, [1] BLIND_EN, [2] ENC_EN, [3] CPL_EN
 0x00C     STATUS             RO    0x00000008   [0] DEC_BUSY, [1] ENC_BUSY, [2] CPL_HALTED, [3] IDLE

@@ -1418,7 +1418,7 @@ the run itself, while every flop and macro output is still unknown.
 ``i_rst_n`` is low from time 0 for 8 cycles (``+reset_cycles``), because the
 specification sets no minimum. In each cycle of the reset every ready and
 valid output must be 0. The test then reads ID in the second cycle after the
-release and expects 0xCFEC0100, reads every register against its specified
+release and expects 0xCFEC0101, reads every register against its specified
 reset value, and idles for 1,000 cycles.
 
 The harness checks 14 control outputs in every cycle out of reset, from the

@@ -40,7 +40,7 @@ module cfec_regs
   // ---------------------------------------------------------------------------
   // CONSTANTS
   // ---------------------------------------------------------------------------
-  localparam logic [31:0] ID_VALUE = 32'hCFEC_0100;
+  localparam logic [31:0] ID_VALUE = 32'hCFEC_0101;
 
   // Writable bits
   localparam logic [31:0] FIELDS_NIBBLE = 32'h0000_000F;  // CTRL, IRQ_*, SIZE

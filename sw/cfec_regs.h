@@ -74,7 +74,7 @@
 #define CFEC_GET(name, reg)     (((uint32_t)(reg) & name##_MASK) >> name##_SHIFT)
 
 /* ID */
-#define CFEC_ID_RESET           0xCFEC0100u
+#define CFEC_ID_RESET           0xCFEC0101u
 #define CFEC_ID_MAGIC_SHIFT     16
 #define CFEC_ID_MAGIC_MASK      0xFFFF0000u
 #define CFEC_ID_MAGIC           0xCFECu

@@ -84,7 +84,7 @@ module tb
     int unsigned cap_value = 32'h33 | CAP_RETRY | (int'(ENCODER) << 2) | (int'(TAIL) << 3) | (L << 8) | (10 << 12) | (12 << 16);
     string ring_names[4] = '{"DEC", "BLIND", "ENC", "CPL"};
     registers.delete();
-    add_register(REG_ID, 0, 32'hCFEC_0100, 32'hFFFF_FFFF, "ID");
+    add_register(REG_ID, 0, 32'hCFEC_0101, 32'hFFFF_FFFF, "ID");
     add_register(REG_CAP, 0, cap_value, cap_mask, "CAP");
     add_register(REG_CTRL, 32'hF, 0, 32'hFFFF_FFFF, "CTRL");
     add_register(REG_STATUS, 0, 0, 32'hFFFF_FFF7, "STATUS");
@@ -581,8 +581,8 @@ module tb
 
     // ID read presented in the second cycle after reset
     harness.axil.read_resp(REG_ID, id, resp, 1);
-    check(resp == RESP_OKAY && id == 32'hCFEC_0100,
-          $sformatf("reset_from_x: ID reads %h with resp %0d, 0xCFEC0100 expected", id, resp));
+    check(resp == RESP_OKAY && id == 32'hCFEC_0101,
+          $sformatf("reset_from_x: ID reads %h with resp %0d, 0xCFEC0101 expected", id, resp));
 
     check_reset_values("after reset from unknown state");
     if ($test$plusargs("retry_registers")) check_retry_reset_values("after reset from unknown state");
@@ -1031,7 +1031,7 @@ module tb
         5: begin
           int offset = read_only[$urandom_range(read_only.size() - 1, 0)];
           harness.reg_write(offset, $urandom());
-          harness.reg_expect(REG_ID, 32'hFFFF_FFFF, 32'hCFEC_0100, "ID after a write to a read-only register");
+          harness.reg_expect(REG_ID, 32'hFFFF_FFFF, 32'hCFEC_0101, "ID after a write to a read-only register");
         end
 
         // Base and size of enabled rings

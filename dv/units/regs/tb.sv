@@ -162,7 +162,7 @@ module tb;
   // ---------------------------------------------------------------------------
   // REGISTER MODEL
   // ---------------------------------------------------------------------------
-  localparam logic [31:0] ID_VALUE = 32'hCFEC_0100;
+  localparam logic [31:0] ID_VALUE = 32'hCFEC_0101;
 
   logic [31:0] m_ctrl;
   logic [31:0] m_llr_scale;
