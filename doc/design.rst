@@ -853,9 +853,9 @@ at a unit input are pessimistic there.
 ============================== ======== ========= ========== ===========================
 Run                            Cells    Registers Slack      Measured by
 ============================== ======== ========= ========== ===========================
-whole top, default, L = 8      706,478  104,722   +94.6 ps   ``make synth``
-whole top, decoder-only, L = 8 620,098  92,573    +2.2 ps    ``make synth``
-whole top, no tail mode, L = 8 673,426  100,347   +91.1 ps   ``make synth``
+whole top, default, L = 8      708,900  104,722   +148.2 ps  ``make synth``
+whole top, decoder-only, L = 8 620,047  92,573    +57.8 ps   ``make synth``
+whole top, no tail mode, L = 8 676,107  100,347   +163.5 ps  ``make synth``
 whole top, units kept, L = 8   727,375  104,664   +87 ps     ``make synth-hierarchical``
 ``cfec_dec_core``, L = 8       389,545  43,661    +89 ps     ``make synth-units``
 ``cfec_metric``, L = 8         174,939  14,458    +124 ps    ``make synth-units``
@@ -877,12 +877,13 @@ whole top, units kept, L = 8   727,375  104,664   +87 ps     ``make synth-hierar
 ``cfec_jobq``                  18,225   4,872     +437 ps    ``make synth-units``
 ============================== ======== ========= ========== ===========================
 
-The whole-top rows and the unit rows come from the current RTL, with
-bit-flip retries, the whole-top runs on 4 and 8 threads and the unit rows
-from one run of ``make synth-units`` on 6 threads (synthesis gives the same
-netlist at any thread count). The units-kept row is of release 1.0. It is
-the default build with the 18 units of the table kept as modules of the
-netlist for the equivalence proof in pieces.
+The whole-top rows come from the RTL of release 1.1, and the unit rows from
+the RTL just before the ID register moved to 1.1, which changes only the
+read data of ``cfec_regs``. Each set is from one run of ``make synth`` or
+``make synth-units`` on 6 threads (synthesis gives the same netlist at any
+thread count). The units-kept row is of release 1.0. It is the default build
+with the 18 units of the table kept as modules of the netlist for the
+equivalence proof in pieces.
 
 Every run uses the constraints of the layout (the port clock and the hold
 uncertainty described below). Synthesis spends every picosecond that its own
@@ -899,9 +900,13 @@ latches it at the start of a block (``cfec_enc_info``). In the default build
 the bit deposit of the encoder's placement stage ran from the read
 multiplexer of its row queue through the rank adders into the bit select
 (-57.5 ps), so the head row of that queue now sits in a register of its own
-(``cfec_enc_place``). The worst paths now run from the sorter into the flip
-list in all three builds (default +94.6 ps, decoder-only +2.2 ps, no tail
-mode +91.1 ps). Before the retries,
+(``cfec_enc_place``). The worst path of the default build now runs inside
+the metric unit, from the forced keys into the sort metrics (+148.2 ps), that
+of the decoder-only build from the sorter into the flip list (+57.8 ps), and
+that of the build without tail mode from the ingress positions into the
+channel buffer (+163.5 ps). Just before the ID register moved to 1.1 the
+three builds met the clock by +94.6, +2.2 and +91.1 ps, each on a path from
+the sorter into the flip list. Before the retries,
 with the same constraints, the decoder-only build missed by 2.6 ps from the
 context register of the sequencer into the code constructor.
 The negative unit row is a path of ``cfec_llr_mem`` from the input
@@ -997,46 +1002,48 @@ Results
 ~~~~~~~
 
 Timing is on the parasitics extracted from the routed layout at 3,125 ps. The
-current layout is of the netlist that ``make synth`` gives for the RTL with
-bit-flip retries, the trailing-beat flush of the encoder, the parity-check
-classes of the decision over information bits and the register at the head
-of the encoder's row queue (706,478 cells). It passes every check of
-``syn/pnr_report.py`` (``make pnr``, 8 threads):
+current layout is of the netlist that ``make synth`` gives for the RTL of
+release 1.1 (708,900 cells). It passes every check of ``syn/pnr_report.py``
+(``make pnr``, 8 threads):
 
 ========================= =========== ========= ========== ========
 Corner                    Setup WNS   Setup TNS Hold WNS   Hold TNS
 ========================= =========== ========= ========== ========
-WC (SS, 0.63 V, 100 C)    +508.0 ps   0         +71.8 ps   0
-BC (FF, 0.77 V, 25 C)     +889.1 ps   0         +9.0 ps    0
+WC (SS, 0.63 V, 100 C)    +372.2 ps   0         +52.8 ps   0
+BC (FF, 0.77 V, 25 C)     +806.4 ps   0         +16.2 ps   0
 ========================= =========== ========= ========== ========
 
-The worst setup path at both corners starts at ``i_rst_n``. The reset itself
-has +508.0 ps (setup) and +132.1 ps (hold) at WC, and +1,284.6 ps and
-+182.9 ps at BC, with no timing exception on it in the final constraints. The
-worst hold path at BC runs from the decision memory (``open_r[7][0]``) into
-the write data of its register-file macro ``g_bank[7]``, with the 50 ps of
-the macro clock pins. The clock tree reaches the registers after about 270 ps
-at BC and 400 ps to 450 ps at WC. Hold repair inserted 58,316 buffers at
-clock tree synthesis and 4,970 after global routing.
+The worst setup path at both corners starts at ``i_rst_n`` and ends in the
+descriptor fetch of the job queue. The reset itself has +372.2 ps (setup)
+and +174.7 ps (hold) at WC, and +1,211.9 ps and +210.4 ps at BC, with no
+timing exception on it in the final constraints. The worst hold path at BC
+runs from the decision memory (``open_r[2][21]``) into the write data of its
+register-file macro ``g_bank[2]``, with the 50 ps of the macro clock pins.
+On the worst hold paths the clock tree reaches the registers after about
+320 ps to 340 ps at BC and 520 ps to 550 ps at WC. Hold repair inserted
+58,634 buffers at clock tree synthesis and 7,323 after global routing.
 
 ============================== =============================================
 Quantity                       Value (``make pnr``)
 ============================== =============================================
-Die                            559.7 x 559.7 um
-Utilization of the core        43.5% (cells 103,966 um2, macros 30,257 um2)
-Standard cells                 854,070 (taps included, fill left out)
+Die                            560.1 x 560.1 um
+Utilization of the core        43.7% (cells 104,712 um2, macros 30,257 um2)
+Standard cells                 861,972 (taps included, fill left out)
 Registers                      103,286
-Nets of two or more pins       850,105, every one with wires
+Nets of two or more pins       858,226, every one with wires
 Opens, dead ends, rings        0 (router's wiring check)
 Router DRC violations          0
 Final clock period             3,125 ps
-Run time, 8 threads            11.8 min, peak memory 10.4 GB (routing)
+Run time, 8 threads            9.1 min, peak memory 10.3 GB (routing)
 ============================== =============================================
 
 The flow's floorplan step removes logic without loads, so the routed netlist
 has fewer registers than the synthesized one.
 
-Earlier netlists were laid out with the same flow. The release netlist passed
+Earlier netlists were laid out with the same flow. The netlist of the RTL
+with retries just before the ID moved to 1.1 (706,478 cells) passed every
+check with setup +508.0 ps and hold +71.8 ps at WC and +889.1 ps and
++9.0 ps at BC. The release 1.0 netlist passed
 every check then available in two runs (hold +5.6 ps at BC), the release
 netlist with the rounding change of the ingress scaling missed hold at BC by
 0.1 ps at a decision-memory write-data pin, and the first netlist with

@@ -1367,7 +1367,7 @@ Gate-level simulation
 build at L = 8, outside CI. The netlist is ``build/synth/default_L8/netlist.v``
 of ``make synth``, or the one that ``GLS_NETLIST`` names, such as a routed
 netlist. The runs below were made on the netlist of ``make synth`` of the
-current RTL (706,478 cells with 104,722 flops, and 26 macros), the netlist
+current RTL (708,900 cells with 104,722 flops, and 26 macros), the netlist
 of the current layout. A
 netlist is read as synthesis wrote it, with the ASAP7 RVT cell models of the kit and the
 behavioural macro models of ``dv/macros`` in place of ``rtl/``. The testbench
@@ -1404,10 +1404,11 @@ Run                             Content                   Cycles Result
 ``gls_top_reset_random``        reset in mid-traffic      18,616 pass
 =============================== ========================= ====== ======
 
-Every run passes, and the cycle lines of the twelve case and register runs
-equal those of the RTL runs. The release netlist (702,312 cells) gave the
-same table. The runs on the current netlist were made with two jobs on a
-machine shared with a CI run.
+Every run passes, and the cycle lines of the 13 runs named after a test of
+the regular list equal those of the RTL runs. The netlists of release 1.0
+(702,312 cells) and of the RTL with retries before the ID moved to 1.1
+(706,478 cells) gave the same table. The runs on the current netlist were
+made with two jobs beside a layout run.
 
 Reset from unknown state
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1583,9 +1584,11 @@ eqcheck-top-routed`` is the routed step for a layout of that netlist.
 Whole top
 ~~~~~~~~~
 
-The netlist of ``make synth`` (706,478 cells, 104,722 registers) passes
-against the RTL: 6,246 points (308 outputs and 5,938 macro pins), 179 s and
-a peak of 12.0 GB on 6 threads, with ``golden_x: dont_care``. The target
+The netlist of ``make synth`` (708,900 cells, 104,722 registers) passes
+against the RTL: 6,246 points (308 outputs and 5,938 macro pins), 177 s and
+a peak of 11.8 GB on 6 threads, with ``golden_x: dont_care``. The netlist of
+the RTL before the ID moved to 1.1 (706,478 cells) passed in the same way
+(179 s, 12.0 GB). The target
 gives this proof 6 threads and 20 GB, because the checker needs the stages
 of synthesis and cannot read them within the default 6 GB. Earlier runs on
 the netlist before the ring fixes of the job queues show this. With 4
@@ -1680,7 +1683,9 @@ RTL, with the parameters of the default build (L = 8, ``ENCODER`` = 1,
 own synthesis runs, not parts of the whole-top netlist. The list holds
 ``cfec_dec_core`` as a whole, every unit under ``cfec_top`` and every unit
 under ``cfec_dec_core``. The rows below are of one run of the target on the
-current RTL, with bit-flip retries, on a machine running nothing else. Every
+RTL with bit-flip retries just before the ID register moved to 1.1, which
+changes only the read data of ``cfec_regs``, on a machine running nothing
+else. Every
 unit is proved with no reset assumed, and all 18 proofs pass.
 
 Under the default budget of 4 threads and 6 GB the checker ran short of
@@ -1750,15 +1755,10 @@ netlist, the same proof found one AND gate turned into an OR gate in a copy,
 in 72 s.
 
 The routed netlist of the current layout (the design notes, Layout) passed
-against the netlist that its layout started from, again byte for byte the
-netlist of ``make synth``, with 215,690 points in 24 s and 2.4 GB (the
-routed and layout-input steps of ``make eqcheck``).
-
-The netlist of ``make synth`` passes against the RTL as a whole (see Whole
-top), in a run made after this layout on the same RTL. That run gave the
-same cell and register counts as the netlist the layout started from, but
-the two files were not compared, so the chain from this routed netlist to
-the RTL rests on synthesis giving the same netlist for the same input.
+against the netlist that its layout started from, which is byte for byte the
+netlist of ``make synth``, with 215,690 points in 13 s and 2.7 GB. One run of
+``make eqcheck`` passed its three steps, so the chain from this routed
+netlist to the RTL is complete for the default build.
 
 ``make eqcheck-top-routed`` proves the routed netlist of a layout of the
 hierarchical netlist (``make pnr PNR_BUILDS=default_L8_hierarchical``)
@@ -1815,33 +1815,25 @@ weaknesses found by review or probe.
        notes give the reason it is kept.
    * - Whole-top synthesis margin
      - With the constraints of the layout, ``make synth`` meets 3,125 ps on
-       the current RTL in the default build by 94.6 ps, in the build without
-       tail mode by 91.1 ps and in the decoder-only build by only 2.2 ps, in
-       each on a path from the sorter into the flip list. Three misses on the
-       way were fixed in the RTL without changing a cycle (the rounding
-       decode of the ingress scaling, -29.6 ps, the CRC kind of the encoder,
-       -129.6 ps, and the head of the encoder's row queue, -57.5 ps), and the
-       decoder-only build of release 1.0 missed by 2.6 ps with these
+       the current RTL in the default build by 148.2 ps, in the build without
+       tail mode by 163.5 ps and in the decoder-only build by 57.8 ps. Three
+       misses on the way were fixed in the RTL without changing a cycle (the
+       rounding decode of the ingress scaling, -29.6 ps, the CRC kind of the
+       encoder, -129.6 ps, and the head of the encoder's row queue, -57.5 ps),
+       and the decoder-only build of release 1.0 missed by 2.6 ps with these
        constraints. A small change elsewhere in the design moves these
-       figures by 100 ps and more. The reset is left untimed in synthesis
+       figures by 100 ps and more. The change of the ID register's value
+       alone moved them from +94.6, +91.1 and +2.2 ps to the figures above. The reset is left untimed in synthesis
        (``syn/cfec.sdc``) until its buffer tree is built at placement, and the
        layout times it from clock tree synthesis on.
    * - Equivalence of the other builds
      - Only the default build at L = 8 is proved against the RTL (``make
        eqcheck``, ``make eqcheck-units``). The decoder-only build and the
-       build without tail mode are synthesized and timed, but not proved. The proofs against the RTL let registers merge and let an x of
+       build without tail mode are synthesized and timed, but not proved.
+       The proofs against the RTL let registers merge and let an x of
        the RTL take any value. The whole-top netlist with its units kept
        (``make eqcheck-top``) was proved in pieces on release 1.0 only, where
        ``cfec_metric`` had 486 points open, and it has not been laid out.
-   * - Release of the bit-flip retries
-     - The retries are built, tested (``make test``), synthesized in all
-       three builds (``make synth``) and laid out (``make pnr``, every check
-       passes), the routed netlist equals the synthesized one, the 14
-       gate-level runs pass on that netlist (``make gls``), and the netlist
-       of ``make synth`` passes against the RTL as a whole (``make eqcheck``)
-       and unit by unit (``make eqcheck-units``). The README's release line
-       and the ID register stay at 1.0 until these runs have been repeated on
-       the RTL with the new ID.
    * - Later hardware features
      - Early termination of hopeless blind candidates by a metric threshold
        is specified (interface specification) and modelled, with its search

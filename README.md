@@ -10,10 +10,8 @@ each, and encode descriptors produce rate-matched codewords. LLRs may also
 arrive on a 16-lane AXI4-Stream port. One clock, targeted at 320 MHz on
 ASAP7.
 
-This is release 1.0. The ID register reads 0xCFEC0100 (major 1, minor 0).
-Bit-flip retries of decode jobs are built and tested on top of it, and the
-release line moves once their closure runs have been repeated on the RTL
-with the new ID (see the known issues).
+This is release 1.1. The ID register reads 0xCFEC0101 (major 1, minor 1).
+Release 1.1 adds bit-flip retries of decode jobs to release 1.0.
 
 ```
       AXI4-Lite                                       AXI4-Stream LLRs
@@ -88,12 +86,8 @@ item with its reason and best figure. In short:
 - Segmented jobs: the second code block is decoded even when the first has
   failed, which costs one block's decode cycles.
 - Whole-top synthesis margin: every build meets 3,125 ps in `make synth`,
-  the decoder-only build by only 2.2 ps (sorter into the flip list), and a
-  small change elsewhere in the design moves these figures by 100 ps and
-  more.
-- Bit-flip retries are built after release 1.0, synthesized, laid out,
-  proved equal to the RTL and run at gate level. The release line and the
-  ID register stay at 1.0 until these runs are repeated with the new ID.
+  the decoder-only build by 57.8 ps (sorter into the flip list), and a small
+  change elsewhere in the design moves these figures by 100 ps and more.
 - Retries raise the UCI false-alarm rate tenfold at RETRIES = 8 (model), and
   the DCI count at RETRIES = 8 is above the rate predicted from its paths.
 - Early termination of blind candidates is specified and modelled but not
@@ -137,13 +131,13 @@ At L = 8 with tail mode off, unless stated.
 | RTL frames with RETRIES = 8 equal to the model (status, payload, ATTEMPT, CYCLES, counters) | 32,000 of 32,000 (4 points, tail off and on) | 32,000 of 32,000 (4 points, tail off and on) | every frame | `make fer-rtl` (outside CI) |
 | FER 1e-2 gain of RETRIES = 8 over RETRIES = 0, model fixed point | 0.10 dB | 0.03 dB | | `make fer` (model only) |
 | False alarms on noise-only input, RETRIES 0 and 8, model | 0 and 8e-5 (8 RNTIs, 100,000 frames) | 3.9e-3 and 3.4e-2 (CRC11, 30,000 frames) | | `make fer` (model only) |
-| Whole top at 3,125 ps, ASAP7 slow corner, default / decoder-only / no tail mode, with retries | 706,478 cells, +94.6 ps / 620,098 cells, +2.2 ps / 673,426 cells, +91.1 ps | | no negative slack | `make synth` |
-| Top-level tests on the synthesized netlist of the default build (706,478 cells) | 14 of 14 runs pass, the 12 case and register runs cycle for cycle with the RTL | | a top-level test passes | `make gls` (outside CI) |
+| Whole top at 3,125 ps, ASAP7 slow corner, default / decoder-only / no tail mode | 708,900 cells, +148.2 ps / 620,047 cells, +57.8 ps / 676,107 cells, +163.5 ps | | no negative slack | `make synth` |
+| Top-level tests on the synthesized netlist of the default build (708,900 cells) | 14 of 14 runs pass, the 13 runs named after a regular test cycle for cycle with the RTL | | a top-level test passes | `make gls` (outside CI) |
 | Control outputs known after a reset from unknown state, RTL and netlist | 14 of 14 | | all 14 | `make test` (`top_reset_from_x`), `make gls` (`gls_top_reset_from_x`) |
-| Layout of the whole top at 3,125 ps, default build with retries, WC and BC | setup +508.0 ps (WC) and +889.1 ps (BC), hold +71.8 ps (WC) and +9.0 ps (BC), reset timed at both corners with no exception, final clock 3,125 ps, 0 router DRC violations, 850,105 nets all with wires, 0 wiring faults (opens), 560 x 560 um at 43% | | no negative slack at either corner, no DRC violation, no open | `make pnr` (outside CI) |
-| Netlist of `make synth` proved equal to the RTL, default build with retries | the whole top (6,246 points, 179 s, 12.0 GB), and 18 units alone, each from a synthesis run of its own | | | `make eqcheck`, `make eqcheck-units` (outside CI) |
+| Layout of the whole top at 3,125 ps, default build, WC and BC | setup +372.2 ps (WC) and +806.4 ps (BC), hold +52.8 ps (WC) and +16.2 ps (BC), reset timed at both corners with no exception, final clock 3,125 ps, 0 router DRC violations, 858,226 nets all with wires, 0 wiring faults (opens), 560 x 560 um at 44% | | no negative slack at either corner, no DRC violation, no open | `make pnr` (outside CI) |
+| Netlist of `make synth` proved equal to the RTL, default build | the whole top (6,246 points, 177 s, 11.8 GB), and 18 units alone, each from a synthesis run of its own | | | `make eqcheck`, `make eqcheck-units` (outside CI) |
 | Whole-top netlist with its units kept, default build of release 1.0, proved against the RTL in pieces | the glue of `cfec_top` and `cfec_dec_core` and 16 of 17 units pass; `cfec_metric` had 486 points open after 30 minutes | | | `make eqcheck-top` (outside CI) |
-| Routed netlist against the netlist its layout started from, which is that of `make synth` | equal, 215,690 points in 24 s | | | `make eqcheck` (outside CI) |
+| Routed netlist against the netlist its layout started from, which is that of `make synth` | equal, 215,690 points in 13 s | | | `make eqcheck` (outside CI) |
 | Line and branch coverage of `rtl/`, all builds, with retries | 99.4% lines (5,074 of 5,106), 98.5% branches (1,757 of 1,784) | | 90% each | `make coverage` |
 | Mutants | 73 rows on the RTL with retries: 62 killed, 9 proved equivalent, 2 waived (the 55 rows of release 1.0 as before: 46, 7 and 2) | | every row killed or proved, at most 2 waived | `make mutants` |
 | Proofs | sorter selection (L = 4), memory ownership (L = 4) and job rings (default build, four entries a ring) unbounded | | | `make formal` |
