@@ -171,10 +171,13 @@ SYNTH_TIE_LOW  := TIELOx1_ASAP7_75t_R:L
 SYNTH_ENCODER_default      := 1
 SYNTH_ENCODER_decoder_only := 0
 
+# Shell words that set encoder and tail from $$build
+build_params = case $$build in default) encoder=$(SYNTH_ENCODER_default) tail=1;; \
+  decoder_only) encoder=$(SYNTH_ENCODER_decoder_only) tail=1;; no_tail) encoder=1 tail=0;; esac
+
 synth:
 	@status=0; for build in $(BUILDS); do for size in $(SYNTH_SIZES); do \
-	  case $$build in default) encoder=$(SYNTH_ENCODER_default) tail=1;; \
-	    decoder_only) encoder=$(SYNTH_ENCODER_decoder_only) tail=1;; no_tail) encoder=1 tail=0;; esac; \
+	  $(build_params); \
 	  name=$${build}_L$$size; \
 	  $(call synth,$$name,$(TOP),L=$$size ENCODER=$$encoder TAIL=$$tail,$(SYNTH_DIR)/$$name) || status=1; \
 	done; done; exit $$status
@@ -242,10 +245,14 @@ EQCHECK_LARGE_UNITS := cfec_dec_core cfec_encoder
 EQCHECK_LARGE_ARGS  ?= threads=6 rss=16
 EQCHECK_TOP_ARGS    ?= threads=6 rss=20
 
-# The chain holds only if the layout started from the netlist of make synth
+# Every build's netlist is proved against the RTL. Only the default build is laid out, and its chain
+# holds only if the layout started from the netlist of make synth.
 eqcheck:
-	@status=0; \
-	$(call equiv,default_L8_synth,$(TOP),L=8 ENCODER=1 TAIL=1,$(SYNTH_DIR)/default_L8/netlist.v,$(SYNTH_DIR)/default_L8/stages,$(EQCHECK_DIR)/default_L8_synth,,$(EQCHECK_TOP_ARGS)) || status=1; \
+	@status=0; for build in $(BUILDS); do \
+	  $(build_params); \
+	  name=$${build}_L8; \
+	  $(call equiv,$${name}_synth,$(TOP),L=8 ENCODER=$$encoder TAIL=$$tail,$(SYNTH_DIR)/$$name/netlist.v,$(SYNTH_DIR)/$$name/stages,$(EQCHECK_DIR)/$${name}_synth,,$(EQCHECK_TOP_ARGS)) || status=1; \
+	done; \
 	if cmp -s $(ROUTED_FROM) $(SYNTH_DIR)/default_L8/netlist.v; then echo "PASS eqcheck_default_L8_layout_input"; \
 	else echo "FAIL eqcheck_default_L8_layout_input ($(ROUTED_FROM) is not $(SYNTH_DIR)/default_L8/netlist.v)"; status=1; fi; \
 	$(call equiv_netlists,default_L8_routed,$(TOP),$(ROUTED_FROM),$(NETLIST),$(EQCHECK_DIR)/default_L8_routed) || status=1; \
