@@ -1568,8 +1568,9 @@ take any value there. Units without an x are proved with no value left free. The
 target prints a PASS line only for a proof, so a budget that runs out, a
 missing input or an undecided point is a FAIL.
 
-``make eqcheck`` works on the default build at L = 8 in two proofs. The
-netlist of ``make synth`` is proved against the RTL. The routed netlist
+``make eqcheck`` proves the netlist of ``make synth`` of each of the three
+builds at L = 8 against the RTL. Only the default build is laid out, and two
+more steps take its layout. The routed netlist
 (``make eqcheck NETLIST=path``, by default the ``6_final.v`` of the layout in
 ``build/pnr/default_L8``) is proved against the netlist that its layout
 started from (``1_2_yosys.v`` beside it, or ``ROUTED_FROM``), flip-flop by
@@ -1584,18 +1585,28 @@ eqcheck-top-routed`` is the routed step for a layout of that netlist.
 Whole top
 ~~~~~~~~~
 
-The netlist of ``make synth`` (708,900 cells, 104,722 registers) passes
-against the RTL: 6,246 points (308 outputs and 5,938 macro pins), 177 s and
-a peak of 11.8 GB on 6 threads, with ``golden_x: dont_care``. The netlist of
+The netlists of ``make synth`` pass against the RTL in all three builds, on
+6 threads with ``golden_x: dont_care`` (one run of ``make eqcheck`` on the
+RTL of release 1.1):
+
+=========================== ======== ========= ======= ======= =======
+Build                       Cells    Registers Points  Time    Memory
+=========================== ======== ========= ======= ======= =======
+default                     708,900  104,722   6,246   217 s   12.0 GB
+decoder-only                620,047  92,573    6,246   197 s   13.0 GB
+without tail mode           676,107  100,347   6,246   346 s   11.9 GB
+=========================== ======== ========= ======= ======= =======
+
+The points are the 308 outputs and the 5,938 pins of the 26 macros. An
+earlier run of the default build took 177 s and 11.8 GB, and the netlist of
 the RTL before the ID moved to 1.1 (706,478 cells) passed in the same way
-(179 s, 12.0 GB). The target
-gives this proof 6 threads and 20 GB, because the checker needs the stages
-of synthesis and cannot read them within the default 6 GB. Earlier runs on
-the netlist before the ring fixes of the job queues show this. With 4
-threads and 6 GB the checker ran out of memory after 115 s, and with 9 GB
-and 30 minutes it peaked at 7.4 GB and ended after 1,767 s with no answer.
-Without the hints it found no relation between the registers of the two
-designs.
+(179 s, 12.0 GB). The target gives these proofs 6 threads and 20 GB, because
+the checker needs the stages of synthesis and cannot read them within the
+default 6 GB. Earlier runs on the netlist before the ring fixes of the job
+queues show this. With 4 threads and 6 GB the checker ran out of memory
+after 115 s, and with 9 GB and 30 minutes it peaked at 7.4 GB and ended
+after 1,767 s with no answer. Without the hints it found no relation between
+the registers of the two designs.
 
 Whole top in pieces
 ~~~~~~~~~~~~~~~~~~~
@@ -1725,8 +1736,8 @@ where an x of the RTL may take any value. On release 1.0, ``cfec_dec_core``
 The unit proofs leave out:
 
 * the logic of ``cfec_top`` between the units, which holds no registers;
-* the decoder-only build, the build without tail mode and the sizes L = 2
-  and 4;
+* the decoder-only build and the build without tail mode, which ``make
+  eqcheck`` proves as a whole, and the sizes L = 2 and 4;
 * the netlist of ``make synth`` itself, which is a synthesis run of its own.
 
 A planted fault checks that both kinds of proof can fail. ``make
@@ -1756,9 +1767,10 @@ in 72 s.
 
 The routed netlist of the current layout (the design notes, Layout) passed
 against the netlist that its layout started from, which is byte for byte the
-netlist of ``make synth``, with 215,690 points in 13 s and 2.7 GB. One run of
-``make eqcheck`` passed its three steps, so the chain from this routed
-netlist to the RTL is complete for the default build.
+netlist of ``make synth``, with 215,690 points in 13 s and 2.7 GB. Each run
+of ``make eqcheck`` passed its steps (the second took 14 s for this one), so
+the chain from this routed netlist to the RTL is complete for the default
+build.
 
 ``make eqcheck-top-routed`` proves the routed netlist of a layout of the
 hierarchical netlist (``make pnr PNR_BUILDS=default_L8_hierarchical``)
@@ -1826,14 +1838,6 @@ weaknesses found by review or probe.
        alone moved them from +94.6, +91.1 and +2.2 ps to the figures above. The reset is left untimed in synthesis
        (``syn/cfec.sdc``) until its buffer tree is built at placement, and the
        layout times it from clock tree synthesis on.
-   * - Equivalence of the other builds
-     - Only the default build at L = 8 is proved against the RTL (``make
-       eqcheck``, ``make eqcheck-units``). The decoder-only build and the
-       build without tail mode are synthesized and timed, but not proved.
-       The proofs against the RTL let registers merge and let an x of
-       the RTL take any value. The whole-top netlist with its units kept
-       (``make eqcheck-top``) was proved in pieces on release 1.0 only, where
-       ``cfec_metric`` had 486 points open, and it has not been laid out.
    * - Later hardware features
      - Early termination of hopeless blind candidates by a metric threshold
        is specified (interface specification) and modelled, with its search

@@ -80,7 +80,6 @@ The known-issues list of the verification notes
 ([doc/verification.rst](doc/verification.rst), "Known issues") gives each
 item with its reason and best figure. In short:
 
-- Equivalence: only the default build is proved against the RTL.
 - Encoder throughput: one encode job at a time, 117 cycles for the DCI and
   150 for the UCI code at the top, against 13.5 and 32 cycles of transform.
 - Segmented jobs: the second code block is decoded even when the first has
@@ -135,7 +134,7 @@ At L = 8 with tail mode off, unless stated.
 | Top-level tests on the synthesized netlist of the default build (708,900 cells) | 14 of 14 runs pass, the 13 runs named after a regular test cycle for cycle with the RTL | | a top-level test passes | `make gls` (outside CI) |
 | Control outputs known after a reset from unknown state, RTL and netlist | 14 of 14 | | all 14 | `make test` (`top_reset_from_x`), `make gls` (`gls_top_reset_from_x`) |
 | Layout of the whole top at 3,125 ps, default build, WC and BC | setup +372.2 ps (WC) and +806.4 ps (BC), hold +52.8 ps (WC) and +16.2 ps (BC), reset timed at both corners with no exception, final clock 3,125 ps, 0 router DRC violations, 858,226 nets all with wires, 0 wiring faults (opens), 560 x 560 um at 44% | | no negative slack at either corner, no DRC violation, no open | `make pnr` (outside CI) |
-| Netlist of `make synth` proved equal to the RTL, default build | the whole top (6,246 points, 177 s, 11.8 GB), and 18 units alone, each from a synthesis run of its own | | | `make eqcheck`, `make eqcheck-units` (outside CI) |
+| Netlists of `make synth` proved equal to the RTL | the whole top in all three builds (6,246 points each, 197 to 346 s, up to 13.0 GB), and 18 units of the default build alone, each from a synthesis run of its own | | | `make eqcheck`, `make eqcheck-units` (outside CI) |
 | Whole-top netlist with its units kept, default build of release 1.0, proved against the RTL in pieces | the glue of `cfec_top` and `cfec_dec_core` and 16 of 17 units pass; `cfec_metric` had 486 points open after 30 minutes | | | `make eqcheck-top` (outside CI) |
 | Routed netlist against the netlist its layout started from, which is that of `make synth` | equal, 215,690 points in 13 s | | | `make eqcheck` (outside CI) |
 | Line and branch coverage of `rtl/`, all builds, with retries | 99.4% lines (5,074 of 5,106), 98.5% branches (1,757 of 1,784) | | 90% each | `make coverage` |
@@ -177,7 +176,7 @@ count of passed and failed checks. Its wall and CPU time are given in
 | `make coverage` | line, branch and cover-point coverage of `rtl/` in Verilator, each bench and parameter set built once |
 | `make synth`, `make synth-units` | whole-top and unit synthesis at 3,125 ps (outside CI) |
 | `make pnr` | layout of the synthesized whole top under OpenROAD-flow-scripts, one PASS or FAIL line per check (outside CI, about 12 minutes on 8 threads and 27 minutes on 4, 10 GB) |
-| `make eqcheck`, `make eqcheck-units` | equivalence of the synthesized and routed netlists of the default build with the RTL, whole and unit by unit (outside CI) |
+| `make eqcheck`, `make eqcheck-units` | equivalence with the RTL of the synthesized netlists of the three builds and the routed netlist of the default build, and of the default build's units alone (outside CI) |
 | `make synth-hierarchical`, `make eqcheck-top` | the whole top of the default build synthesized with its units kept, and that netlist proved against the RTL unit by unit and between the units, with the units as black boxes (outside CI) |
 | `make eqcheck-top-routed` | the routed netlist of a layout of that netlist (`make pnr PNR_BUILDS=default_L8_hierarchical`) against the netlist it started from (outside CI, not yet run) |
 | `make fer-rtl` | frame-error rate of the RTL in Verilator (outside CI) |
