@@ -3,19 +3,16 @@ set -u
 
 # ARGUMENTS
 name= top= netlist= golden= stages= out= root= list= part=
-wall=3600 rss= threads=4 reset_cycles=
-params=() libs=() boxes=() resets=()
+wall=3600 rss= threads=4
+params=() libs=() boxes=()
 for word in "$@"; do
   key=${word%%=*}
   value=${word#*=}
   case $key in
-    name | top | netlist | golden | stages | out | root | list | part | wall | rss | threads | reset_cycles)
-      printf -v "$key" '%s' "$value"
-      ;;
+    name | top | netlist | golden | stages | out | root | list | part | wall | rss | threads) printf -v "$key" '%s' "$value" ;;
     param) [[ -n $value ]] && params+=("$value") ;;
     lib) libs+=("$value") ;;
     box) boxes+=("$value") ;;
-    reset) resets+=("$value") ;;
     *)
       echo "eqcheck.sh: '$word' is not a known key=value" >&2
       exit 2
@@ -33,20 +30,6 @@ fail() {
   echo "FAIL eqcheck_$name ($1)"
   exit 1
 }
-
-# RESET
-# Each reset= word is NAME=LEVEL, held for reset_cycles= ticks at the start
-reset_map=()
-for reset in "${resets[@]}"; do
-  [[ $reset =~ ^([A-Za-z_][A-Za-z0-9_]*)=([01])$ ]] || fail "reset=$reset is not NAME=0 or NAME=1"
-  reset_map+=("${BASH_REMATCH[1]}: ${BASH_REMATCH[2]}")
-done
-if [[ ${#resets[@]} -gt 0 ]]; then
-  [[ $reset_cycles =~ ^[1-9][0-9]*$ ]] || fail "reset= needs reset_cycles= of at least 1"
-  [[ -z $golden ]] || fail "reset= is for proofs against the RTL, not golden="
-elif [[ -n $reset_cycles ]]; then
-  fail "reset_cycles= needs reset="
-fi
 
 # INPUTS
 if [[ -n $golden ]]; then
@@ -134,14 +117,6 @@ else
   golden_paths=("$out_rel/in/ref.v" "$out_rel/in/ref.v.boxes")
   claim=("mode: replace" "golden_x: $golden_x" "coarse_cells: true" "hints: ['$stages_rel']")
   summary="golden_x $golden_x"
-  if [[ ${#reset_map[@]} -gt 0 ]]; then
-    reset_line=
-    for item in "${reset_map[@]}"; do
-      reset_line+="${reset_line:+, }$item"
-    done
-    claim+=("reset: {$reset_line}" "reset_cycles: $reset_cycles")
-    summary+=", from reset ${resets[*]} for $reset_cycles cycles"
-  fi
 fi
 
 # JOB

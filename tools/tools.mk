@@ -51,7 +51,7 @@ pnr = nick=$$(basename $(1)); work=$(CURDIR)/$(3); \
 # $(call equiv,NAME,TOP,PARAMS,NETLIST,STAGES,OUT_DIR[,BOXES[,ARGS]]) proves NETLIST against the RTL.
 # With BOXES the module TOP is taken out of a hierarchical NETLIST and proved with the modules BOXES
 # as black boxes on both sides (- for none). ARGS are key=value words of eqcheck.sh for this proof
-# alone, such as a reset or a larger budget, and win over EQCHECK_ARGS.
+# alone, such as a larger budget, and win over EQCHECK_ARGS.
 equiv = tools/eqcheck.sh name=$(1) top=$(2) netlist=$(4) stages=$(5) out=$(6) root=build list=$(RTL_LIST) \
   $(addprefix param=,$(3)) $(if $(7),part=yes $(addprefix box=,$(filter-out -,$(7)))) $(EQCHECK_ARGS) $(8)
 
