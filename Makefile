@@ -220,7 +220,7 @@ gls: $(CASE_STAMP)
 # Each run lays out one synthesis run of build/synth, the whole top by default. A unit run
 # (units/NAME) takes the unit as its top.
 PNR_DIR    := build/pnr
-PNR_BUILDS ?= default_L8
+PNR_BUILDS ?= default_L8 decoder_only_L8 no_tail_L8
 
 pnr:
 	@status=0; for build in $(PNR_BUILDS); do \
@@ -235,8 +235,6 @@ EQCHECK_DIR     := build/eqcheck
 EQCHECK_WALL_S  ?= 3600
 EQCHECK_THREADS ?= 4
 EQCHECK_RSS_GB  ?= 6
-NETLIST         ?= build/pnr/default_L8/results/asap7/default_L8/base/6_final.v
-ROUTED_FROM     ?= $(dir $(NETLIST))1_2_yosys.v
 
 # Under the default 6 GB budget the checker runs short of memory while it reads the stages of the
 # whole top and of these units, and without them it finds no relation between the registers, so they
@@ -245,18 +243,22 @@ EQCHECK_LARGE_UNITS := cfec_dec_core cfec_encoder
 EQCHECK_LARGE_ARGS  ?= threads=6 rss=16
 EQCHECK_TOP_ARGS    ?= threads=6 rss=20
 
-# Every build's netlist is proved against the RTL. Only the default build is laid out, and its chain
-# holds only if the layout started from the netlist of make synth.
+# Every build's netlist is proved against the RTL, and the routed netlist of each layout of
+# PNR_BUILDS against the netlist it started from. The chain holds only if that is the netlist of
+# make synth.
 eqcheck:
 	@status=0; for build in $(BUILDS); do \
 	  $(build_params); \
 	  name=$${build}_L8; \
 	  $(call equiv,$${name}_synth,$(TOP),L=8 ENCODER=$$encoder TAIL=$$tail,$(SYNTH_DIR)/$$name/netlist.v,$(SYNTH_DIR)/$$name/stages,$(EQCHECK_DIR)/$${name}_synth,,$(EQCHECK_TOP_ARGS)) || status=1; \
 	done; \
-	if cmp -s $(ROUTED_FROM) $(SYNTH_DIR)/default_L8/netlist.v; then echo "PASS eqcheck_default_L8_layout_input"; \
-	else echo "FAIL eqcheck_default_L8_layout_input ($(ROUTED_FROM) is not $(SYNTH_DIR)/default_L8/netlist.v)"; status=1; fi; \
-	$(call equiv_netlists,default_L8_routed,$(TOP),$(ROUTED_FROM),$(NETLIST),$(EQCHECK_DIR)/default_L8_routed) || status=1; \
-	exit $$status
+	for layout in $(PNR_BUILDS); do \
+	  case $$layout in units/*) top=$${layout#units/};; *) top=$(TOP);; esac; \
+	  nick=$$(basename $$layout); results=$(PNR_DIR)/$$nick/results/asap7/$$nick/base; \
+	  if cmp -s $$results/1_2_yosys.v $(SYNTH_DIR)/$$layout/netlist.v; then echo "PASS eqcheck_$${nick}_layout_input"; \
+	  else echo "FAIL eqcheck_$${nick}_layout_input ($$results/1_2_yosys.v is not $(SYNTH_DIR)/$$layout/netlist.v)"; status=1; fi; \
+	  $(call equiv_netlists,$${nick}_routed,$$top,$$results/1_2_yosys.v,$$results/6_final.v,$(EQCHECK_DIR)/$${nick}_routed) || status=1; \
+	done; exit $$status
 
 # The planted fault turns one AND gate of a copy of the cfec_regs netlist into an OR gate, and
 # both kinds of check must find it

@@ -937,8 +937,8 @@ The whole top now lints in about 0.4 GB.
 Layout
 ------
 
-We lay out the synthesized netlist of the whole top (default build, L = 8)
-with the stock OpenROAD-flow-scripts flow for ASAP7, from floorplan to GDS,
+We lay out the synthesized netlist of the whole top of each shipped build
+(default, decoder-only and without tail mode, L = 8) with the stock OpenROAD-flow-scripts flow for ASAP7, from floorplan to GDS,
 with ``make pnr``. Nothing is left out or reduced. The inputs are the netlist
 of ``make synth``, the settings in ``syn/config.mk`` and the constraints in
 ``syn/cfec.sdc``, the same file that synthesis reads. ``syn/pnr_report.py``
@@ -952,7 +952,10 @@ FAIL.
 
 The floorplan is square at 40% utilization with a 2 um core margin. The flow's
 macro placer places the 18 ``fakeram7_64x256`` and 8 ``fakeregfile_128x64``
-macros with the platform's 10 um halo. Hold is repaired to 30 ps above zero.
+macros with the platform's 10 um halo. Hold is repaired to 45 ps above zero,
+because routing takes up to about 33 ps of hold from the write data of the
+register-file macros at BC, and with 30 ps the decoder-only build missed
+hold there by 2.7 ps.
 Three hooks add to the stock flow:
 
 * ``syn/macro_snap.tcl``, after macro placement, first mirrors a macro whose
@@ -995,55 +998,66 @@ Setup is checked with 50 ps of clock uncertainty and hold with 20 ps. Hold is
 checked against the same edge, so jitter drops out, and behind the tree the
 skew is timed as built. The clock pins of the macros keep 50 ps for hold. The
 macros have one Liberty view, which BC times as well, so their hold at BC is
-not characterized, and routing took 25 ps to 32 ps of hold from the
-register-file write data after repair.
+not characterized.
 
 Results
 ~~~~~~~
 
 Timing is on the parasitics extracted from the routed layout at 3,125 ps. The
-current layout is of the netlist that ``make synth`` gives for the RTL of
-release 1.1 (708,900 cells). It passes every check of ``syn/pnr_report.py``
-(``make pnr``, 8 threads):
+current layouts are of the netlists that ``make synth`` gives for the RTL of
+release 1.1, and each passes every check of ``syn/pnr_report.py`` (``make
+pnr``, 8 threads):
 
-========================= =========== ========= ========== ========
-Corner                    Setup WNS   Setup TNS Hold WNS   Hold TNS
-========================= =========== ========= ========== ========
-WC (SS, 0.63 V, 100 C)    +372.2 ps   0         +52.8 ps   0
-BC (FF, 0.77 V, 25 C)     +806.4 ps   0         +16.2 ps   0
-========================= =========== ========= ========== ========
+==================== ============ ============ ========== ==========
+Build                Setup WC     Setup BC     Hold WC    Hold BC
+==================== ============ ============ ========== ==========
+default              +487.3 ps    +844.7 ps    +68.4 ps   +26.3 ps
+decoder-only         +620.6 ps    +930.4 ps    +87.1 ps   +8.8 ps
+without tail mode    +648.6 ps    +980.6 ps    +85.4 ps   +11.2 ps
+==================== ============ ============ ========== ==========
 
-The worst setup path at both corners starts at ``i_rst_n`` and ends in the
-descriptor fetch of the job queue. The reset itself has +372.2 ps (setup)
-and +174.7 ps (hold) at WC, and +1,211.9 ps and +210.4 ps at BC, with no
-timing exception on it in the final constraints. The worst hold path at BC
-runs from the decision memory (``open_r[2][21]``) into the write data of its
-register-file macro ``g_bank[2]``, with the 50 ps of the macro clock pins.
-On the worst hold paths the clock tree reaches the registers after about
-320 ps to 340 ps at BC and 520 ps to 550 ps at WC. Hold repair inserted
-58,634 buffers at clock tree synthesis and 7,323 after global routing.
+The corners are WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), and the
+total negative slack is 0 in every case. The worst setup path of every
+layout starts at ``i_rst_n``, which is timed with no exception in the final
+constraints, and most end in the descriptor fetch of the job queue. In the
+default build the reset has +487.3 ps (setup) and +264.4 ps (hold) at WC,
+and +1,266.4 ps and +253.5 ps at BC. The worst hold path at BC of every
+build runs from the decision memory (``open_r``) into the write data of one
+of its register-file macros, with the 50 ps of the macro clock pins. On the
+worst hold paths of the default build the clock tree reaches the registers
+after about 330 ps at BC and 520 ps at WC.
 
-============================== =============================================
-Quantity                       Value (``make pnr``)
-============================== =============================================
-Die                            560.1 x 560.1 um
-Utilization of the core        43.7% (cells 104,712 um2, macros 30,257 um2)
-Standard cells                 861,972 (taps included, fill left out)
-Registers                      103,286
-Nets of two or more pins       858,226, every one with wires
-Opens, dead ends, rings        0 (router's wiring check)
-Router DRC violations          0
-Final clock period             3,125 ps
-Run time, 8 threads            9.1 min, peak memory 10.3 GB (routing)
-============================== =============================================
+============================== ============== ============== ==============
+Quantity (``make pnr``)        Default        Decoder-only   No tail mode
+============================== ============== ============== ==============
+Die (um)                       560.1 x 560.1  532.9 x 532.9  550.2 x 550.2
+Utilization of the core        46.0%          45.5%          45.8%
+Standard-cell area (um2)       111,735        97,051         106,430
+Standard cells                 948,293        823,186        906,220
+Registers                      103,286        91,221         99,314
+Hold buffers, tree and routing 145,429, 6,850 122,781, 3,598 137,614, 6,276
+Nets of two or more pins       944,547        820,608        899,680
+Opens, DRC violations          0, 0           0, 0           0, 0
+Run time, 8 threads            8.4 min        7.5 min        7.8 min
+Peak memory (routing)          10.5 GB        9.1 GB         9.9 GB
+============================== ============== ============== ==============
+
+Every layout holds the 26 macros (30,257 um2), its cells include the taps
+and leave out the fill, and its final clock period is 3,125 ps. Hold
+buffers are those inserted at clock tree synthesis and after global
+routing.
 
 The flow's floorplan step removes logic without loads, so the routed netlist
 has fewer registers than the synthesized one.
 
-Earlier netlists were laid out with the same flow. The netlist of the RTL
-with retries just before the ID moved to 1.1 (706,478 cells) passed every
-check with setup +508.0 ps and hold +71.8 ps at WC and +889.1 ps and
-+9.0 ps at BC. The release 1.0 netlist passed
+Earlier layouts used a hold margin of 30 ps. With it the netlists of
+release 1.1 passed every check in the default build (setup +372.2 ps and
+hold +52.8 ps at WC, +806.4 ps and +16.2 ps at BC) and in the build without
+tail mode (hold +0.1 ps at BC), and the decoder-only build missed hold at BC
+by 2.7 ps. The default netlist of the RTL with retries just before the ID
+moved to 1.1 (706,478 cells) passed every check with setup +508.0 ps and
+hold +71.8 ps at WC and +889.1 ps and +9.0 ps at BC. The release 1.0
+netlist passed
 every check then available in two runs (hold +5.6 ps at BC), the release
 netlist with the rounding change of the ingress scaling missed hold at BC by
 0.1 ps at a decision-memory write-data pin, and the first netlist with
@@ -1054,7 +1068,8 @@ release netlist had needed up to 189,156 hold buffers and missed hold at BC
 by 2.0 ps at best.
 
 The routed results for the equivalence check and gate-level simulation are in
-``build/pnr/default_L8/results/asap7/default_L8/base``:
+``build/pnr/NAME/results/asap7/NAME/base``, with NAME ``default_L8``,
+``decoder_only_L8`` or ``no_tail_L8``:
 
 =================== ===================================================
 File                Content

@@ -1569,14 +1569,13 @@ target prints a PASS line only for a proof, so a budget that runs out, a
 missing input or an undecided point is a FAIL.
 
 ``make eqcheck`` proves the netlist of ``make synth`` of each of the three
-builds at L = 8 against the RTL. Only the default build is laid out, and two
-more steps take its layout. The routed netlist
-(``make eqcheck NETLIST=path``, by default the ``6_final.v`` of the layout in
-``build/pnr/default_L8``) is proved against the netlist that its layout
-started from (``1_2_yosys.v`` beside it, or ``ROUTED_FROM``), flip-flop by
-flip-flop from the first cycle. A step between them checks that this is the
-same file as the netlist of ``make synth``. The three passes together give
-the routed netlist against the RTL.
+builds at L = 8 against the RTL. Two more steps take each layout of
+``PNR_BUILDS``, by default one of each build. The routed netlist
+(``6_final.v`` of the layout in ``build/pnr/NAME``) is proved against the
+netlist that its layout started from (``1_2_yosys.v`` beside it), flip-flop
+by flip-flop from the first cycle. A step between them checks that this is
+the same file as the netlist of ``make synth``. The three passes together
+give the routed netlist against the RTL.
 
 ``make eqcheck-top`` proves a second whole-top netlist, that of ``make
 synth-hierarchical``, in pieces (see Whole top in pieces), and ``make
@@ -1592,13 +1591,14 @@ RTL of release 1.1):
 =========================== ======== ========= ======= ======= =======
 Build                       Cells    Registers Points  Time    Memory
 =========================== ======== ========= ======= ======= =======
-default                     708,900  104,722   6,246   217 s   12.0 GB
-decoder-only                620,047  92,573    6,246   197 s   13.0 GB
-without tail mode           676,107  100,347   6,246   346 s   11.9 GB
+default                     708,900  104,722   6,246   176 s   12.0 GB
+decoder-only                620,047  92,573    6,246   159 s   13.3 GB
+without tail mode           676,107  100,347   6,246   331 s   11.9 GB
 =========================== ======== ========= ======= ======= =======
 
-The points are the 308 outputs and the 5,938 pins of the 26 macros. An
-earlier run of the default build took 177 s and 11.8 GB, and the netlist of
+The points are the 308 outputs and the 5,938 pins of the 26 macros. Earlier
+runs of the same netlists took 177 to 346 s and up to 13.0 GB, and the
+netlist of
 the RTL before the ID moved to 1.1 (706,478 cells) passed in the same way
 (179 s, 12.0 GB). The target gives these proofs 6 threads and 20 GB, because
 the checker needs the stages of synthesis and cannot read them within the
@@ -1765,12 +1765,22 @@ that run and has not been proved. In a routed netlist of an earlier
 netlist, the same proof found one AND gate turned into an OR gate in a copy,
 in 72 s.
 
-The routed netlist of the current layout (the design notes, Layout) passed
-against the netlist that its layout started from, which is byte for byte the
-netlist of ``make synth``, with 215,690 points in 13 s and 2.7 GB. Each run
-of ``make eqcheck`` passed its steps (the second took 14 s for this one), so
-the chain from this routed netlist to the RTL is complete for the default
-build.
+The routed netlists of the current layouts (the design notes, Layout)
+passed against the netlists that their layouts started from, each byte for
+byte the netlist of ``make synth`` of its build, in the same run of ``make
+eqcheck`` as the table above:
+
+=========================== ======= ======= =======
+Layout                      Points  Time    Memory
+=========================== ======= ======= =======
+default                     215,690 13 s    2.7 GB
+decoder-only                191,392 13 s    2.5 GB
+without tail mode           206,940 14 s    2.7 GB
+=========================== ======= ======= =======
+
+The chain from the routed netlist to the RTL is therefore complete in every
+build. A layout of the default build with a 30 ps hold margin passed the
+same steps twice (215,690 points, 13 s and 14 s).
 
 ``make eqcheck-top-routed`` proves the routed netlist of a layout of the
 hierarchical netlist (``make pnr PNR_BUILDS=default_L8_hierarchical``)

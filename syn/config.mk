@@ -35,11 +35,11 @@ export CORE_MARGIN      ?= 2
 export PLACE_DENSITY    ?= 0.60
 
 # TIMING REPAIR
-# Hold is repaired to 30 ps above zero. With 10 ps, routing took 6.4 ps of hold from the
-# decision-memory write data into the register-file macros at BC. With 60 ps, and the port delays
-# and hold uncertainty that syn/cfec.sdc had then, the repair reached its buffer limit sooner and
-# left more behind.
-export HOLD_SLACK_MARGIN  ?= 30
+# Hold is repaired to 45 ps above zero, because routing takes up to about 33 ps of hold from the
+# decision-memory write data into the register-file macros at BC. With 30 ps the decoder-only
+# build missed by 2.7 ps there. With 60 ps, and the port delays and hold uncertainty that
+# syn/cfec.sdc had then, the repair reached its buffer limit sooner and left more behind.
+export HOLD_SLACK_MARGIN  ?= 45
 export SETUP_SLACK_MARGIN ?= 0
 export PRE_CTS_TCL         = $(CFEC_ROOT)/syn/reset_timing.tcl
 

@@ -133,10 +133,10 @@ At L = 8 with tail mode off, unless stated.
 | Whole top at 3,125 ps, ASAP7 slow corner, default / decoder-only / no tail mode | 708,900 cells, +148.2 ps / 620,047 cells, +57.8 ps / 676,107 cells, +163.5 ps | | no negative slack | `make synth` |
 | Top-level tests on the synthesized netlist of the default build (708,900 cells) | 14 of 14 runs pass, the 13 runs named after a regular test cycle for cycle with the RTL | | a top-level test passes | `make gls` (outside CI) |
 | Control outputs known after a reset from unknown state, RTL and netlist | 14 of 14 | | all 14 | `make test` (`top_reset_from_x`), `make gls` (`gls_top_reset_from_x`) |
-| Layout of the whole top at 3,125 ps, default build, WC and BC | setup +372.2 ps (WC) and +806.4 ps (BC), hold +52.8 ps (WC) and +16.2 ps (BC), reset timed at both corners with no exception, final clock 3,125 ps, 0 router DRC violations, 858,226 nets all with wires, 0 wiring faults (opens), 560 x 560 um at 44% | | no negative slack at either corner, no DRC violation, no open | `make pnr` (outside CI) |
-| Netlists of `make synth` proved equal to the RTL | the whole top in all three builds (6,246 points each, 197 to 346 s, up to 13.0 GB), and 18 units of the default build alone, each from a synthesis run of its own | | | `make eqcheck`, `make eqcheck-units` (outside CI) |
+| Layout of the whole top at 3,125 ps, default / decoder-only / no tail mode, WC and BC | setup +487.3 / +620.6 / +648.6 ps (WC) and +844.7 / +930.4 / +980.6 ps (BC), hold +68.4 / +87.1 / +85.4 ps (WC) and +26.3 / +8.8 / +11.2 ps (BC), reset timed at both corners with no exception, final clock 3,125 ps, 0 router DRC violations, every net with wires, 0 wiring faults (opens); default 560 x 560 um at 46% | | no negative slack at either corner, no DRC violation, no open | `make pnr` (outside CI) |
+| Netlists of `make synth` proved equal to the RTL | the whole top in all three builds (6,246 points each, 159 to 331 s, up to 13.3 GB), and 18 units of the default build alone, each from a synthesis run of its own | | | `make eqcheck`, `make eqcheck-units` (outside CI) |
 | Whole-top netlist with its units kept, default build of release 1.0, proved against the RTL in pieces | the glue of `cfec_top` and `cfec_dec_core` and 16 of 17 units pass; `cfec_metric` had 486 points open after 30 minutes | | | `make eqcheck-top` (outside CI) |
-| Routed netlist against the netlist its layout started from, which is that of `make synth` | equal, 215,690 points in 13 s | | | `make eqcheck` (outside CI) |
+| Routed netlists against the netlists their layouts started from, which are those of `make synth` | equal in all three builds, 191,392 to 215,690 points in 13 to 14 s | | | `make eqcheck` (outside CI) |
 | Line and branch coverage of `rtl/`, all builds, with retries | 99.4% lines (5,074 of 5,106), 98.5% branches (1,757 of 1,784) | | 90% each | `make coverage` |
 | Mutants | 73 rows on the RTL with retries: 62 killed, 9 proved equivalent, 2 waived (the 55 rows of release 1.0 as before: 46, 7 and 2) | | every row killed or proved, at most 2 waived | `make mutants` |
 | Proofs | sorter selection (L = 4), memory ownership (L = 4) and job rings (default build, four entries a ring) unbounded | | | `make formal` |
@@ -175,8 +175,8 @@ count of passed and failed checks. Its wall and CPU time are given in
 | `make formal` | proofs of `formal/`: sorter selection at L = 4, job rings, LLR and decision memory pointers |
 | `make coverage` | line, branch and cover-point coverage of `rtl/` in Verilator, each bench and parameter set built once |
 | `make synth`, `make synth-units` | whole-top and unit synthesis at 3,125 ps (outside CI) |
-| `make pnr` | layout of the synthesized whole top under OpenROAD-flow-scripts, one PASS or FAIL line per check (outside CI, about 12 minutes on 8 threads and 27 minutes on 4, 10 GB) |
-| `make eqcheck`, `make eqcheck-units` | equivalence with the RTL of the synthesized netlists of the three builds and the routed netlist of the default build, and of the default build's units alone (outside CI) |
+| `make pnr` | layout of the synthesized whole top of each build under OpenROAD-flow-scripts, one PASS or FAIL line per check (outside CI, 7.5 to 8.4 minutes a build on 8 threads, up to 10.5 GB) |
+| `make eqcheck`, `make eqcheck-units` | equivalence with the RTL of the synthesized and routed netlists of the three builds, and of the default build's units alone (outside CI) |
 | `make synth-hierarchical`, `make eqcheck-top` | the whole top of the default build synthesized with its units kept, and that netlist proved against the RTL unit by unit and between the units, with the units as black boxes (outside CI) |
 | `make eqcheck-top-routed` | the routed netlist of a layout of that netlist (`make pnr PNR_BUILDS=default_L8_hierarchical`) against the netlist it started from (outside CI, not yet run) |
 | `make fer-rtl` | frame-error rate of the RTL in Verilator (outside CI) |
