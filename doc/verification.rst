@@ -1598,9 +1598,8 @@ without tail mode           676,107  100,347   6,246   331 s   11.9 GB
 
 The points are the 308 outputs and the 5,938 pins of the 26 macros. Earlier
 runs of the same netlists took 177 to 346 s and up to 13.0 GB, and the
-netlist of
-the RTL before the ID moved to 1.1 (706,478 cells) passed in the same way
-(179 s, 12.0 GB). The target gives these proofs 6 threads and 20 GB, because
+netlist of the RTL before the ID moved to 1.1 (706,478 cells) passed in the
+same way (179 s, 12.0 GB). The target gives these proofs 6 threads and 20 GB, because
 the checker needs the stages of synthesis and cannot read them within the
 default 6 GB. Earlier runs on the netlist before the ring fixes of the job
 queues show this. With 4 threads and 6 GB the checker ran out of memory
@@ -1696,8 +1695,7 @@ own synthesis runs, not parts of the whole-top netlist. The list holds
 under ``cfec_dec_core``. The rows below are of one run of the target on the
 RTL with bit-flip retries just before the ID register moved to 1.1, which
 changes only the read data of ``cfec_regs``, on a machine running nothing
-else. Every
-unit is proved with no reset assumed, and all 18 proofs pass.
+else. Every unit is proved with no reset assumed, and all 18 proofs pass.
 
 Under the default budget of 4 threads and 6 GB the checker ran short of
 memory on ``cfec_dec_core`` and ``cfec_encoder`` while it read the stages of
