@@ -222,10 +222,13 @@ gls: $(CASE_STAMP)
 PNR_DIR    := build/pnr
 PNR_BUILDS ?= default_L8 decoder_only_L8 no_tail_L8
 
+# Shell words that set top from $$layout
+layout_top = case $$layout in units/*) top=$${layout\#units/};; *) top=$(TOP);; esac
+
 pnr:
-	@status=0; for build in $(PNR_BUILDS); do \
-	  case $$build in units/*) top=$${build#units/};; *) top=$(TOP);; esac; \
-	  $(call pnr,$$build,$$top,$(PNR_DIR)/$$(basename $$build)) || status=1; \
+	@status=0; for layout in $(PNR_BUILDS); do \
+	  $(layout_top); \
+	  $(call pnr,$$layout,$$top,$(PNR_DIR)/$$(basename $$layout)) || status=1; \
 	done; exit $$status
 
 # EQUIVALENCE, outside CI
@@ -253,7 +256,7 @@ eqcheck:
 	  $(call equiv,$${name}_synth,$(TOP),L=8 ENCODER=$$encoder TAIL=$$tail,$(SYNTH_DIR)/$$name/netlist.v,$(SYNTH_DIR)/$$name/stages,$(EQCHECK_DIR)/$${name}_synth,,$(EQCHECK_TOP_ARGS)) || status=1; \
 	done; \
 	for layout in $(PNR_BUILDS); do \
-	  case $$layout in units/*) top=$${layout#units/};; *) top=$(TOP);; esac; \
+	  $(layout_top); \
 	  nick=$$(basename $$layout); results=$(PNR_DIR)/$$nick/results/asap7/$$nick/base; \
 	  if cmp -s $$results/1_2_yosys.v $(SYNTH_DIR)/$$layout/netlist.v; then echo "PASS eqcheck_$${nick}_layout_input"; \
 	  else echo "FAIL eqcheck_$${nick}_layout_input ($$results/1_2_yosys.v is not $(SYNTH_DIR)/$$layout/netlist.v)"; status=1; fi; \
