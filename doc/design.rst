@@ -938,7 +938,8 @@ Layout
 ------
 
 We lay out the synthesized netlist of the whole top of each shipped build
-(default, decoder-only and without tail mode, L = 8) with the stock OpenROAD-flow-scripts flow for ASAP7, from floorplan to GDS,
+(default, decoder-only and without tail mode, L = 8) with the stock
+OpenROAD-flow-scripts flow for ASAP7, from floorplan to GDS,
 with ``make pnr``. Nothing is left out or reduced. The inputs are the netlist
 of ``make synth``, the settings in ``syn/config.mk`` and the constraints in
 ``syn/cfec.sdc``, the same file that synthesis reads. ``syn/pnr_report.py``
@@ -1039,7 +1040,7 @@ Hold buffers, tree and routing 145,429, 6,850 122,781, 3,598 137,614, 6,276
 Nets of two or more pins       944,547        820,608        899,680
 Opens, DRC violations          0, 0           0, 0           0, 0
 Run time, 8 threads            8.4 min        7.5 min        7.8 min
-Peak memory (routing)          10.5 GB        9.1 GB         9.9 GB
+Peak memory of the flow        10.5 GB        9.1 GB         9.9 GB
 ============================== ============== ============== ==============
 
 Every layout holds the 26 macros (30,257 um2), its cells include the taps
